@@ -1,0 +1,56 @@
+# Build, lint and test entry points of the yellowwood-mma engine.
+
+SHELL := /bin/bash
+PYTHON ?= python3
+BUILD ?= build
+export YWM_BUILD := $(abspath $(BUILD))
+export TMPDIR ?= /tmp
+
+TOP_F := rtl/ywm_top.f
+VLT := rtl/lint/ywm_waivers.vlt
+
+# default build and the three reduced builds
+BUILDS := default no_sparse no_fp4 no_fp8_out
+PARAMS_default :=
+PARAMS_no_sparse := -GEnSparse=0
+PARAMS_no_fp4 := -GEnFp4=0
+PARAMS_no_fp8_out := -GEnFp8Out=0
+
+.PHONY: all lint lint-verilator lint-slang test test-model test-unit test-top elab synth mutants model clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(foreach b,$(BUILDS),echo "verilator lint: $(b)" && verilator --lint-only -Wall $(VLT) -f $(TOP_F) --top-module ywm_top $(PARAMS_$(b)) &&) true
+
+lint-slang:
+	$(foreach b,$(BUILDS),echo "slang: $(b)" && slang -q -f $(TOP_F) --top ywm_top $(subst -G,-G ,$(PARAMS_$(b))) &&) true
+
+test:
+	$(PYTHON) -m pytest -q dv
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model
+
+test-unit:
+	$(PYTHON) -m pytest -q dv/unit
+
+test-top:
+	$(PYTHON) -m pytest -q dv/top
+
+elab:
+	$(PYTHON) scripts/elab.py
+
+synth:
+	$(MAKE) -C syn synth
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+model:
+	@echo "no protocol model is part of this block"
+
+clean:
+	rm -rf $(BUILD)
