@@ -16,20 +16,26 @@ PARAMS_no_sparse := -GEnSparse=0
 PARAMS_no_fp4 := -GEnFp4=0
 PARAMS_no_fp8_out := -GEnFp8Out=0
 
-.PHONY: all lint lint-verilator lint-slang test test-model test-unit test-top elab synth mutants model clean
+.PHONY: all lint test test-model test-unit test-top elab synth mutants model clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+# The four builds are independent, so they are linted side by side.
+lint:
+	$(MAKE) -j4 $(addprefix lint-,$(BUILDS))
 
-lint-verilator:
-	$(foreach b,$(BUILDS),echo "verilator lint: $(b)" && verilator --lint-only -Wall $(VLT) -f $(TOP_F) --top-module ywm_top $(PARAMS_$(b)) &&) true
+lint-%:
+	@echo "lint: $* (verilator)"
+	@verilator --lint-only -Wall $(VLT) -f $(TOP_F) --top-module ywm_top $(PARAMS_$*)
+	@echo "lint: $* (slang)"
+	@slang -q -f $(TOP_F) --top ywm_top $(subst -G,-G ,$(PARAMS_$*))
 
-lint-slang:
-	$(foreach b,$(BUILDS),echo "slang: $(b)" && slang -q -f $(TOP_F) --top ywm_top $(subst -G,-G ,$(PARAMS_$(b))) &&) true
+# Test files run side by side, each file in one worker, so a file's
+# simulator build is never shared between workers.
+TEST_JOBS ?= 4
 
 test:
-	$(PYTHON) -m pytest -q dv
+	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile dv
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model

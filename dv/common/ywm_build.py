@@ -78,5 +78,5 @@ def run(runner, name, toplevel, test_module, test_dir, testcase=None, seed=1,
         seed=seed,
         extra_env=env,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
-        results_xml=f"results_{test_module}.xml",
+        results_xml=str(BUILD / name / f"results_{test_module}_{testcase or 'all'}.xml"),
     )

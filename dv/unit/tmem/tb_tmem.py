@@ -1,0 +1,396 @@
+"""cocotb tests of the tile memory against its reference model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from tmem_model import BANKS, LANES, PORTS, READ_PORTS, ROWS, TmemModel
+
+CLOCK_NS = 2
+CHUNK_BITS = 128
+BANK_BITS = 6
+ROW_BITS = 8
+
+# Stall bounds in cycles from the first request cycle to the grant cycle, both
+# counted. The lane bounds hold while the lanes of each port name distinct
+# banks, the operand bound while no two lanes of any port share a bank.
+LANE_BOUND = {"dma_wr": 5, "dma_rd": 6, "epi_rd": 7}
+OP_BOUND = 2
+
+# PACKING
+
+
+def pack_op_req(op):
+    value = 0
+    if op is not None:
+        value |= 1 << (BANKS + BANKS * ROW_BITS)
+        for bank, row in op.items():
+            value |= 1 << (BANKS * ROW_BITS + bank)
+            value |= row << (bank * ROW_BITS)
+    return value
+
+
+def pack_lanes(requests, with_data):
+    data_bits = LANES * CHUNK_BITS if with_data else 0
+    row_lsb = data_bits
+    bank_lsb = row_lsb + LANES * ROW_BITS
+    en_lsb = bank_lsb + LANES * BANK_BITS
+    value = 0
+    for lane, request in enumerate(requests):
+        if request is None:
+            continue
+        value |= 1 << (en_lsb + lane)
+        value |= request[0] << (bank_lsb + lane * BANK_BITS)
+        value |= request[1] << (row_lsb + lane * ROW_BITS)
+        if with_data:
+            value |= request[2] << (lane * CHUNK_BITS)
+    return value
+
+
+def bits(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+# TRAFFIC
+
+
+class Traffic:
+    """Random requester for the four ports that holds every ungranted request."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.op = None
+        self.lanes = {p: [None] * LANES for p in PORTS}
+        self.configure([0], [0], 0.0, 0.0, 1, "none")
+
+    def configure(self, banks, rows, load, op_load, op_width, sharing):
+        self.banks = list(banks)
+        self.rows = list(rows)
+        self.load = load
+        self.op_load = op_load
+        self.op_width = op_width
+        self.sharing = sharing  # "none", "ports" (across ports only) or "any"
+
+    def busy(self):
+        return self.op is not None or any(r is not None for p in PORTS for r in self.lanes[p])
+
+    def next(self, op_gnt, gnt):
+        rng = self.rng
+        if self.op is None or op_gnt:
+            self.op = None
+            if rng.random() < self.op_load:
+                count = rng.randint(1, self.op_width)
+                chosen = rng.sample(range(BANKS), count) if count < BANKS else range(BANKS)
+                self.op = {b: rng.choice(self.rows) for b in chosen}
+        taken = {r[0] for port in PORTS for lane, r in enumerate(self.lanes[port])
+                 if r is not None and not gnt[port][lane]}
+        for port in PORTS:
+            held = {r[0] for lane, r in enumerate(self.lanes[port])
+                    if r is not None and not gnt[port][lane]}
+            for lane in range(LANES):
+                if self.lanes[port][lane] is not None and not gnt[port][lane]:
+                    continue
+                self.lanes[port][lane] = None
+                if rng.random() >= self.load:
+                    continue
+                busy = {"none": taken, "ports": held, "any": set()}[self.sharing]
+                free = [b for b in self.banks if b not in busy]
+                if not free:
+                    continue
+                bank = rng.choice(free)
+                held.add(bank)
+                taken.add(bank)
+                row = rng.choice(self.rows)
+                if port == "dma_wr":
+                    self.lanes[port][lane] = (bank, row, rng.getrandbits(CHUNK_BITS))
+                else:
+                    self.lanes[port][lane] = (bank, row)
+
+
+# BENCH
+
+
+class TmemBench:
+    def __init__(self, dut, max_cycles):
+        self.dut = dut
+        self.model = TmemModel()
+        self.max_cycles = max_cycles
+        self.cycle = 0
+        self.op_wait = 0
+        self.lane_wait = {p: [0] * LANES for p in PORTS}
+        self.worst_op = 0
+        self.worst_lane = {p: 0 for p in PORTS}
+        self.checked_reads = 0
+
+    async def start(self):
+        self.dut.rst_ni.value = 0
+        self.drive(None, {p: [None] * LANES for p in PORTS})
+        # Start the clock once reset is applied, so the first edge already sees it.
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start())
+        await self.reset(3)
+
+    async def reset(self, cycles):
+        self.dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+        self.model.reset()
+        self.op_wait = 0
+        self.lane_wait = {p: [0] * LANES for p in PORTS}
+        self.dut.rst_ni.value = 1
+
+    def drive(self, op, lanes):
+        self.dut.op_req_i.value = pack_op_req(op)
+        self.dut.dma_wr_req_i.value = pack_lanes(lanes["dma_wr"], True)
+        self.dut.dma_rd_req_i.value = pack_lanes(lanes["dma_rd"], False)
+        self.dut.epi_rd_req_i.value = pack_lanes(lanes["epi_rd"], False)
+
+    def read_grants(self):
+        dut = self.dut
+        op_gnt = bool(dut.op_gnt_o.value)
+        gnt = {}
+        for port, signal in (("dma_wr", dut.dma_wr_gnt_o), ("dma_rd", dut.dma_rd_gnt_o),
+                             ("epi_rd", dut.epi_rd_gnt_o)):
+            value = signal.value.to_unsigned()
+            gnt[port] = [bool((value >> lane) & 1) for lane in range(LANES)]
+        return op_gnt, gnt
+
+    async def step(self, op, lanes, check_bounds, check_op_bound=False):
+        """Drive one cycle, compare grants and responses with the model."""
+        dut = self.dut
+        self.cycle += 1
+        assert self.cycle <= self.max_cycles, f"cycle watchdog expired after {self.max_cycles} cycles"
+        self.drive(op, lanes)
+        await FallingEdge(dut.clk_i)
+
+        op_gnt, gnt = self.read_grants()
+        exp_op_gnt, exp_gnt = self.model.arbitrate(op, lanes)
+        assert op_gnt == exp_op_gnt, f"cycle {self.cycle}: op grant {op_gnt}, expected {exp_op_gnt}"
+        assert gnt == exp_gnt, f"cycle {self.cycle}: lane grants {gnt}, expected {exp_gnt}"
+
+        _, _, due = self.model.step(op, lanes)
+        self.check_responses(due)
+        self.track_waits(op, lanes, op_gnt, gnt, check_bounds, check_op_bound)
+        await RisingEdge(dut.clk_i)
+        return op_gnt, gnt
+
+    def check_responses(self, due):
+        dut = self.dut
+        exp_op_valid, exp_op_data, exp_lane_data, exp_lane_valid = due or (
+            False, None, {p: [None] * LANES for p in READ_PORTS},
+            {p: [False] * LANES for p in READ_PORTS})
+
+        op_rsp = dut.op_rsp_o.value.to_unsigned()
+        op_valid = bool(bits(op_rsp, BANKS * CHUNK_BITS, 1))
+        assert op_valid == exp_op_valid, f"cycle {self.cycle}: op response valid {op_valid}"
+        if exp_op_valid:
+            for bank, expected in exp_op_data.items():
+                if expected is not None:
+                    got = bits(op_rsp, bank * CHUNK_BITS, CHUNK_BITS)
+                    assert got == expected, (
+                        f"cycle {self.cycle}: op bank {bank} data {got:#x}, expected {expected:#x}")
+                    self.checked_reads += 1
+
+        for port, signal in (("dma_rd", dut.dma_rd_rsp_o), ("epi_rd", dut.epi_rd_rsp_o)):
+            rsp = signal.value.to_unsigned()
+            for lane in range(LANES):
+                valid = bool(bits(rsp, LANES * CHUNK_BITS + lane, 1))
+                assert valid == exp_lane_valid[port][lane], (
+                    f"cycle {self.cycle}: {port} lane {lane} response valid {valid}")
+                expected = exp_lane_data[port][lane]
+                if valid and expected is not None:
+                    got = bits(rsp, lane * CHUNK_BITS, CHUNK_BITS)
+                    assert got == expected, (
+                        f"cycle {self.cycle}: {port} lane {lane} data {got:#x}, expected {expected:#x}")
+                    self.checked_reads += 1
+
+    def track_waits(self, op, lanes, op_gnt, gnt, check_bounds, check_op_bound):
+        if op is not None:
+            self.op_wait += 1
+            if op_gnt:
+                self.worst_op = max(self.worst_op, self.op_wait)
+                self.op_wait = 0
+            elif check_op_bound:
+                assert self.op_wait < OP_BOUND, f"cycle {self.cycle}: operand port waited past its bound"
+
+        for port in PORTS:
+            for lane in range(LANES):
+                if lanes[port][lane] is None:
+                    continue
+                self.lane_wait[port][lane] += 1
+                waited = self.lane_wait[port][lane]
+                if gnt[port][lane]:
+                    self.worst_lane[port] = max(self.worst_lane[port], waited)
+                    self.lane_wait[port][lane] = 0
+                elif check_bounds:
+                    assert waited < LANE_BOUND[port], (
+                        f"cycle {self.cycle}: {port} lane {lane} waited past its bound")
+                else:
+                    assert waited < 256, f"cycle {self.cycle}: {port} lane {lane} starved"
+
+    async def run_traffic(self, traffic, cycles):
+        """Run traffic for a number of cycles, then let every held request finish."""
+        check_bounds = traffic.sharing != "any"
+        check_op_bound = traffic.sharing == "none"
+        load, op_load = traffic.load, traffic.op_load
+        op_gnt, gnt = False, {p: [False] * LANES for p in PORTS}
+        for cycle in range(cycles + 64):
+            if cycle == cycles:
+                traffic.load, traffic.op_load = 0.0, 0.0
+            traffic.next(op_gnt, gnt)
+            if cycle >= cycles and not traffic.busy():
+                break
+            op_gnt, gnt = await self.step(traffic.op, traffic.lanes, check_bounds, check_op_bound)
+        assert not traffic.busy(), "requests still held after the traffic stopped"
+        traffic.load, traffic.op_load = load, op_load
+
+    async def drain(self):
+        idle = {p: [None] * LANES for p in PORTS}
+        for _ in range(3):
+            await self.step(None, idle, False)
+
+    def report(self):
+        self.dut._log.info("worst waits: op %d, lanes %s, reads checked %d",
+                           self.worst_op, self.worst_lane, self.checked_reads)
+
+
+async def fill(bench, rng, banks, rows):
+    """Write every (bank, row) of the given sets through the DMA write port."""
+    idle = {p: [None] * LANES for p in PORTS}
+    targets = [(b, r) for r in rows for b in banks]
+    pending = []
+    lanes = dict(idle)
+    while targets or any(pending):
+        wr = [None] * LANES
+        for lane in range(LANES):
+            if lane < len(pending) and pending[lane] is not None:
+                wr[lane] = pending[lane]
+            elif targets:
+                bank, row = targets.pop(0)
+                wr[lane] = (bank, row, rng.getrandbits(CHUNK_BITS))
+        lanes = dict(idle, dma_wr=wr)
+        _, gnt = await bench.step(None, lanes, True)
+        pending = [None if gnt["dma_wr"][l] else wr[l] for l in range(LANES)]
+
+
+# TESTS
+
+
+@cocotb.test()
+async def random_bounded(dut):
+    """Random traffic on all ports, grants and data against the model, stall bounds checked."""
+    rng = random.Random(11)
+    bench = TmemBench(dut, max_cycles=14000)
+    await bench.start()
+    await fill(bench, rng, range(8), range(4))
+    phases = [
+        (range(8), 0.6, 0.5, 64, "ports"),
+        (range(4), 0.9, 0.8, 64, "ports"),
+        (range(6), 1.0, 1.0, 16, "ports"),
+        (range(16), 0.9, 0.9, 64, "none"),
+        (range(BANKS), 1.0, 0.9, 64, "none"),
+    ]
+    traffic = Traffic(rng)
+    for banks, load, op_load, op_width, sharing in phases:
+        traffic.configure(banks, range(4), load, op_load, op_width, sharing)
+        await bench.run_traffic(traffic, 1500)
+    await bench.drain()
+    bench.report()
+    assert bench.checked_reads > 5000
+    assert bench.worst_lane["epi_rd"] > 5, "traffic never aged an epilogue lane"
+
+
+@cocotb.test()
+async def random_shared_lanes(dut):
+    """Random traffic with lanes of one port on one bank, checked against the model."""
+    rng = random.Random(23)
+    bench = TmemBench(dut, max_cycles=8000)
+    await bench.start()
+    await fill(bench, rng, range(4), range(2))
+    traffic = Traffic(rng)
+    for banks, load in ((range(2), 0.7), (range(4), 1.0), (range(BANKS), 1.0)):
+        traffic.configure(banks, range(2), load, 0.7, 64, "any")
+        await bench.run_traffic(traffic, 2000)
+    await bench.drain()
+    bench.report()
+    assert bench.checked_reads > 3000
+
+
+@cocotb.test()
+async def full_sweep(dut):
+    """Every row of every bank written by DMA and read back by every read port."""
+    rng = random.Random(5)
+    bench = TmemBench(dut, max_cycles=12000)
+    await bench.start()
+    await fill(bench, rng, range(BANKS), range(ROWS))
+    idle = {p: [None] * LANES for p in PORTS}
+    for row in range(ROWS):
+        await bench.step({b: row for b in range(BANKS)}, idle, True, True)
+    for row in range(0, ROWS, 2):
+        rd = [((4 * row + lane) % BANKS, row) for lane in range(LANES)]
+        epi = [((4 * row + 32 + lane) % BANKS, row + 1) for lane in range(LANES)]
+        await bench.step(None, dict(idle, dma_rd=rd, epi_rd=epi), True, True)
+    await bench.drain()
+    bench.report()
+    assert bench.checked_reads == BANKS * ROWS + ROWS * 4
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with reads in flight drops them, and a request in the first cycle after reset is served."""
+    rng = random.Random(31)
+    bench = TmemBench(dut, max_cycles=4000)
+    await bench.start()
+    await fill(bench, rng, range(8), range(2))
+    idle = {p: [None] * LANES for p in PORTS}
+    for round_index in range(4):
+        traffic = Traffic(rng)
+        traffic.configure(range(8), [0, 1], 0.9, 0.8, 64, "ports")
+        for _ in range(200 + 37 * round_index):
+            traffic.next(*(await bench.step(traffic.op, traffic.lanes, True)))
+        bench.drive(None, idle)
+        await bench.reset(2 + round_index)
+        rd = [(lane, 1) for lane in range(LANES)]
+        epi = [(4 + lane, 0) for lane in range(LANES)]
+        if round_index % 2 == 0:
+            _, gnt = await bench.step(None, dict(idle, dma_rd=rd, epi_rd=epi), True, True)
+            assert all(gnt["dma_rd"]) and all(gnt["epi_rd"]), "first request after reset not granted"
+        else:
+            # Lanes wait behind the operand port from the first cycle, so their age starts there.
+            lanes = dict(idle, dma_rd=rd, epi_rd=epi)
+            for cycle in range(8):
+                _, gnt = await bench.step({b: cycle % 2 for b in range(8)}, lanes, True, True)
+                lanes = {p: [None if gnt[p][l] else lanes[p][l] for l in range(LANES)]
+                         for p in PORTS}
+            assert bench.worst_lane["epi_rd"] >= 5
+        await bench.step({b: 0 for b in range(8, 16)}, idle, True, True)
+        await bench.drain()
+    bench.report()
+
+
+@cocotb.test()
+async def operand_starvation(dut):
+    """Operand port held off by lanes of three ports that keep meeting on four banks."""
+    rng = random.Random(7)
+    bench = TmemBench(dut, max_cycles=1000)
+    await bench.start()
+    await fill(bench, rng, range(LANES), range(1))
+    op = {b: 0 for b in range(BANKS)}
+    lanes = {p: [None] * LANES for p in PORTS}
+    first_request = dict(zip(PORTS, ([7, 4, 8, 3], [3, 11, 7, 8], [8, 7, 6, 10])))
+    gnt = {p: [False] * LANES for p in PORTS}
+    worst = 0
+    for cycle in range(300):
+        for port in PORTS:
+            for lane in range(LANES):
+                if gnt[port][lane]:
+                    lanes[port][lane] = None
+                if lanes[port][lane] is None and cycle >= first_request[port][lane]:
+                    data = rng.getrandbits(CHUNK_BITS)
+                    lanes[port][lane] = (lane, 0, data) if port == "dma_wr" else (lane, 0)
+        _, gnt = await bench.step(op, lanes, True)
+        worst = max(worst, bench.op_wait)
+    bench.report()
+    assert worst <= 16, f"operand port waited {worst} cycles"

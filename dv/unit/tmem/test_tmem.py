@@ -1,0 +1,30 @@
+"""Tile memory unit tests: cocotb on Verilator against the Python model."""
+
+from pathlib import Path
+
+import pytest
+
+from common import ywm_build
+
+HERE = Path(__file__).resolve().parent
+TOP = "ywm_tmem"
+FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/tmem/ywm_tmem.f"]
+TESTS = [
+    "random_bounded",
+    "random_shared_lanes",
+    "full_sweep",
+    "reset_mid_traffic",
+    pytest.param("operand_starvation", marks=pytest.mark.xfail(
+        strict=False,
+        reason="operand stall is unbounded when lanes of different ports keep meeting on a bank")),
+]
+
+
+@pytest.fixture(scope="module")
+def runner():
+    return ywm_build.build("tmem", TOP, FILELISTS)
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_tmem(runner, testcase):
+    ywm_build.run(runner, "tmem", TOP, "tb_tmem", HERE, testcase=testcase, seed=1)

@@ -1,0 +1,1 @@
+rtl/tmem/ywm_tmem.sv

@@ -1,0 +1,271 @@
+// Tile memory of 64 single-port banks with per-bank arbitration of four ports.
+module ywm_tmem
+  import ywm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // OPERAND PORT
+    input  tmem_op_req_t op_req_i,
+    output logic         op_gnt_o,
+    output tmem_op_rsp_t op_rsp_o,
+
+    // DMA WRITE PORT
+    input  tmem_wr_req_t                dma_wr_req_i,
+    output logic         [DmaLanes-1:0] dma_wr_gnt_o,
+
+    // DMA READ PORT
+    input  tmem_rd_req_t                dma_rd_req_i,
+    output logic         [DmaLanes-1:0] dma_rd_gnt_o,
+    output tmem_rd_rsp_t                dma_rd_rsp_o,
+
+    // EPILOGUE READ PORT
+    input  tmem_rd_req_t                epi_rd_req_i,
+    output logic         [DmaLanes-1:0] epi_rd_gnt_o,
+    output tmem_rd_rsp_t                epi_rd_rsp_o
+);
+
+  `include "ywm_assert.svh"
+
+  // Lanes of the three 4-lane ports in fixed priority order.
+  localparam int unsigned PortDmaWrite = 0;
+  localparam int unsigned PortDmaRead = 1;
+  localparam int unsigned PortEpiRead = 2;
+  localparam int unsigned NumLanePorts = 3;
+  localparam int unsigned NumLanes = NumLanePorts * DmaLanes;
+  localparam int unsigned AgeWidth = 3;
+  localparam logic [AgeWidth-1:0] AgeLimit = 3'd4;  // waits before a lane outranks operands
+
+  `YWM_STATIC_ASSERT(tmem_read_latency_two, TmemReadLatency == 2)
+
+  typedef logic [BankWidth-1:0] bank_t;
+  typedef logic [BankRowWidth-1:0] row_t;
+
+  // LANE VIEW
+  logic  [NumLanes-1:0] lane_en;
+  bank_t [NumLanes-1:0] lane_bank;
+  row_t  [NumLanes-1:0] lane_row;
+
+  always_comb begin
+    for (int unsigned l = 0; l < DmaLanes; l++) begin
+      lane_en[PortDmaWrite*DmaLanes+l] = dma_wr_req_i.en[l];
+      lane_bank[PortDmaWrite*DmaLanes+l] = dma_wr_req_i.bank[l];
+      lane_row[PortDmaWrite*DmaLanes+l] = dma_wr_req_i.row[l];
+      lane_en[PortDmaRead*DmaLanes+l] = dma_rd_req_i.en[l];
+      lane_bank[PortDmaRead*DmaLanes+l] = dma_rd_req_i.bank[l];
+      lane_row[PortDmaRead*DmaLanes+l] = dma_rd_req_i.row[l];
+      lane_en[PortEpiRead*DmaLanes+l] = epi_rd_req_i.en[l];
+      lane_bank[PortEpiRead*DmaLanes+l] = epi_rd_req_i.bank[l];
+      lane_row[PortEpiRead*DmaLanes+l] = epi_rd_req_i.row[l];
+    end
+  end
+
+  // AGE COUNTERS
+  logic [NumLanes-1:0][AgeWidth-1:0] age_q, age_d;
+  logic [NumLanes-1:0] lane_aged;
+  logic [NumLanes-1:0] lane_gnt;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumLanes; i++) begin
+      lane_aged[i] = (age_q[i] == AgeLimit);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumLanes; i++) begin
+      if (!lane_en[i] || lane_gnt[i]) begin
+        age_d[i] = '0;
+      end else if (lane_aged[i]) begin
+        age_d[i] = age_q[i];
+      end else begin
+        age_d[i] = age_q[i] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      age_q <= age_d;
+    end
+  end
+
+  // OPERAND GRANT
+  // An aged lane on any bank of the operand request holds back the whole request.
+  logic [TmemBanks-1:0] aged_banks;
+  logic [TmemBanks-1:0] op_banks;
+  logic [TmemBanks-1:0] op_take;
+
+  always_comb begin
+    aged_banks = '0;
+    for (int unsigned i = 0; i < NumLanes; i++) begin
+      if (lane_en[i] && lane_aged[i]) begin
+        aged_banks[lane_bank[i]] = 1'b1;
+      end
+    end
+  end
+
+  assign op_banks = op_req_i.valid ? op_req_i.bank_en : '0;
+  assign op_gnt_o = op_req_i.valid && ((op_banks & aged_banks) == '0);
+  assign op_take  = op_gnt_o ? op_banks : '0;
+
+  // LANE GRANTS
+  // Lane j outranks lane i on a shared bank when it is aged and i is not, or
+  // when both have the same age class and j comes first in the fixed order.
+  always_comb begin
+    for (int unsigned i = 0; i < NumLanes; i++) begin
+      lane_gnt[i] = lane_en[i] && !op_take[lane_bank[i]];
+      for (int unsigned j = 0; j < NumLanes; j++) begin
+        if (j != i && lane_en[j] && lane_bank[j] == lane_bank[i] &&
+            ((lane_aged[j] && !lane_aged[i]) || (lane_aged[j] == lane_aged[i] && j < i))) begin
+          lane_gnt[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign dma_wr_gnt_o = lane_gnt[PortDmaWrite*DmaLanes+:DmaLanes];
+  assign dma_rd_gnt_o = lane_gnt[PortDmaRead*DmaLanes+:DmaLanes];
+  assign epi_rd_gnt_o = lane_gnt[PortEpiRead*DmaLanes+:DmaLanes];
+
+  // BANK ACCESS
+  logic [TmemBanks-1:0] bank_req;
+  logic [TmemBanks-1:0] bank_we;
+  row_t [TmemBanks-1:0] bank_addr;
+  logic [TmemBanks-1:0][ChunkWidth-1:0] bank_wdata;
+  logic [TmemBanks-1:0][ChunkWidth-1:0] bank_rdata;
+
+  // The winner of a bank is unique, so the address and data are merged by OR.
+  always_comb begin
+    for (int unsigned b = 0; b < TmemBanks; b++) begin
+      bank_req[b] = op_take[b];
+      bank_we[b] = 1'b0;
+      bank_addr[b] = op_take[b] ? op_req_i.row[b] : '0;
+      bank_wdata[b] = '0;
+      for (int unsigned i = 0; i < NumLanes; i++) begin
+        if (lane_gnt[i] && lane_bank[i] == bank_t'(b)) begin
+          bank_req[b]  = 1'b1;
+          bank_addr[b] = bank_addr[b] | lane_row[i];
+        end
+      end
+      for (int unsigned l = 0; l < DmaLanes; l++) begin
+        if (dma_wr_gnt_o[l] && dma_wr_req_i.bank[l] == bank_t'(b)) begin
+          bank_we[b] = 1'b1;
+          bank_wdata[b] = bank_wdata[b] | dma_wr_req_i.data[l];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < TmemBanks; b++) begin : g_bank
+    ywm_ram_1p #(
+        .Words(TmemBankRows),
+        .Width(ChunkWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(bank_wdata[b]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // READ PIPELINE
+  logic [TmemBanks-1:0] bank_read_q;
+  logic [TmemBanks-1:0][ChunkWidth-1:0] rdata_q;
+  logic [1:0] op_valid_q;
+  logic [DmaLanes-1:0] dma_rd_valid_s1_q, dma_rd_valid_s2_q;
+  logic [DmaLanes-1:0] epi_rd_valid_s1_q, epi_rd_valid_s2_q;
+  bank_t [DmaLanes-1:0] dma_rd_bank_s1_q, dma_rd_bank_s2_q;
+  bank_t [DmaLanes-1:0] epi_rd_bank_s1_q, epi_rd_bank_s2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= '0;
+      dma_rd_valid_s1_q <= '0;
+      dma_rd_valid_s2_q <= '0;
+      epi_rd_valid_s1_q <= '0;
+      epi_rd_valid_s2_q <= '0;
+    end else begin
+      op_valid_q <= {op_valid_q[0], op_gnt_o};
+      dma_rd_valid_s1_q <= dma_rd_gnt_o;
+      dma_rd_valid_s2_q <= dma_rd_valid_s1_q;
+      epi_rd_valid_s1_q <= epi_rd_gnt_o;
+      epi_rd_valid_s2_q <= epi_rd_valid_s1_q;
+    end
+  end
+
+  // Bank numbers and the read enables only qualify data, so they carry no reset.
+  always_ff @(posedge clk_i) begin
+    bank_read_q <= bank_req & ~bank_we;
+    dma_rd_bank_s1_q <= dma_rd_req_i.bank;
+    dma_rd_bank_s2_q <= dma_rd_bank_s1_q;
+    epi_rd_bank_s1_q <= epi_rd_req_i.bank;
+    epi_rd_bank_s2_q <= epi_rd_bank_s1_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < TmemBanks; b++) begin
+      if (bank_read_q[b]) begin
+        rdata_q[b] <= bank_rdata[b];
+      end
+    end
+  end
+
+  // RESPONSES
+  assign op_rsp_o.valid = op_valid_q[1];
+  assign op_rsp_o.data  = rdata_q;
+
+  always_comb begin
+    for (int unsigned l = 0; l < DmaLanes; l++) begin
+      dma_rd_rsp_o.valid[l] = dma_rd_valid_s2_q[l];
+      dma_rd_rsp_o.data[l]  = rdata_q[dma_rd_bank_s2_q[l]];
+      epi_rd_rsp_o.valid[l] = epi_rd_valid_s2_q[l];
+      epi_rd_rsp_o.data[l]  = rdata_q[epi_rd_bank_s2_q[l]];
+    end
+  end
+
+  // CHECKS
+`ifdef YWM_ASSERTS_ON
+  logic [TmemBanks-1:0] bank_multi_grant;
+
+  always_comb begin
+    for (int unsigned b = 0; b < TmemBanks; b++) begin
+      automatic int unsigned owners = op_take[b] ? 1 : 0;
+      for (int unsigned i = 0; i < NumLanes; i++) begin
+        if (lane_gnt[i] && lane_bank[i] == bank_t'(b)) begin
+          owners++;
+        end
+      end
+      bank_multi_grant[b] = (owners > 1);
+    end
+  end
+`endif
+
+  `YWM_ASSERT(one_winner_per_bank, bank_multi_grant == '0)
+  `YWM_ASSERT(op_all_or_nothing, op_gnt_o |-> (op_req_i.bank_en & ~op_take) == '0)
+  `YWM_ASSERT(op_gnt_needs_valid, op_gnt_o |-> op_req_i.valid)
+  `YWM_ASSERT(op_read_returns, op_gnt_o |-> ##2 op_rsp_o.valid)
+  `YWM_ASSERT(op_read_once, !op_gnt_o |-> ##2 !op_rsp_o.valid)
+  `YWM_ASSERT(dma_wr_gnt_needs_en, (dma_wr_gnt_o & ~dma_wr_req_i.en) == '0)
+  `YWM_ASSERT(dma_rd_gnt_needs_en, (dma_rd_gnt_o & ~dma_rd_req_i.en) == '0)
+  `YWM_ASSERT(epi_rd_gnt_needs_en, (epi_rd_gnt_o & ~epi_rd_req_i.en) == '0)
+  `YWM_ASSERT_KNOWN(op_valid_known, op_req_i.valid)
+  `YWM_ASSERT_KNOWN(lane_en_known, lane_en)
+
+  for (genvar l = 0; l < DmaLanes; l++) begin : g_lane_checks
+    `YWM_ASSERT(dma_rd_returns, dma_rd_gnt_o[l] |-> ##2 dma_rd_rsp_o.valid[l])
+    `YWM_ASSERT(dma_rd_once, !dma_rd_gnt_o[l] |-> ##2 !dma_rd_rsp_o.valid[l])
+    `YWM_ASSERT(epi_rd_returns, epi_rd_gnt_o[l] |-> ##2 epi_rd_rsp_o.valid[l])
+    `YWM_ASSERT(epi_rd_once, !epi_rd_gnt_o[l] |-> ##2 !epi_rd_rsp_o.valid[l])
+    `YWM_ASSERT_HANDSHAKE(dma_wr_lane, dma_wr_req_i.en[l], dma_wr_gnt_o[l], {
+                          dma_wr_req_i.bank[l], dma_wr_req_i.row[l], dma_wr_req_i.data[l]})
+    `YWM_ASSERT_HANDSHAKE(dma_rd_lane, dma_rd_req_i.en[l], dma_rd_gnt_o[l], {
+                          dma_rd_req_i.bank[l], dma_rd_req_i.row[l]})
+    `YWM_ASSERT_HANDSHAKE(epi_rd_lane, epi_rd_req_i.en[l], epi_rd_gnt_o[l], {
+                          epi_rd_req_i.bank[l], epi_rd_req_i.row[l]})
+  end
+
+endmodule

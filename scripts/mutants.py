@@ -1,0 +1,334 @@
+#!/usr/bin/env python3
+"""Mutation testing: draw one-line RTL faults into a table, then run each on a copy of the tree."""
+
+import argparse
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[1]
+TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+NOT_UNITS = {"pkg", "common", "include", "lint"}
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
+HEADER = (
+    "# Deliberate one-line faults in the RTL for mutation testing. scripts/mutants.py applies\n"
+    "# each one to a copy of the repository and never to this tree. Rows are only added; a row\n"
+    "# leaves only when its mutant does not build or its line is gone.\n"
+)
+KILLED = "killed"
+
+# LINE SELECTION
+SKIP_START = re.compile(
+    r"^\s*(//|`|\.|module\b|endmodule\b|import\b|input\b|output\b|parameter\b|localparam\b|"
+    r"typedef\b|logic\b|bit\b|int\b|genvar\b|for\b|function\b|return\b|automatic\b|\)|\(|#)")
+STATEMENT = re.compile(r"(<=|[^=!<>]=[^=])|^\s*(end else )?if \(|^\s*(unique |priority )?case \(")
+RESET_TEST = re.compile(r"if \(!rst_n")
+CONTROL = re.compile(
+    r"\b(if|case)\b|\?|valid|ready|gnt|grant|req|_en\b|\ben\b|state|count|ptr|age|busy|done|"
+    r"full|empty|last|abort|err|halt|wait|flush|stall|hold|credit|tag|slot|phase|pending|sel|"
+    r"rst|first|issue|retire|dispatch|aged")
+
+# OPERATORS (name, pattern, replacement); each changes the first match on the line
+OPERATORS = [
+    ("eq_to_ne", re.compile(r"=="), "!="),
+    ("ne_to_eq", re.compile(r"!="), "=="),
+    ("lt_to_le", re.compile(r"(?<=\s)<(?=\s)"), "<="),
+    ("gt_to_ge", re.compile(r"(?<=\s)>(?=\s)"), ">="),
+    ("plus_to_minus", re.compile(r"(?<=\s)\+(?=\s)"), "-"),
+    ("minus_to_plus", re.compile(r"(?<=\s)-(?=\s)"), "+"),
+    ("land_to_lor", re.compile(r"&&"), "||"),
+    ("lor_to_land", re.compile(r"\|\|"), "&&"),
+    ("and_to_or", re.compile(r"(?<=\s)&(?=\s)"), "|"),
+    ("or_to_and", re.compile(r"(?<=\s)\|(?=\s)"), "&"),
+    ("reset_flip", re.compile(r"(?<=<= )'0(?=;)"), "'1"),
+    ("bit_flip", re.compile(r"1'b([01])"), None),
+    ("const_plus_one", re.compile(r"(\d+)'d(\d+)"), None),
+    ("invert_condition", re.compile(r"\bif \((.*)\) begin"), None),
+]
+
+
+def mutate(code, operator):
+    """Return code with one fault of the operator, or None where it does not apply."""
+    name, pattern, replacement = operator
+    match = pattern.search(code)
+    if match is None:
+        return None
+    if name == "bit_flip":
+        new = "1'b1" if match.group(1) == "0" else "1'b0"
+    elif name == "const_plus_one":
+        width, value = int(match.group(1)), int(match.group(2)) + 1
+        if value >= 1 << width:
+            return None
+        new = f"{width}'d{value}"
+    elif name == "invert_condition":
+        new = f"if (!({match.group(1)})) begin"
+    else:
+        new = replacement
+    return code[:match.start()] + new + code[match.end():]
+
+
+def units(root):
+    return sorted(p.name for p in (root / "rtl").iterdir() if p.is_dir() and p.name not in NOT_UNITS)
+
+
+def candidate_lines(root, unit_names):
+    """Yield (unit, file, line number, text, is control) for every line a fault can go on."""
+    for unit in unit_names:
+        for path in sorted((root / "rtl" / unit).glob("*.sv")):
+            if path.name.endswith("_pkg.sv"):
+                continue
+            in_checks = False
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                stripped = text.strip()
+                if stripped.startswith("`ifdef YWM_ASSERTS_ON"):
+                    in_checks = True
+                if in_checks:
+                    in_checks = not stripped.startswith("`endif")
+                    continue
+                code = text.split("//")[0]
+                if SKIP_START.match(code) or not STATEMENT.search(code) or RESET_TEST.search(code):
+                    continue
+                if not any(mutate(code, op) for op in OPERATORS):
+                    continue
+                yield unit, str(path.relative_to(root)), number, text, bool(CONTROL.search(code))
+
+
+def catching_test(root, unit):
+    unit_dir = root / "dv" / "unit" / unit
+    tests = sorted(unit_dir.glob("test_*.py")) if unit_dir.is_dir() else []
+    return str(tests[0].relative_to(root)) if tests else "dv/top"
+
+
+# TABLE
+
+
+def read_table(path):
+    rows = []
+    if path.exists():
+        for text in path.read_text().splitlines():
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.split("\t")
+            if fields[0] == "id":
+                continue
+            if len(fields) != len(COLUMNS):
+                raise SystemExit(f"{path}: malformed row: {text}")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(path, rows):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    lines = [HEADER + "\t".join(COLUMNS)]
+    lines += ["\t".join(str(row[c]) for c in COLUMNS) for row in rows]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def shuf(items, count, seed):
+    """Draw count items with shuf, fed a byte stream fixed by the seed."""
+    if count <= 0 or not items:
+        return []
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(random.Random(seed).randbytes(1 << 16))
+        source.flush()
+        result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
+                                input="\n".join(items) + "\n", capture_output=True, text=True,
+                                check=True)
+    return result.stdout.splitlines()
+
+
+def draw(args):
+    rows = read_table(args.table)
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    unit_names = args.units or units(REPO)
+    pool = {True: [], False: []}
+    texts = {}
+    for unit, file, number, text, control in candidate_lines(REPO, unit_names):
+        if (file, number) in taken:
+            continue
+        key = f"{file}:{number}"
+        pool[control].append(key)
+        texts[key] = (unit, file, number, text)
+    # Half in control logic; a short class is topped up from the other.
+    control = shuf(pool[True], (args.count + 1) // 2, args.seed)
+    data = shuf(pool[False], args.count - len(control), args.seed + 1)
+    if len(control) + len(data) < args.count:
+        rest = [k for k in pool[True] if k not in control]
+        control += shuf(rest, args.count - len(control) - len(data), args.seed + 2)
+    picked = control + data
+    if len(picked) < args.count:
+        raise SystemExit(f"only {len(picked)} candidate lines for {args.count} mutants")
+    print(f"{len(control)} control and {len(data)} datapath lines drawn")
+
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    rng = random.Random(args.seed)
+    for key in picked:
+        unit, file, number, text = texts[key]
+        code, _, comment = text.partition("//")
+        options = [m for m in (mutate(code, op) for op in OPERATORS) if m]
+        new = rng.choice(options) + ("//" + comment if comment else "")
+        rows.append({"id": next_id, "unit": unit, "file": file, "line": number,
+                     "old": text.strip(), "new": new.strip(), "test": catching_test(REPO, unit),
+                     "status": "new"})
+        next_id += 1
+    write_table(args.table, rows)
+    print(f"{len(picked)} mutants added to {args.table}")
+    return 0
+
+
+# RUN
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    ignore = shutil.ignore_patterns(".git", "build", "__pycache__", ".pytest_cache")
+    shutil.copytree(REPO, target, ignore=ignore)
+
+
+def locate(lines, row):
+    """Return the index of the row's line in the file, following it if it moved."""
+    number = int(row["line"]) - 1
+    if 0 <= number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def lint_unit(copy, unit, env):
+    unit_list = f"rtl/{unit}/ywm_{unit}.f"
+    if not (copy / unit_list).exists():
+        unit_list = "rtl/ywm_top.f"
+    filelists = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", unit_list]
+    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+    for filelist in filelists:
+        command += ["-f", filelist]
+    return subprocess.run(command, cwd=copy, env=env, capture_output=True, text=True).returncode == 0
+
+
+def run_test(copy, test, env, timeout):
+    """Return ('pass' | 'fail' | 'timeout' | 'error', seconds)."""
+    start = time.monotonic()
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test]
+    try:
+        result = subprocess.run(command, cwd=copy, env=env, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout", time.monotonic() - start
+    outcome = {0: "pass", 1: "fail"}.get(result.returncode, "error")
+    return outcome, time.monotonic() - start
+
+
+def run_worker(worker, jobs, timeout):
+    copy = worker["copy"]
+    env = dict(os.environ, YWM_BUILD=str(copy / "build"), TMPDIR="/tmp")
+    results = []
+    for row in jobs:
+        path = copy / row["file"]
+        if not path.exists():
+            results.append((row, "gone"))
+            continue
+        original = path.read_text()
+        lines = original.splitlines()
+        index = locate(lines, row)
+        if index is None:
+            results.append((row, "gone"))
+            continue
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"]
+        path.write_text("\n".join(lines) + "\n")
+        try:
+            if not lint_unit(copy, row["unit"], env):
+                status = "no-build"
+            else:
+                outcome, _ = run_test(copy, row["test"], env, timeout[row["test"]])
+                status = {"fail": KILLED, "pass": "survived"}.get(outcome, outcome)
+        finally:
+            path.write_text(original)
+        print(f"mutant {row['id']} ({row['file']}:{row['line']}): {status}", flush=True)
+        results.append((row, status))
+    return results
+
+
+def run(args):
+    rows = read_table(args.table)
+    selected = [r for r in rows if (not args.units or r["unit"] in args.units)
+                and (not args.ids or int(r["id"]) in args.ids)]
+    if not selected:
+        print("no mutants selected")
+        return 1
+    work = Path(os.environ.get("YWM_BUILD", REPO / "build")) / "mutants"
+    workers = [{"copy": work / f"copy{i}"} for i in range(max(1, min(args.jobs, len(selected))))]
+    for worker in workers:
+        copy_tree(worker["copy"])
+
+    # Every catching test must pass on the unchanged copy before a failure can count as a kill.
+    timeout, broken = {}, set()
+    env = dict(os.environ, YWM_BUILD=str(workers[0]["copy"] / "build"), TMPDIR="/tmp")
+    for test in sorted({r["test"] for r in selected}):
+        if not (workers[0]["copy"] / test).exists():
+            broken.add(test)
+            print(f"baseline {test}: missing")
+            continue
+        outcome, seconds = run_test(workers[0]["copy"], test, env, args.timeout)
+        print(f"baseline {test}: {outcome} in {seconds:.0f} s", flush=True)
+        if outcome != "pass":
+            broken.add(test)
+        timeout[test] = min(args.timeout, max(120.0, 5 * seconds))
+
+    runnable = [r for r in selected if r["test"] not in broken]
+    for row in selected:
+        if row["test"] in broken:
+            row["status"] = "error"
+    shares = [runnable[i::len(workers)] for i in range(len(workers))]
+    with ThreadPoolExecutor(max_workers=len(workers)) as pool:
+        for results in pool.map(lambda pair: run_worker(pair[0], pair[1], timeout),
+                                zip(workers, shares)):
+            for row, status in results:
+                row["status"] = status
+    write_table(args.table, rows)
+
+    counts = {}
+    for row in selected:
+        counts[row["status"]] = counts.get(row["status"], 0) + 1
+    print(", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    return 0 if counts.get(KILLED, 0) == len(selected) else 1
+
+
+def prune(args):
+    rows = read_table(args.table)
+    kept = [r for r in rows if r["status"] not in ("no-build", "gone")]
+    for row in rows:
+        if row not in kept:
+            print(f"removed mutant {row['id']} ({row['status']})")
+    write_table(args.table, kept)
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, default=TABLE)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="add rows for newly drawn lines")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--units", nargs="*")
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = commands.add_parser("run", help="run mutants on copies and record the outcome")
+    run_parser.add_argument("--units", nargs="*")
+    run_parser.add_argument("--ids", type=int, nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--timeout", type=float, default=1800.0)
+    commands.add_parser("prune", help="remove rows that do not build or whose line is gone")
+    args = parser.parse_args()
+    return {"draw": draw, "run": run, "prune": prune}[args.command](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
