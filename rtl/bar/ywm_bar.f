@@ -1,0 +1,1 @@
+rtl/bar/ywm_bar.sv

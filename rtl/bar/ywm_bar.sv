@@ -1,0 +1,167 @@
+// Transaction barriers with same-cycle arrivals from the three queues.
+module ywm_bar
+  import ywm_pkg::*;
+#(
+    parameter int unsigned Barriers = NumBarriers  // reduced only for formal runs
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  bar_init_t                     init_i,
+    input  bar_arrive_t [  NumQueues-1:0] arrive_i,
+    output err_e        [  NumQueues-1:0] arrive_err_o,
+    output logic        [NumBarriers-1:0] phase_o,
+    input  logic        [   BarWidth-1:0] select_i,
+    output bar_status_t                   status_o
+);
+
+  `include "ywm_assert.svh"
+
+  `YWM_STATIC_ASSERT(barriers_in_range, Barriers >= 1 && Barriers <= NumBarriers)
+
+  typedef struct packed {
+    logic phase;
+    logic initialized;
+    logic [15:0] arrivals_left;
+    logic [31:0] bytes_left;
+    logic [15:0] arrivals_reload;
+    logic [31:0] bytes_reload;
+  } bar_state_t;
+
+  bar_state_t [Barriers-1:0] state_q;
+  bar_state_t [Barriers-1:0] state_d;
+
+  // INIT APPLIED FIRST
+  bar_state_t [Barriers-1:0] after_init;
+
+  always_comb begin
+    for (int b = 0; b < Barriers; b++) begin
+      after_init[b] = state_q[b];
+      if (init_i.valid && 32'(init_i.bar) == b) begin
+        after_init[b].phase = 1'b0;
+        after_init[b].initialized = 1'b1;
+        after_init[b].arrivals_left = init_i.arrivals;
+        after_init[b].bytes_left = init_i.bytes;
+        after_init[b].arrivals_reload = init_i.arrivals;
+        after_init[b].bytes_reload = init_i.bytes;
+      end
+    end
+  end
+
+  // ARRIVALS IN QUEUE ORDER
+  // Arrival k sees the state left by the earlier arrivals of this cycle on
+  // the same barrier, so the three updates are chained rather than merged.
+  bar_state_t [NumQueues-1:0] seen;
+  bar_state_t [NumQueues-1:0] next;
+  err_e [NumQueues-1:0] arrive_err;
+  logic [NumQueues-1:0] in_range;
+
+  always_comb begin
+    bar_state_t [NumQueues-1:0] seen_l;
+    bar_state_t [NumQueues-1:0] next_l;
+    seen_l = '0;
+    next_l = '0;
+    for (int k = 0; k < NumQueues; k++) begin
+      in_range[k] = 32'(arrive_i[k].bar) < Barriers;
+      for (int b = 0; b < Barriers; b++) begin
+        if (32'(arrive_i[k].bar) == b) seen_l[k] = after_init[b];
+      end
+      for (int j = 0; j < k; j++) begin
+        if (arrive_i[j].valid && arrive_i[j].bar == arrive_i[k].bar) seen_l[k] = next_l[j];
+      end
+
+      next_l[k] = seen_l[k];
+      arrive_err[k] = ERR_NONE;
+      if (arrive_i[k].valid) begin
+        if (!seen_l[k].initialized || !in_range[k]) begin
+          arrive_err[k] = ERR_BAR_UNINIT;
+        end else if (seen_l[k].arrivals_left == '0) begin
+          arrive_err[k] = ERR_BAR_COUNT;
+        end else if (arrive_i[k].bytes > seen_l[k].bytes_left) begin
+          arrive_err[k] = ERR_BAR_BYTES;
+        end else begin
+          next_l[k].arrivals_left = seen_l[k].arrivals_left - 16'd1;
+          next_l[k].bytes_left = seen_l[k].bytes_left - arrive_i[k].bytes;
+          if (next_l[k].arrivals_left == '0 && next_l[k].bytes_left == '0) begin
+            next_l[k].phase = !seen_l[k].phase;
+            next_l[k].arrivals_left = seen_l[k].arrivals_reload;
+            next_l[k].bytes_left = seen_l[k].bytes_reload;
+          end
+        end
+      end
+    end
+    seen = seen_l;
+    next = next_l;
+  end
+
+  assign arrive_err_o = arrive_err;
+
+  // STATE UPDATE
+  always_comb begin
+    state_d = after_init;
+    for (int k = 0; k < NumQueues; k++) begin
+      for (int b = 0; b < Barriers; b++) begin
+        if (arrive_i[k].valid && 32'(arrive_i[k].bar) == b) state_d[b] = next[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    phase_o = '0;
+    for (int b = 0; b < Barriers; b++) phase_o[b] = state_q[b].phase;
+  end
+
+  always_comb begin
+    status_o = '0;
+    for (int b = 0; b < Barriers; b++) begin
+      if (32'(select_i) == b) begin
+        status_o.phase = state_q[b].phase;
+        status_o.initialized = state_q[b].initialized;
+        status_o.arrivals_left = state_q[b].arrivals_left;
+        status_o.bytes_left = state_q[b].bytes_left;
+        status_o.arrivals_reload = state_q[b].arrivals_reload;
+        status_o.bytes_reload = state_q[b].bytes_reload;
+      end
+    end
+  end
+
+  // CHECKS
+  for (genvar k = 0; k < NumQueues; k++) begin : g_arrive_checks
+    `YWM_ASSERT(arrive_known, arrive_i[k].valid |-> !$isunknown(arrive_i[k].bar))
+    `YWM_ASSERT(no_error_when_idle, !arrive_i[k].valid |-> arrive_err[k] == ERR_NONE)
+  end
+
+  for (genvar b = 0; b < Barriers; b++) begin : g_state_checks
+    logic completed;  // an arrival of this cycle met both counts
+    always_comb begin
+      completed = 1'b0;
+      for (int k = 0; k < NumQueues; k++) begin
+        if (arrive_i[k].valid && 32'(arrive_i[k].bar) == b && arrive_err[k] == ERR_NONE &&
+            next[k].phase != seen[k].phase) begin
+          completed = 1'b1;
+        end
+      end
+    end
+
+    `YWM_ASSERT(uninit_is_idle,
+                !state_q[b].initialized |-> state_q[b].phase == 1'b0 &&
+                state_q[b].arrivals_left == '0 && state_q[b].bytes_left == '0)
+    `YWM_ASSERT(arrivals_within_reload,
+                state_q[b].initialized |-> state_q[b].arrivals_left <= state_q[b].arrivals_reload)
+    `YWM_ASSERT(bytes_within_reload,
+                state_q[b].initialized |-> state_q[b].bytes_left <= state_q[b].bytes_reload)
+    `YWM_ASSERT(phase_flips_on_completion,
+                state_d[b].phase != state_q[b].phase |->
+                completed || (init_i.valid && 32'(init_i.bar) == b))
+    `YWM_ASSERT(never_uninitialized_again, state_q[b].initialized |=> state_q[b].initialized)
+  end
+
+endmodule

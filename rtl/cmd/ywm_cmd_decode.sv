@@ -1,0 +1,342 @@
+// Command validation pipeline ahead of the dispatch stage of one queue.
+module ywm_cmd_decode
+  import ywm_pkg::*;
+#(
+    parameter bit EnSparse = 1'b1,
+    parameter bit EnFp4 = 1'b1,
+    parameter bit EnFp8Out = 1'b1
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  cmd_t         stage1_cmd_i,
+    input  logic         stage2_en_i,
+    input  cmd_t         stage2_cmd_i,
+    input  logic         stage3_en_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cmd_t         stage3_cmd_i,  // payload only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         head_en_i,
+    output err_e         pre_err_o,     // final unless the command needs a tensor entry
+    output logic   [2:0] copy_align_o,  // box misaligned, per element size code
+    output logic         copy_box_o,
+    output logic   [2:0] copy_range_o,  // tmem range exceeded, per element size code
+    output esize_e       acc_esize_o,   // element size the output format needs
+    output logic         acc_format_o,
+    output logic         acc_shape_o,
+    output logic         acc_feature_o
+);
+
+  `include "ywm_assert.svh"
+
+  localparam int unsigned SpanWidth = 32;
+  localparam logic [SpanWidth-1:0] TmemChunks = SpanWidth'(TmemBytes / ChunkBytes);
+  localparam logic [15:0] SizeSaturation = 16'h8000;
+
+  // Element size shift of a format, as log2 of bits over 128.
+  function automatic logic [2:0] chunk_shift(input fmt_e fmt);
+    unique case (fmt)
+      FMT_FP16, FMT_BF16: return 3'd3;
+      FMT_TF32: return 3'd2;
+      FMT_FP4: return 3'd5;
+      default: return 3'd4;
+    endcase
+  endfunction
+
+  // log2 of the K slice of a format.
+  function automatic logic [2:0] slice_shift(input fmt_e fmt);
+    unique case (fmt)
+      FMT_FP16, FMT_BF16: return 3'd4;
+      FMT_TF32: return 3'd3;
+      FMT_FP4: return 3'd6;
+      default: return 3'd5;
+    endcase
+  endfunction
+
+  function automatic logic conflict_free(input tmem_desc_t desc,
+                                         input logic [ChunkAddrWidth:0] row_chunks);
+    logic pow2_ok;
+    logic wide_ok;
+    pow2_ok = 1'b0;
+    for (int j = 1; j <= 6; j++) begin
+      if (32'(desc.stride) == (32'd1 << j) && 32'(desc.swizzle) == j &&
+          (32'(desc.base) & ((32'd1 << j) - 1)) == 0) begin
+        pow2_ok = 1'b1;
+      end
+    end
+    wide_ok = desc.stride[5:0] == '0 && desc.stride[6] && desc.swizzle == SWZ_64;
+    return (pow2_ok || wide_ok) && (row_chunks <= {1'b0, desc.stride});
+  endfunction
+
+  // STAGE 1: HEADER, FLAGS, FIRST PRODUCTS
+  // Payload views: each check reads only the fields of its own command kind.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_hdr_t hdr1;
+  copy_payload_t copy1;
+  mma_payload_t mma1;
+  store_acc_payload_t acc1;
+  bar_init_payload_t init1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign hdr1  = stage1_cmd_i.hdr;
+  assign copy1 = copy_payload_t'(stage1_cmd_i.payload);
+  assign mma1  = mma_payload_t'(stage1_cmd_i.payload);
+  assign acc1  = store_acc_payload_t'(stage1_cmd_i.payload);
+  assign init1 = bar_init_payload_t'(stage1_cmd_i.payload);
+
+  err_e hdr_err1;
+  logic known1;
+  logic by_qsel1;
+
+  always_comb begin
+    known1 = hdr1.opcode inside {OP_NOP, OP_LOAD, OP_TENSOR, OP_MMA, OP_STORE, OP_STORE_ACC,
+                                 OP_BARRIER_INIT};
+    by_qsel1 = !known1 || hdr1.opcode inside {OP_NOP, OP_TENSOR, OP_BARRIER_INIT};
+    if (!known1) begin
+      hdr_err1 = ERR_OPCODE;
+    end else if (by_qsel1 && hdr1.qsel == Q_RSVD) begin
+      hdr_err1 = ERR_QUEUE;
+    end else if (hdr1.opcode == OP_TENSOR && hdr1.qsel == Q_MMA) begin
+      hdr_err1 = ERR_QUEUE;
+    end else begin
+      hdr_err1 = ERR_NONE;
+    end
+  end
+
+  // copy box rows and stride products, saturated above the tmem size
+  logic [23:0] size12_full;
+  logic [25:0] size3_stride_full;
+  logic [15:0] size12_sat;
+  logic [15:0] size3_stride_sat;
+
+  assign size12_full = copy1.box_size[1] * copy1.box_size[2];
+  assign size3_stride_full = copy1.box_size[3] * copy1.tmem.stride;
+  assign size12_sat = (size12_full > 24'(SizeSaturation)) ? SizeSaturation : size12_full[15:0];
+  assign size3_stride_sat = (size3_stride_full > 26'(SizeSaturation)) ? SizeSaturation :
+      size3_stride_full[15:0];
+
+  // MMA shape and format
+  logic mma_format_bad1;
+  logic mma_k_bad1;
+  logic mma_n_bad1;
+  logic mma_feature_bad1;
+  logic [2:0] k_shift1;
+  logic [21:0] b_span1;
+
+  always_comb begin
+    mma_format_bad1 = mma1.a_fmt == FMT_RSVD || mma1.b_fmt == FMT_RSVD ||
+        !(mma1.a_fmt == mma1.b_fmt ||
+          (mma1.a_fmt == FMT_E4M3 && mma1.b_fmt == FMT_E5M2) ||
+          (mma1.a_fmt == FMT_E5M2 && mma1.b_fmt == FMT_E4M3));
+    k_shift1 = slice_shift(mma1.a_fmt) + 3'(mma1.sparse);
+    mma_k_bad1 = mma1.k == '0 || (mma1.k & ((16'd1 << k_shift1) - 16'd1)) != '0;
+    mma_n_bad1 = ({1'b0, mma1.col_block} + {1'b0, mma1.n_blocks_m1}) > 6'd31;
+    mma_feature_bad1 = (mma1.sparse && !EnSparse) ||
+        ((mma1.a_fmt == FMT_FP4 || mma1.b_fmt == FMT_FP4) && !EnFp4);
+    b_span1 = {mma1.n_blocks_m1, 3'b111} * mma1.b.stride;
+  end
+
+  // STORE_ACC output format
+  logic   acc_format1;
+  logic   acc_feature1;
+  esize_e acc_esize1;
+
+  always_comb begin
+    acc_format1  = 1'b0;
+    acc_feature1 = 1'b0;
+    unique case (acc1.out_fmt)
+      OUT_RAW, OUT_FP32:  acc_esize1 = ESZ_4;
+      OUT_FP16, OUT_BF16: acc_esize1 = ESZ_2;
+      OUT_E4M3, OUT_E5M2: begin
+        acc_esize1   = ESZ_1;
+        acc_feature1 = !EnFp8Out;
+      end
+      default: begin
+        acc_esize1  = ESZ_4;
+        acc_format1 = 1'b1;
+      end
+    endcase
+  end
+
+  // STAGE 2 REGISTERS
+  err_e hdr_err2_q;
+  logic [15:0] size12_q;
+  logic [15:0] size3_stride_q;
+  logic mma_format_bad2_q;
+  logic mma_k_bad2_q;
+  logic mma_n_bad2_q;
+  logic mma_feature_bad2_q;
+  logic [21:0] b_span2_q;
+  logic acc_format2_q;
+  logic acc_feature2_q;
+  esize_e acc_esize2_q;
+  logic init_bad2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_err2_q <= ERR_NONE;
+      size12_q <= '0;
+      size3_stride_q <= '0;
+      mma_format_bad2_q <= 1'b0;
+      mma_k_bad2_q <= 1'b0;
+      mma_n_bad2_q <= 1'b0;
+      mma_feature_bad2_q <= 1'b0;
+      b_span2_q <= '0;
+      acc_format2_q <= 1'b0;
+      acc_feature2_q <= 1'b0;
+      acc_esize2_q <= ESZ_1;
+      init_bad2_q <= 1'b0;
+    end else if (stage2_en_i) begin
+      hdr_err2_q <= hdr_err1;
+      size12_q <= size12_sat;
+      size3_stride_q <= size3_stride_sat;
+      mma_format_bad2_q <= mma_format_bad1;
+      mma_k_bad2_q <= mma_k_bad1;
+      mma_n_bad2_q <= mma_n_bad1;
+      mma_feature_bad2_q <= mma_feature_bad1;
+      b_span2_q <= b_span1;
+      acc_format2_q <= acc_format1;
+      acc_feature2_q <= acc_feature1;
+      acc_esize2_q <= acc_esize1;
+      init_bad2_q <= init1.arrivals == '0;
+    end
+  end
+
+  // STAGE 2: SPANS AND TMEM ENDS
+  /* verilator lint_off UNUSEDSIGNAL */
+  copy_payload_t copy2;
+  mma_payload_t mma2;
+  store_acc_payload_t acc2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign copy2 = copy_payload_t'(stage2_cmd_i.payload);
+  assign mma2  = mma_payload_t'(stage2_cmd_i.payload);
+  assign acc2  = store_acc_payload_t'(stage2_cmd_i.payload);
+
+  logic [31:0] copy_prod2;
+  logic [ChunkAddrWidth:0] a_row_chunks2;
+  logic [ChunkAddrWidth:0] b_row_chunks2;
+  logic [SpanWidth-1:0] a_end2;
+  logic [SpanWidth-1:0] b_end2;
+  logic mma_range_bad2;
+  logic mma_conflict2;
+  logic [2:0] copy_align2;
+  logic copy_box2;
+
+  always_comb begin
+    copy_prod2 = size12_q * size3_stride_q;
+
+    a_row_chunks2 = 15'(mma2.k >> (chunk_shift(mma2.a_fmt) + 3'(mma2.sparse)));
+    b_row_chunks2 = 15'(mma2.k >> chunk_shift(mma2.b_fmt));
+    a_end2 = SpanWidth'(mma2.a.base) + (SpanWidth'(mma2.a.stride) << 6) -
+        SpanWidth'(mma2.a.stride) + SpanWidth'(a_row_chunks2);
+    b_end2 = SpanWidth'(mma2.b.base) + SpanWidth'(b_span2_q) + SpanWidth'(b_row_chunks2);
+    mma_range_bad2 = a_end2 > TmemChunks || b_end2 > TmemChunks;
+    mma_conflict2 = !conflict_free(mma2.a, a_row_chunks2) || !conflict_free(mma2.b, b_row_chunks2);
+
+    copy_align2[ESZ_1] = copy2.box_size[0][3:0] != '0 || copy2.box_start[0][3:0] != '0;
+    copy_align2[ESZ_2] = copy2.box_size[0][2:0] != '0 || copy2.box_start[0][2:0] != '0;
+    copy_align2[ESZ_4] = copy2.box_size[0][1:0] != '0 || copy2.box_start[0][1:0] != '0;
+    copy_box2 = 1'b0;
+    for (int d = 0; d < NumDims; d++) begin
+      if (copy2.box_size[d] == '0) copy_box2 = 1'b1;
+    end
+  end
+
+  err_e mma_err2;
+
+  always_comb begin
+    if (mma_format_bad2_q) mma_err2 = ERR_FORMAT;
+    else if (mma_k_bad2_q || mma_n_bad2_q) mma_err2 = ERR_SHAPE;
+    else if (mma_feature_bad2_q) mma_err2 = ERR_FEATURE;
+    else if (mma_range_bad2) mma_err2 = ERR_TMEM_RANGE;
+    else if (mma_conflict2) mma_err2 = ERR_ALIGN;
+    else mma_err2 = ERR_NONE;
+  end
+
+  err_e pre_err2;
+  logic acc_shape2;
+
+  always_comb begin
+    acc_shape2 = ({1'b0, acc2.col_block} + {1'b0, acc2.n_blocks_m1}) > 6'd31;
+    pre_err2   = hdr_err2_q;
+    if (hdr_err2_q == ERR_NONE) begin
+      if (stage2_cmd_i.hdr.opcode == OP_MMA) pre_err2 = mma_err2;
+      else if (stage2_cmd_i.hdr.opcode == OP_BARRIER_INIT && init_bad2_q) pre_err2 = ERR_BAR_INIT;
+    end
+  end
+
+  // STAGE 3 REGISTERS
+  err_e pre_err3_q;
+  logic [31:0] copy_prod3_q;
+  logic [2:0] copy_align3_q;
+  logic copy_box3_q;
+  esize_e acc_esize3_q;
+  logic acc_format3_q;
+  logic acc_shape3_q;
+  logic acc_feature3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_err3_q <= ERR_NONE;
+      copy_prod3_q <= '0;
+      copy_align3_q <= '0;
+      copy_box3_q <= 1'b0;
+      acc_esize3_q <= ESZ_1;
+      acc_format3_q <= 1'b0;
+      acc_shape3_q <= 1'b0;
+      acc_feature3_q <= 1'b0;
+    end else if (stage3_en_i) begin
+      pre_err3_q <= pre_err2;
+      copy_prod3_q <= copy_prod2;
+      copy_align3_q <= copy_align2;
+      copy_box3_q <= copy_box2;
+      acc_esize3_q <= acc_esize2_q;
+      acc_format3_q <= acc_format2_q;
+      acc_shape3_q <= acc_shape2;
+      acc_feature3_q <= acc_feature2_q;
+    end
+  end
+
+  // STAGE 3: COPY TMEM RANGE PER ELEMENT SIZE
+  /* verilator lint_off UNUSEDSIGNAL */
+  copy_payload_t copy3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] copy_range3;
+
+  assign copy3 = copy_payload_t'(stage3_cmd_i.payload);
+
+  always_comb begin
+    logic [SpanWidth-1:0] start_end;
+    logic [SpanWidth-1:0] limit;
+    start_end = SpanWidth'(copy3.tmem.base) + copy_prod3_q;
+    limit = TmemChunks + SpanWidth'(copy3.tmem.stride);
+    copy_range3 = '0;
+    copy_range3[ESZ_1] = start_end + SpanWidth'(copy3.box_size[0] >> 4) > limit;
+    copy_range3[ESZ_2] = start_end + SpanWidth'(copy3.box_size[0] >> 3) > limit;
+    copy_range3[ESZ_4] = start_end + SpanWidth'(copy3.box_size[0] >> 2) > limit;
+  end
+
+  // HEAD REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_err_o <= ERR_NONE;
+      copy_align_o <= '0;
+      copy_box_o <= 1'b0;
+      copy_range_o <= '0;
+      acc_esize_o <= ESZ_1;
+      acc_format_o <= 1'b0;
+      acc_shape_o <= 1'b0;
+      acc_feature_o <= 1'b0;
+    end else if (head_en_i) begin
+      pre_err_o <= pre_err3_q;
+      copy_align_o <= copy_align3_q;
+      copy_box_o <= copy_box3_q;
+      copy_range_o <= copy_range3;
+      acc_esize_o <= acc_esize3_q;
+      acc_format_o <= acc_format3_q;
+      acc_shape_o <= acc_shape3_q;
+      acc_feature_o <= acc_feature3_q;
+    end
+  end
+
+endmodule
