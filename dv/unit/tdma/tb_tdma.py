@@ -1,0 +1,801 @@
+"""Cocotb tests of the tile DMA and raw epilogue against the reference model."""
+
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+
+from tdma_axi import AxiMemory
+from tdma_model import (ERR, Box, Tensor, TmemDesc, expect_load, expect_store, expect_store_acc,
+                        load_req, store_req, swizzle_index, unpack_done)
+
+MEM_BASE = 0x12_3400_0000
+MEM_SIZE = 1 << 20
+WATCHDOG_CYCLES = 200_000
+SEED_OFFSET = int(os.environ.get("YWM_SEED_OFFSET", "0"))  # CI runs offset 0
+
+
+# ENVIRONMENT
+class Env:
+    def __init__(self, dut, seed, model=True, **axi_args):
+        self.dut = dut
+        seed += SEED_OFFSET
+        self.rng = random.Random(seed)
+        self.axi = AxiMemory(dut, MEM_BASE, MEM_SIZE, seed, **axi_args) if model else None
+        self.load_done = []
+        self.store_done = []
+        self.tmem_shadow = {}
+        self.real_tmem = hasattr(dut, "g_real")
+        if self.real_tmem:
+            banks = dut.g_real.u_tmem.g_bank
+            self.tmem_rows = [banks[b].u_ram.g_flops.mem_q for b in range(64)]
+
+    async def start(self, stall=True):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        cocotb.start_soon(self._watchdog())
+        for name in ("load_req_valid_i", "store_req_valid_i", "load_abort_i", "store_abort_i",
+                     "load_req_i", "store_req_i"):
+            getattr(dut, name).value = 0
+        dut.tmem_stall_en_i.value = int(stall)
+        dut.acc_stall_en_i.value = int(stall)
+        if self.axi:
+            self.axi.start(cocotb.start_soon)
+        await ClockCycles(dut.clk_i, 5)
+        dut.rst_ni.value = 1
+        await RisingEdge(dut.clk_i)
+        cocotb.start_soon(self._done_monitor())
+
+    async def _watchdog(self):
+        await ClockCycles(self.dut.clk_i, WATCHDOG_CYCLES)
+        raise AssertionError(f"watchdog: test still running after {WATCHDOG_CYCLES} cycles")
+
+    async def _done_monitor(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            await ReadOnly()
+            for port, log in ((self.dut.load_done_o, self.load_done),
+                              (self.dut.store_done_o, self.store_done)):
+                done = unpack_done(port.value)
+                if done["valid"]:
+                    log.append(done)
+
+    async def send(self, kind, request):
+        dut = self.dut
+        valid = getattr(dut, f"{kind}_req_valid_i")
+        ready = getattr(dut, f"{kind}_req_ready_o")
+        getattr(dut, f"{kind}_req_i").value = request
+        valid.value = 1
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(ready.value):
+                break
+        valid.value = 0
+
+    async def wait_done(self, kind, count, limit=100_000):
+        log = getattr(self, f"{kind}_done")
+        for _ in range(limit):
+            if len(log) >= count:
+                return
+            await RisingEdge(self.dut.clk_i)
+        raise AssertionError(f"{kind}: {len(log)} of {count} completions")
+
+    # TILE MEMORY BACKDOOR
+    def tmem_write_random(self, seed):
+        rng = random.Random(seed)
+        for index in range(16384):
+            word = rng.getrandbits(128)
+            self.tmem_handle(index).value = word
+            self.tmem_shadow[index] = word
+
+    def tmem_handle(self, index):
+        """Array entry of bank row index // 64, bank index % 64."""
+        if self.real_tmem:
+            return self.tmem_rows[index % 64][index // 64]
+        return self.dut.g_model.u_tmem.mem[index]
+
+    def tmem_word(self, index):
+        return int(self.tmem_handle(index).value)
+
+    def tmem_byte(self, addr, mode):
+        return (self.tmem_shadow[swizzle_index(addr >> 4, mode)] >> (8 * (addr & 15))) & 0xFF
+
+    def acc_write_random(self, seed):
+        rng = random.Random(seed)
+        self.acc_words = {}
+        for index in range(1024):
+            word = rng.getrandbits(1024)
+            self.dut.u_acc.mem[index].value = word
+            self.acc_words[index] = word
+
+    def acc_word(self, tile, row, col):
+        seg = self.acc_words[(tile * 64 + row) * 8 + col // 32]
+        return (seg >> (32 * (col % 32))) & 0xFFFFFFFF
+
+    def check_axi(self):
+        errors = self.axi.errors + self.axi.overlap_errors()
+        assert not errors, "\n".join(errors[:10])
+
+
+# RANDOM BOXES
+def random_tensor(rng, base, esize, contiguous=False):
+    """A 4-D tensor whose rows are whole 16-byte chunks."""
+    per_chunk = 16 // esize
+    extent0 = per_chunk * rng.randint(1, 12 if not contiguous else 8)
+    extent = [extent0, rng.randint(1, 6), rng.randint(1, 3), rng.randint(1, 2)]
+    row = extent0 * esize
+    stride1 = row if contiguous else row + 16 * rng.randint(0, 3)
+    stride2 = stride1 * extent[1] + (0 if contiguous else 16 * rng.randint(0, 2))
+    stride3 = stride2 * extent[2] + 16 * rng.randint(0, 2)
+    return Tensor(base, esize, extent, [0, stride1, stride2, stride3])
+
+
+def random_box(rng, tensor, whole_rows=False):
+    per_chunk = 16 // tensor.esize
+    if whole_rows:
+        start0, size0 = 0, tensor.extent[0]
+    else:
+        size0 = per_chunk * rng.randint(1, 10)
+        start0 = per_chunk * rng.randint(-size0 // per_chunk - 1, tensor.extent[0] // per_chunk + 1)
+    start, size = [start0], [size0]
+    for d in range(1, 4):
+        s = rng.randint(1, 4 if d == 1 else 2)
+        if whole_rows:
+            start.append(0)
+            size.append(min(tensor.extent[d], s) if d > 1 else tensor.extent[d])
+        else:
+            start.append(rng.randint(-s, tensor.extent[d]))
+            size.append(s)
+    return Box(start, size)
+
+
+def tensor_span(tensor):
+    last = [tensor.extent[d] - 1 for d in range(4)]
+    return tensor.addr(last) + tensor.esize - tensor.base
+
+
+def read_allowed(tensor, box):
+    allowed = set()
+    for _, coord in box.rows():
+        for e in range(box.size[0]):
+            c = [coord[0] + e] + coord[1:]
+            if tensor.inside(c):
+                a = tensor.addr(c)
+                allowed.update(range(a, a + tensor.esize))
+    return allowed
+
+
+class Planner:
+    """Places tensors in memory and boxes in tmem without overlap."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.mem_next = MEM_BASE + 0x40
+        self.tmem_next = 0
+
+    def tensor(self, esize, contiguous=False):
+        tensor = random_tensor(self.rng, self.mem_next, esize, contiguous)
+        self.mem_next += (tensor_span(tensor) + 0x7F) & ~0x3F
+        self.mem_next += 16 * self.rng.randint(0, 7)
+        return tensor
+
+    def tmem(self, box, esize, compact=False, mode=None):
+        chunks = box.size[0] * esize // 16
+        rows = box.size[1] * box.size[2] * box.size[3]
+        stride = chunks if compact else chunks + self.rng.randint(0, 2)
+        if self.tmem_next + rows * stride + chunks > 16384:
+            self.tmem_next = 0
+        desc = TmemDesc(self.tmem_next, stride, self.rng.randint(0, 6) if mode is None else mode)
+        self.tmem_next += rows * stride + chunks
+        return desc
+
+
+def check_tmem(env, expected):
+    """expected: {(array index, byte): value} in physical terms, so swizzle aliases resolve."""
+    bad = []
+    for (index, byte), value in expected.items():
+        got = (env.tmem_word(index) >> (8 * byte)) & 0xFF
+        if got != value:
+            bad.append(f"tmem word {index} byte {byte}: {got:#04x}, expected {value:#04x}")
+    assert not bad, f"{len(bad)} tmem bytes wrong: " + "; ".join(bad[:8])
+
+
+def physical(image, mode):
+    return {(swizzle_index(a >> 4, mode), a & 15): v for a, v in image.items()}
+
+
+def check_memory(env, expected, initial):
+    bad = []
+    for addr, value in expected.items():
+        got = int(env.axi.mem[addr - MEM_BASE])
+        if got != value:
+            bad.append(f"{addr:#x}: {got:#04x}, expected {value:#04x}")
+    changed = np.nonzero(env.axi.mem != initial)[0]
+    for offset in changed:
+        if MEM_BASE + int(offset) not in expected:
+            bad.append(f"{MEM_BASE + int(offset):#x} written outside every box")
+    assert not bad, f"{len(bad)} memory bytes wrong: " + "; ".join(bad[:8])
+
+
+# LOAD TESTS
+async def run_loads(env, count, esizes, contiguous_share=0.3, overlap=False):
+    rng = env.rng
+    plan = Planner(rng)
+    env.axi.fill_random(rng.getrandbits(32))
+    expected, commands = {}, []
+    for slot in range(count):
+        esize = rng.choice(esizes)
+        contiguous = rng.random() < contiguous_share
+        tensor = plan.tensor(esize, contiguous)
+        box = random_box(rng, tensor, whole_rows=contiguous)
+        if overlap and slot % 2 == 1:
+            tmem = commands[-1][3]
+            tmem = TmemDesc(tmem.base, max(tmem.stride, box.size[0] * esize // 16), tmem.swizzle)
+        else:
+            tmem = plan.tmem(box, esize, compact=contiguous)
+        env.axi.read_allowed |= read_allowed(tensor, box)
+        commands.append((slot, tensor, box, tmem))
+
+    for slot, tensor, box, tmem in commands:
+        image, nbytes = expect_load(env.axi.mem, MEM_BASE, tensor, box, tmem)
+        expected.update(physical(image, tmem.swizzle))
+        commands[slot] = (slot, tensor, box, tmem, nbytes)
+
+    for slot, tensor, box, tmem, _ in commands:
+        await env.send("load", load_req(slot % 32, tensor, box, tmem))
+    await env.wait_done("load", count)
+    await ClockCycles(env.dut.clk_i, 20)
+
+    assert len(env.load_done) == count, "extra load completions"
+    for done, (slot, _, _, _, nbytes) in zip(env.load_done, commands):
+        assert done["slot"] == slot % 32, f"done for slot {done['slot']}, expected {slot % 32}"
+        assert done["err"] == ERR["NONE"], f"slot {slot} error {done['err']}"
+        assert done["bytes"] == nbytes, f"slot {slot} bytes {done['bytes']}, expected {nbytes}"
+    try:
+        check_tmem(env, expected)
+    except AssertionError:
+        for slot, tensor, box, tmem, _ in commands:
+            env.dut._log.info(f"slot {slot}: base {tensor.base:#x} esize {tensor.esize} "
+                              f"extent {tensor.extent} stride {tensor.stride} box {box.start} "
+                              f"{box.size} tmem {tmem.base} {tmem.stride} {tmem.swizzle}")
+        raise
+    env.check_axi()
+    return commands
+
+
+@cocotb.test()
+async def load_edges_fp16(dut):
+    """FP16 4-D boxes with negative and past-the-end starts, several in flight."""
+    env = Env(dut, 11)
+    await env.start()
+    await run_loads(env, 24, [2])
+
+
+@cocotb.test()
+async def load_edges_all_sizes(dut):
+    """1-, 2- and 4-byte elements, merged and split rows, every swizzle mode."""
+    env = Env(dut, 12)
+    await env.start()
+    await run_loads(env, 32, [1, 2, 4], contiguous_share=0.4)
+
+
+@cocotb.test()
+async def load_merged_rows(dut):
+    """Contiguous tensors placed contiguously load as merged bursts."""
+    env = Env(dut, 13, read_latency=(20, 60))
+    await env.start()
+    commands = await run_loads(env, 8, [2], contiguous_share=1.0)
+    assert env.axi.max_reads_out > 1, f"only {env.axi.max_reads_out} reads in flight"
+    longest_row = max(box.size[0] * tensor.esize for _, tensor, box, _, _ in commands)
+    spans = [(length + 1) * 64 for _, length, size in env.axi.ar_log if size == 6]
+    assert max(spans) > longest_row, "no burst spans more than one row"
+
+
+@cocotb.test()
+async def load_overlapping_tmem(dut):
+    """A LOAD into the tmem range of an earlier LOAD in flight lands after it."""
+    env = Env(dut, 14, read_latency=(5, 80))
+    await env.start()
+    await run_loads(env, 12, [1, 2, 4], overlap=True)
+
+
+@cocotb.test()
+async def load_unaligned_ends(dut):
+    """Rows whose in-bounds start and end are not 64-byte aligned use 16-byte beats."""
+    env = Env(dut, 15)
+    await env.start()
+    rng = env.rng
+    env.axi.fill_random(5)
+    tensor = Tensor(MEM_BASE + 0x1010, 2, [8 * 21, 5, 1, 1], [0, 16 * 23, 16 * 23 * 5, 16 * 23 * 5])
+    expected, sizes = {}, []
+    tmem_base = 0
+    for slot, (start0, size0) in enumerate([(8, 40), (-16, 64), (8 * 17, 48), (0, 8 * 21),
+                                            (24, 8)]):
+        box = Box([start0, -1, 0, 0], [size0, 7, 1, 1])
+        tmem = TmemDesc(tmem_base, size0 // 8 + 1, rng.randint(0, 6))
+        tmem_base += 8 * (size0 // 8 + 1) + 4
+        env.axi.read_allowed |= read_allowed(tensor, box)
+        image, nbytes = expect_load(env.axi.mem, MEM_BASE, tensor, box, tmem)
+        expected.update(physical(image, tmem.swizzle))
+        sizes.append(nbytes)
+        await env.send("load", load_req(slot, tensor, box, tmem))
+
+    # With 64-chunk swizzle, the four chunks of a beat placed at 2045 or 4093 meet on one bank
+    aligned = Tensor(MEM_BASE + 0x8000, 2, [64, 2, 1, 1], [0, 128, 256, 256])
+    for slot, (start1, tmem) in enumerate([(0, TmemDesc(2045, 2048, 6)),
+                                           (1, TmemDesc(4093, 4, 6))], start=len(sizes)):
+        box = Box([0, start1, 0, 0], [32, 2, 1, 1])
+        env.axi.read_allowed |= read_allowed(aligned, box)
+        image, nbytes = expect_load(env.axi.mem, MEM_BASE, aligned, box, tmem)
+        expected.update(physical(image, tmem.swizzle))
+        sizes.append(nbytes)
+        await env.send("load", load_req(slot, aligned, box, tmem))
+
+    await env.wait_done("load", len(sizes))
+    assert [d["bytes"] for d in env.load_done] == sizes
+    assert all(d["err"] == 0 for d in env.load_done)
+    check_tmem(env, expected)
+    env.check_axi()
+    if not env.real_tmem:
+        assert int(dut.g_model.u_tmem.same_bank_q.value) > 0, "no beat met itself on one bank"
+
+
+@cocotb.test()
+async def load_error_older_intact(dut):
+    """SLVERR on a read beat while an older LOAD is still receiving."""
+    env = Env(dut, 16, read_latency=(10, 120))
+    await env.start()
+    env.axi.fill_random(6)
+    older_tensor = Tensor(MEM_BASE + 0x10000, 2, [512, 32, 1, 1], [0, 1024, 1024 * 32, 1024 * 32])
+    older_box = Box([0, 0, 0, 0], [512, 32, 1, 1])
+    older_tmem = TmemDesc(0, 64, 3)
+    bad_tensor = Tensor(MEM_BASE + 0x40000, 4, [64, 4, 1, 1], [0, 256, 1024, 1024])
+    bad_box = Box([0, 0, 0, 0], [64, 4, 1, 1])
+    bad_tmem = TmemDesc(4096, 16, 0)
+    young_box = Box([0, 0, 0, 0], [64, 2, 1, 1])
+    young_tmem = TmemDesc(6000, 16, 0)
+    for tensor, box in ((older_tensor, older_box), (bad_tensor, bad_box), (bad_tensor, young_box)):
+        env.axi.read_allowed |= read_allowed(tensor, box)
+    poison = MEM_BASE + 0x40000 + 256 + 64
+    env.axi.read_poison.add(poison)
+    image, nbytes = expect_load(env.axi.mem, MEM_BASE, older_tensor, older_box, older_tmem)
+
+    await env.send("load", load_req(3, older_tensor, older_box, older_tmem))
+    await env.send("load", load_req(4, bad_tensor, bad_box, bad_tmem))
+    await env.send("load", load_req(5, bad_tensor, young_box, young_tmem))
+    await env.wait_done("load", 3)
+
+    assert env.axi.poison_sent, "the faulting beat was never sent"
+    cycle, others = env.axi.poison_sent[0]
+    older_end = older_tensor.base + 1024 * 32
+    assert any(older_tensor.base <= a < older_end for a in others), \
+        f"older LOAD had no burst outstanding at cycle {cycle}"
+    older, bad, young = env.load_done
+    assert (older["slot"], older["err"], older["bytes"]) == (3, ERR["NONE"], nbytes)
+    assert (bad["slot"], bad["err"]) == (4, ERR["AXI_SLVERR"]), bad
+    assert bad["addr"] == poison & ~63, f"fault address {bad['addr']:#x}"
+    assert (young["slot"], young["err"]) == (5, ERR["CANCELLED"]), young
+    check_tmem(env, physical(image, older_tmem.swizzle))
+
+    # The command unit holds abort while it retires the faulted queue
+    dut.load_abort_i.value = 1
+    await ClockCycles(dut.clk_i, 4)
+    dut.load_abort_i.value = 0
+    env.axi.read_poison.clear()
+    env.load_done.clear()
+    env.tmem_shadow = {}
+    await run_loads(env, 4, [2])
+
+
+@cocotb.test()
+async def load_abort_in_flight(dut):
+    """Abort while LOADs are in flight: every one reports done, later LOADs run clean."""
+    env = Env(dut, 17, read_latency=(30, 90))
+    await env.start()
+    env.axi.fill_random(7)
+    tensor = Tensor(MEM_BASE + 0x20000, 1, [1024, 16, 1, 1], [0, 1024, 16384, 16384])
+    box = Box([0, 0, 0, 0], [1024, 16, 1, 1])
+    env.axi.read_allowed |= read_allowed(tensor, box)
+    for slot in range(3):
+        await env.send("load", load_req(slot, tensor, box, TmemDesc(slot * 1100, 64, 0)))
+    await ClockCycles(dut.clk_i, 60)
+    dut.load_abort_i.value = 1
+    await env.wait_done("load", 3)
+    dut.load_abort_i.value = 0
+    assert [d["slot"] for d in env.load_done] == [0, 1, 2]
+    assert all(d["err"] == ERR["CANCELLED"] for d in env.load_done), env.load_done
+    env.load_done.clear()
+    await run_loads(env, 4, [4])
+
+
+# STORE TESTS
+async def run_stores(env, count, esizes, overlap=False):
+    rng = env.rng
+    plan = Planner(rng)
+    env.tmem_write_random(rng.getrandbits(32))
+    env.axi.fill_random(rng.getrandbits(32))
+    initial = env.axi.mem.copy()
+    expected, commands = {}, []
+    for slot in range(count):
+        esize = rng.choice(esizes)
+        if overlap and slot % 2 == 1:
+            tensor, previous = commands[-1][1], commands[-1][2]
+            shift = 16 // tensor.esize * rng.randint(0, 2)
+            box = Box([previous.start[0] + shift, previous.start[1] + rng.randint(0, 1)]
+                      + previous.start[2:], previous.size)
+        else:
+            tensor = plan.tensor(esize, rng.random() < 0.3)
+            box = random_box(rng, tensor, whole_rows=overlap)
+        tmem = plan.tmem(box, tensor.esize)
+        image = expect_store(lambda a, m=tmem.swizzle: env.tmem_byte(a, m), tensor, box, tmem)
+        expected.update(image)
+        env.axi.write_allowed |= set(image)
+        commands.append((slot, tensor, box, tmem))
+    for slot, tensor, box, tmem in commands:
+        await env.send("store", store_req(slot % 32, tensor, box, tmem))
+    await env.wait_done("store", count)
+    await ClockCycles(env.dut.clk_i, 20)
+    assert [d["slot"] for d in env.store_done] == [c[0] % 32 for c in commands]
+    assert all(d["err"] == ERR["NONE"] for d in env.store_done), env.store_done
+    check_memory(env, expected, initial)
+    if not overlap:
+        twice = [a for a, n in env.axi.written.items() if n != 1]
+        assert not twice, f"{len(twice)} bytes written more than once, first {twice[0]:#x}"
+    env.check_axi()
+
+
+@cocotb.test()
+async def store_from_tmem(dut):
+    """STORE of 4-D boxes with edges: WSTRB exactly the in-bounds bytes."""
+    env = Env(dut, 21)
+    await env.start()
+    await run_stores(env, 24, [1, 2, 4])
+
+
+@cocotb.test()
+async def store_overlapping(dut):
+    """Overlapping STOREs: an AW waits for the B of every overlapping burst."""
+    env = Env(dut, 22, write_latency=(20, 80))
+    await env.start()
+    await run_stores(env, 12, [2, 4], overlap=True)
+    assert env.axi.overlapping_pairs() > 0, "no overlapping write bursts were exercised"
+
+
+async def run_store_acc(env, cases):
+    env.acc_write_random(env.rng.getrandbits(32))
+    env.axi.fill_random(env.rng.getrandbits(32))
+    initial = env.axi.mem.copy()
+    expected = {}
+    for slot, (tensor, start, tile, col_block, n) in enumerate(cases):
+        image = expect_store_acc(env.acc_word, tensor, start, tile, col_block, n)
+        expected.update(image)
+        env.axi.write_allowed |= set(image)
+        box = Box(start, [n, 64, 1, 1])
+        await env.send("store", store_req(slot, tensor, box,
+                                          acc={"tile": tile, "col_block": col_block, "n": n}))
+    await env.wait_done("store", len(cases))
+    await ClockCycles(env.dut.clk_i, 20)
+    assert all(d["err"] == ERR["NONE"] for d in env.store_done), env.store_done
+    assert [d["slot"] for d in env.store_done] == list(range(len(cases)))
+    check_memory(env, expected, initial)
+    env.check_axi()
+
+
+@cocotb.test()
+async def store_acc_raw(dut):
+    """STORE_ACC through the raw epilogue, element-aligned boxes with edges."""
+    env = Env(dut, 23)
+    await env.start()
+    t0 = Tensor(MEM_BASE + 0x1000, 4, [256, 64, 1, 1], [0, 1024, 65536, 65536])
+    t1 = Tensor(MEM_BASE + 0x20000, 4, [100, 50, 2, 1], [0, 416, 416 * 50, 416 * 100])
+    t2 = Tensor(MEM_BASE + 0x40000, 4, [40, 70, 1, 1], [0, 160, 160 * 70, 160 * 70])
+    cases = [
+        (t0, [0, 0, 0, 0], 0, 0, 256),
+        (t1, [3, -5, 1, 0], 1, 1, 104),
+        (t1, [-9, 20, 0, 0], 0, 3, 24),
+        (t2, [17, 30, 0, 0], 1, 20, 96),
+        (t1, [50, 0, 5, 0], 0, 0, 8),
+        (t2, [1, -60, 0, 0], 1, 29, 8),
+        (t0, [64, 3, 0, 0], 0, 1, 64),
+        (t0, [2, 0, 0, 0], 1, 5, 128),
+    ]
+    await run_store_acc(env, cases)
+
+
+@cocotb.test()
+async def store_error_tags_full(dut):
+    """SLVERR on a B response with all 16 write tags in use."""
+    env = Env(dut, 24, write_latency=(350, 450))
+    await env.start()
+    env.tmem_write_random(8)
+    env.axi.fill_random(9)
+    tensor = Tensor(MEM_BASE + 0x80000, 4, [256, 64, 1, 1], [0, 1024, 65536, 65536])
+    boxes = [Box([0, 16 * i, 0, 0], [256, 16, 1, 1]) for i in range(4)]
+    tmems = [TmemDesc(1024 * i, 64, 0) for i in range(4)]
+    images = [expect_store(lambda a: env.tmem_byte(a, 0), tensor, b, t)
+              for b, t in zip(boxes, tmems)]
+    for image in images:
+        env.axi.write_allowed |= set(image)
+    poison = MEM_BASE + 0x80000 + 1024 * 16 + 5 * 1024 + 64
+    env.axi.write_poison.add(poison)
+    initial = env.axi.mem.copy()
+    for slot, (box, tmem) in enumerate(zip(boxes, tmems)):
+        await env.send("store", store_req(slot, tensor, box, tmem))
+    await env.wait_done("store", 4)
+    first, bad, young, youngest = env.store_done
+    assert first["err"] == ERR["NONE"], first
+    assert (bad["slot"], bad["err"]) == (1, ERR["AXI_SLVERR"]), bad
+    assert bad["addr"] <= poison < bad["addr"] + 1024, f"fault address {bad['addr']:#x}"
+    assert young["err"] == ERR["CANCELLED"] and youngest["err"] == ERR["CANCELLED"]
+    assert env.axi.max_writes_out == 16, f"{env.axi.max_writes_out} writes in flight"
+    # A beat already registered on W when the error arrives keeps its strobes
+    assert env.axi.strobed_after_error <= 1, f"{env.axi.strobed_after_error} beats after the error"
+    for addr, value in images[0].items():
+        assert env.axi.mem[addr - MEM_BASE] == value, f"older store byte {addr:#x}"
+    env.check_axi()
+
+    dut.store_abort_i.value = 1
+    await ClockCycles(dut.clk_i, 4)
+    dut.store_abort_i.value = 0
+    env.axi.write_poison.clear()
+    env.axi.b_error_cycle = None
+    env.axi.strobed_after_error = 0
+    env.store_done.clear()
+    env.axi.written = {}
+    env.axi.aw_log = []
+    env.axi.write_latency = (4, 40)
+    await run_stores(env, 4, [4])
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with loads and stores in flight, then a LOAD in the first cycle after reset."""
+    env = Env(dut, 31, read_latency=(20, 60), write_latency=(20, 60))
+    await env.start()
+    env.axi.fill_random(10)
+    env.tmem_write_random(11)
+    tensor = Tensor(MEM_BASE + 0x30000, 4, [256, 32, 1, 1], [0, 1024, 32768, 32768])
+    box = Box([0, 0, 0, 0], [256, 32, 1, 1])
+    env.axi.read_allowed |= read_allowed(tensor, box)
+    env.axi.write_allowed |= read_allowed(tensor, box)
+    await env.send("load", load_req(0, tensor, box, TmemDesc(0, 64, 0)))
+    await env.send("store", store_req(1, tensor, box, TmemDesc(4096, 64, 0)))
+    await ClockCycles(dut.clk_i, 150)
+    assert env.axi.reads or env.axi.writes, "nothing in flight at reset"
+
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    env.load_done.clear()
+    env.store_done.clear()
+    small = Box([0, 0, 0, 0], [64, 4, 1, 1])
+    image, nbytes = expect_load(env.axi.mem, MEM_BASE, tensor, small, TmemDesc(8192, 16, 2))
+    dut.load_req_i.value = load_req(7, tensor, small, TmemDesc(8192, 16, 2))
+    dut.load_req_valid_i.value = 1
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
+    assert int(dut.load_req_ready_o.value), "LOAD not accepted in the first cycle after reset"
+    dut.load_req_valid_i.value = 0
+    await env.wait_done("load", 1)
+    await ClockCycles(dut.clk_i, 200)
+    assert env.load_done == [{"valid": 1, "slot": 7, "err": 0, "addr": 0, "bytes": nbytes}], \
+        env.load_done
+    assert not env.store_done, "a completion from before the reset"
+    check_tmem(env, physical(image, 2))
+    env.check_axi()
+
+
+@cocotb.test()
+async def axi_ram_round_trip(dut):
+    """LOAD then STORE against the cocotbext-axi memory model with random stalls."""
+    from itertools import cycle
+
+    from cocotbext.axi import AxiBus, AxiRam
+
+    ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk_i, dut.rst_ni,
+                 reset_active_level=False, size=1 << 20)
+    rng = random.Random(41)
+    for channel in (ram.write_if.aw_channel, ram.write_if.w_channel, ram.write_if.b_channel,
+                    ram.read_if.ar_channel, ram.read_if.r_channel):
+        channel.set_pause_generator(cycle([rng.random() < 0.3 for _ in range(97)]))
+    data = bytes(rng.getrandbits(8) for _ in range(65536))
+    ram.write(0x10000, data)
+    env = Env(dut, 41, model=False)
+    await env.start()
+
+    source = Tensor(0x10000, 2, [200, 40, 1, 1], [0, 416, 416 * 40, 416 * 40])
+    box = Box([-8, -3, 0, 0], [96, 12, 1, 1])
+    target = Tensor(0x40000, 2, [120, 30, 1, 1], [0, 256, 256 * 30, 256 * 30])
+    out_box = Box([40, 25, 0, 0], [96, 12, 1, 1])
+    tmem = TmemDesc(100, 13, 5)
+    await env.send("load", load_req(0, source, box, tmem))
+    await env.wait_done("load", 1)
+    await env.send("store", store_req(1, target, out_box, tmem))
+    await env.wait_done("store", 1)
+    assert env.load_done[0]["err"] == 0 and env.store_done[0]["err"] == 0
+
+    region = bytearray(ram.read(0x40000, 256 * 30))
+    expected = bytearray(256 * 30)
+    for row in range(12):
+        for e in range(96):
+            src = [box.start[0] + e, box.start[1] + row, 0, 0]
+            dst = [out_box.start[0] + e, out_box.start[1] + row, 0, 0]
+            if target.inside(dst):
+                value = b"\0\0"
+                if source.inside(src):
+                    a = source.addr(src) - 0x10000
+                    value = data[a:a + 2]
+                d = target.addr(dst) - 0x40000
+                expected[d:d + 2] = value
+    assert region == expected, "round trip through tile memory differs"
+
+
+@cocotb.test()
+async def store_acc_abort(dut):
+    """Abort during STORE_ACC: the epilogue stream drains and the next STORE_ACC is exact."""
+    env = Env(dut, 25, write_latency=(30, 90))
+    await env.start()
+    tensor = Tensor(MEM_BASE + 0x10000, 4, [256, 64, 1, 1], [0, 1024, 65536, 65536])
+    env.acc_write_random(12)
+    env.axi.fill_random(13)
+    box = Box([8, 0, 0, 0], [128, 64, 1, 1])
+    env.axi.write_allowed |= set(expect_store_acc(env.acc_word, tensor, box.start, 1, 0, 128))
+    await env.send("store", store_req(0, tensor, box, acc={"tile": 1, "col_block": 0, "n": 128}))
+    await ClockCycles(dut.clk_i, 150)
+    assert env.axi.aw_log, "no burst issued before the abort"
+    dut.store_abort_i.value = 1
+    await env.wait_done("store", 1)
+    dut.store_abort_i.value = 0
+    assert env.store_done[0]["err"] == ERR["CANCELLED"], env.store_done
+    env.check_axi()
+
+    env.store_done.clear()
+    env.axi.written = {}
+    await run_store_acc(env, [(Tensor(MEM_BASE + 0x50000, 4, [72, 64, 1, 1],
+                                      [0, 288, 288 * 64, 288 * 64]), [5, 0, 0, 0], 1, 2, 64)])
+
+
+PAGE_OFFSETS = [48 * 64, 49 * 64, 49 * 64 + 16, 62 * 64 + 32, 63 * 64 + 48, 4096 - 16]
+
+
+@cocotb.test()
+async def page_edges(dut):
+    """Merged rows starting near the end of a 4 KiB page, loaded and stored back."""
+    env = Env(dut, 26)
+    await env.start()
+    env.axi.fill_random(14)
+    env.tmem_write_random(15)
+    expected_tmem, expected_mem = {}, {}
+    for slot, offset in enumerate(PAGE_OFFSETS):
+        page = MEM_BASE + 0x10000 * (slot + 1)
+        tensor = Tensor(page + offset, 4, [512, 3, 1, 1], [0, 2048, 6144, 6144])
+        box = Box([0, 0, 0, 0], [512, 3, 1, 1])
+        tmem = TmemDesc(slot * 400, 128, 0)
+        env.axi.read_allowed |= read_allowed(tensor, box)
+        image, _ = expect_load(env.axi.mem, MEM_BASE, tensor, box, tmem)
+        expected_tmem.update(physical(image, 0))
+        await env.send("load", load_req(slot, tensor, box, tmem))
+    await env.wait_done("load", len(PAGE_OFFSETS))
+    assert all(d["err"] == 0 for d in env.load_done)
+    check_tmem(env, expected_tmem)
+
+    initial = env.axi.mem.copy()
+    for slot, offset in enumerate(PAGE_OFFSETS):
+        page = MEM_BASE + 0x80000 + 0x10000 * slot
+        tensor = Tensor(page + offset, 2, [1024, 3, 1, 1], [0, 2048, 6144, 6144])
+        box = Box([8, 0, 0, 0], [1024, 3, 1, 1])
+        tmem = TmemDesc(slot * 400, 128, 0)
+        image = expect_store(lambda a: (env.tmem_word(swizzle_index(a >> 4, 0)) >> (8 * (a & 15)))
+                             & 0xFF, tensor, box, tmem)
+        expected_mem.update(image)
+        env.axi.write_allowed |= set(image)
+        await env.send("store", store_req(slot, tensor, box, tmem))
+    await env.wait_done("store", len(PAGE_OFFSETS))
+    assert all(d["err"] == 0 for d in env.store_done)
+    check_memory(env, expected_mem, initial)
+    env.check_axi()
+
+
+@cocotb.test()
+async def store_acc_decerr(dut):
+    """DECERR on a STORE_ACC burst: the fault names the burst and the next STORE_ACC is exact."""
+    env = Env(dut, 27, write_latency=(30, 90))
+    await env.start()
+    tensor = Tensor(MEM_BASE + 0x10000, 4, [256, 64, 1, 1], [0, 1024, 65536, 65536])
+    env.acc_write_random(16)
+    env.axi.fill_random(17)
+    image = expect_store_acc(env.acc_word, tensor, [4, 0, 0, 0], 0, 0, 200)
+    env.axi.write_allowed |= set(image)
+    poison = MEM_BASE + 0x10000 + 20 * 1024 + 300
+    env.axi.write_poison.add(poison)
+    env.axi.write_poison_resp = 3
+    await env.send("store", store_req(2, tensor, Box([4, 0, 0, 0], [200, 64, 1, 1]),
+                                      acc={"tile": 0, "col_block": 0, "n": 200}))
+    await env.wait_done("store", 1)
+    done = env.store_done[0]
+    assert (done["slot"], done["err"]) == (2, ERR["AXI_DECERR"]), done
+    assert done["addr"] <= poison < done["addr"] + 1024, f"fault address {done['addr']:#x}"
+    assert env.axi.strobed_after_error <= 1, f"{env.axi.strobed_after_error} beats after the error"
+    env.check_axi()
+
+    dut.store_abort_i.value = 1
+    await ClockCycles(dut.clk_i, 4)
+    dut.store_abort_i.value = 0
+    env.axi.write_poison.clear()
+    env.axi.b_error_cycle = None
+    env.store_done.clear()
+    await run_store_acc(env, [(Tensor(MEM_BASE + 0x50000, 4, [72, 64, 1, 1],
+                                      [0, 288, 288 * 64, 288 * 64]), [5, -2, 0, 0], 0, 8, 64)])
+
+
+@cocotb.test()
+async def load_bandwidth(dut):
+    """Read bandwidth of merged 1 KiB bursts at 160 cycles of memory latency."""
+    env = Env(dut, 28, read_latency=(160, 160))
+    env.axi.ready_prob = 1.0
+    env.axi.beat_prob = 1.0
+    await env.start(stall=False)
+    env.axi.fill_random(18)
+    tensor = Tensor(MEM_BASE + 0x40000, 2, [512, 128, 1, 1], [0, 1024, 131072, 131072])
+    box = Box([0, 0, 0, 0], [512, 128, 1, 1])
+    tmem = TmemDesc(0, 64, 6)
+    env.axi.read_allowed |= read_allowed(tensor, box)
+    image, nbytes = expect_load(env.axi.mem, MEM_BASE, tensor, box, tmem)
+    start = env.axi.cycle
+    await env.send("load", load_req(0, tensor, box, tmem))
+    await env.wait_done("load", 1)
+    cycles = env.axi.cycle - start
+    rate = nbytes / cycles
+    dut._log.info(f"LOAD of {nbytes} bytes in {cycles} cycles: {rate:.1f} bytes per cycle")
+    check_tmem(env, physical(image, 6))
+    env.check_axi()
+    # 160 cycles at 64 bytes per cycle need 10 KiB, ten 1 KiB bursts, in flight
+    assert env.axi.max_reads_out >= 10, f"only {env.axi.max_reads_out} reads in flight"
+    # 128 KiB at 64 bytes per cycle is 2,048 cycles, plus the 160-cycle latency once and an
+    # allowance of 64 cycles for setup and the pipeline
+    assert cycles <= 2048 + 160 + 64, f"{cycles} cycles, {rate:.1f} bytes per cycle"
+
+
+@cocotb.test()
+async def store_bandwidth(dut):
+    """Write bandwidth of merged 1 KiB bursts from tile memory."""
+    env = Env(dut, 29, write_latency=(160, 160))
+    env.axi.ready_prob = 1.0
+    await env.start(stall=False)
+    env.tmem_write_random(19)
+    env.axi.fill_random(20)
+    initial = env.axi.mem.copy()
+    tensor = Tensor(MEM_BASE + 0x40000, 4, [256, 128, 1, 1], [0, 1024, 131072, 131072])
+    box = Box([0, 0, 0, 0], [256, 128, 1, 1])
+    tmem = TmemDesc(0, 64, 6)
+    image = expect_store(lambda a: env.tmem_byte(a, 6), tensor, box, tmem)
+    env.axi.write_allowed |= set(image)
+    start = env.axi.cycle
+    await env.send("store", store_req(0, tensor, box, tmem))
+    await env.wait_done("store", 1)
+    cycles = env.axi.cycle - start
+    dut._log.info(f"STORE of {len(image)} bytes in {cycles} cycles: "
+                  f"{len(image) / cycles:.1f} bytes per cycle")
+    check_memory(env, image, initial)
+    env.check_axi()
+    # 2,048 beats at one a cycle, the 160-cycle B latency once, and 64 cycles of allowance
+    assert cycles <= 2048 + 160 + 64, f"{cycles} cycles"
+
+
+@cocotb.test()
+async def store_acc_bandwidth(dut):
+    """A 64 x 256 raw STORE_ACC streams one 64-byte beat a cycle."""
+    env = Env(dut, 30, write_latency=(160, 160))
+    env.axi.ready_prob = 1.0
+    await env.start(stall=False)
+    tensor = Tensor(MEM_BASE + 0x20000, 4, [256, 64, 1, 1], [0, 1024, 65536, 65536])
+    start = env.axi.cycle
+    await run_store_acc(env, [(tensor, [0, 0, 0, 0], 1, 0, 256)])
+    cycles = env.axi.cycle - start - 20
+    dut._log.info(f"STORE_ACC of 64 x 256 words in {cycles} cycles")
+    # 1,024 beats at one a cycle, the 160-cycle B latency once, and 64 cycles of allowance
+    assert cycles <= 1024 + 160 + 64, f"{cycles} cycles"

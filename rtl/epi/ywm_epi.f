@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/epi/ywm_epi.sv

@@ -1,0 +1,544 @@
+// Load engine: box rows to AXI read bursts and zero fill, R beats to tile memory.
+module ywm_tdma_load
+  import ywm_pkg::*;
+  import ywm_tdma_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic      req_valid_i,
+    output logic      req_ready_o,
+    input  load_req_t req_i,
+    output done_t     done_o,
+    input  logic      abort_i,
+
+    output tmem_wr_req_t                tmem_wr_req_o,
+    input  logic         [DmaLanes-1:0] tmem_wr_gnt_i,
+
+    output logic    ar_valid_o,
+    input  logic    ar_ready_i,
+    output axi_ax_t ar_o,
+    input  logic    r_valid_i,
+    output logic    r_ready_o,
+    input  axi_r_t  r_i
+);
+
+  `include "ywm_assert.svh"
+
+  localparam int unsigned BeatBufDepth = 4;
+
+  typedef struct packed {
+    logic [CtxWidth-1:0] ctx;
+    logic wide;
+    logic [3:0] left;  // beats after this one
+    logic [AxiAddrWidth-1:0] addr;  // current beat
+    logic [ChunkAddrWidth-1:0] chunk;  // current beat
+  } read_tag_t;
+
+  // CONTEXTS
+  logic [NumCtx-1:0] ctx_valid_q, ctx_killed_q, ctx_walked_q, ctx_ranged_q;
+  logic [NumCtx-1:0][SlotWidth-1:0] ctx_slot_q;
+  err_e [NumCtx-1:0] ctx_err_q;
+  logic [NumCtx-1:0][AxiAddrWidth-1:0] ctx_addr_q;
+  logic [NumCtx-1:0][ByteCountWidth-1:0] ctx_expected_q, ctx_written_q;
+  swizzle_e [NumCtx-1:0] ctx_mode_q;
+  logic [NumCtx-1:0][15:0] ctx_lo_q, ctx_hi_q;
+  logic [CtxWidth-1:0] head_q, tail_q;
+  logic [CtxWidth:0] ctx_count_q;
+  logic fault_q;
+
+  logic alloc, kill_new, retire;
+  logic fault_event;
+  logic [CtxWidth-1:0] fault_ctx;
+  err_e fault_err;
+  logic [AxiAddrWidth-1:0] fault_addr;
+  logic [NumCtx-1:0] kill_set;
+  logic pipe_empty, head_complete;
+  done_t done_q;
+
+  // WALKER
+  logic walk_valid, walk_ready, walk_wait, walk_start, walk_busy, walk_abandon;
+  logic [CtxWidth-1:0] walk_wait_ctx, walk_abandon_ctx;
+  logic [15:0] walk_lo, walk_hi;
+  walk_cmd_t walk_cmd;
+  logic row_valid, row_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // row_addr locates STORE_ACC rows only
+  row_t row;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign kill_new = fault_q || abort_i;
+  assign walk_valid = req_valid_i && (ctx_count_q < (CtxWidth + 1)'(NumCtx)) && !kill_new;
+  assign req_ready_o = (ctx_count_q < (CtxWidth + 1)'(NumCtx)) && (kill_new || walk_ready);
+  assign alloc = req_valid_i && req_ready_o;
+
+  always_comb begin
+    walk_cmd = '0;
+    walk_cmd.ctx = tail_q;
+    walk_cmd.drain = 1'b0;
+    walk_cmd.tensor = req_i.tensor;
+    walk_cmd.box = req_i.box;
+    walk_cmd.tmem = req_i.tmem;
+  end
+
+  ywm_tdma_walker u_walker (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_valid_i  (walk_valid),
+      .cmd_ready_o  (walk_ready),
+      .cmd_i        (walk_cmd),
+      .killed_i     (ctx_killed_q),
+      .wait_o       (walk_wait),
+      .wait_ctx_o   (walk_wait_ctx),
+      .tmem_lo_o    (walk_lo),
+      .tmem_hi_o    (walk_hi),
+      .start_i      (walk_start),
+      .row_valid_o  (row_valid),
+      .row_ready_i  (row_ready),
+      .row_o        (row),
+      .abandon_o    (walk_abandon),
+      .abandon_ctx_o(walk_abandon_ctx),
+      .busy_o       (walk_busy)
+  );
+
+  // TMEM OVERLAP GATE
+  // Ranges are compared per 1 KiB line when the swizzle modes differ, because two modes map
+  // different chunk addresses of one line onto the same bank.
+  logic [NumCtx-1:0] overlap;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      logic [15:0] lo_a, hi_a, lo_b, hi_b;
+      lo_a = walk_lo;
+      hi_a = walk_hi;
+      lo_b = ctx_lo_q[c];
+      hi_b = ctx_hi_q[c];
+      if (ctx_mode_q[c] != ctx_mode_q[walk_wait_ctx]) begin
+        lo_a = {lo_a[15:6], 6'd0};
+        lo_b = {lo_b[15:6], 6'd0};
+        hi_a = (hi_a[5:0] != '0) ? {hi_a[15:6] + 1'b1, 6'd0} : hi_a;
+        hi_b = (hi_b[5:0] != '0) ? {hi_b[15:6] + 1'b1, 6'd0} : hi_b;
+      end
+      overlap[c] = ctx_valid_q[c] && ctx_ranged_q[c] && (CtxWidth'(c) != walk_wait_ctx)
+                   && (lo_a < hi_b) && (lo_b < hi_a);
+    end
+  end
+  assign walk_start = walk_wait && !(|overlap);
+
+  // ROW SPLIT AND MERGE
+  seg_t pend_q;
+  logic pend_valid_q, pend_closed_q;
+  logic row_live, row_fill, mergeable, row_breaks, pend_push, pend_drop, pend_free;
+  logic fill_push, fill_full;
+  fill_t fill_in;
+  seg_t row_seg;
+  logic seg_ready;
+  logic [RowBytesWidth-1:0] row_in_end;
+
+  assign row_live   = !ctx_killed_q[row.ctx];
+  assign row_in_end = row.lead + row.in_bytes;
+  assign row_fill   = !row.in || (row.lead != '0) || (row_in_end != row.row_bytes);
+
+  always_comb begin
+    row_seg = '0;
+    row_seg.ctx = row.ctx;
+    row_seg.exact = 1'b1;
+    row_seg.addr = row.addr;
+    row_seg.tchunk = row.tchunk + ChunkAddrWidth'(row.lead >> 4);
+    row_seg.bytes = SegBytesWidth'(row.in_bytes);
+    fill_in = '0;
+    fill_in.ctx = row.ctx;
+    fill_in.lead_chunk = row.tchunk;
+    if (!row.in) begin
+      fill_in.lead_count = ChunkCountWidth'(row.row_bytes >> 4);
+    end else begin
+      fill_in.lead_count = ChunkCountWidth'(row.lead >> 4);
+      fill_in.tail_chunk = row.tchunk + ChunkAddrWidth'(row_in_end >> 4);
+      fill_in.tail_count = ChunkCountWidth'((row.row_bytes - row_in_end) >> 4);
+    end
+  end
+
+  assign mergeable = pend_valid_q && !pend_closed_q && (pend_q.ctx == row.ctx) && row.in
+                     && (row.addr == pend_q.addr + AxiAddrWidth'(pend_q.bytes))
+                     && (row_seg.tchunk == pend_q.tchunk + ChunkAddrWidth'(pend_q.bytes >> 4))
+                     && (pend_q.bytes < SegBytesWidth'(MergeBytes));
+  assign row_breaks = row_valid && row_live && row.in && !mergeable;
+  assign pend_drop = pend_valid_q && ctx_killed_q[pend_q.ctx];
+  assign pend_push = pend_valid_q && !pend_drop && seg_ready && (pend_closed_q || row_breaks);
+  assign pend_free = !pend_valid_q || pend_push || pend_drop;
+  assign row_ready = !row_live
+                     || ((!row_fill || !fill_full) && (!row.in || mergeable || pend_free));
+  assign fill_push = row_valid && row_ready && row_live && row_fill;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+      pend_valid_q <= 1'b0;
+      pend_closed_q <= 1'b0;
+    end else begin
+      if (pend_push || pend_drop) pend_valid_q <= 1'b0;
+      if (row_valid && row_ready && row_live) begin
+        if (row.in && mergeable) begin
+          pend_q.bytes  <= pend_q.bytes + SegBytesWidth'(row.in_bytes);
+          pend_closed_q <= row.last;
+        end else if (row.in) begin
+          pend_q <= row_seg;
+          pend_valid_q <= 1'b1;
+          pend_closed_q <= row.last;
+        end else begin
+          pend_closed_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // BURSTS
+  logic burst_valid, burst_ready, cut_busy;
+  /* verilator lint_off UNUSEDSIGNAL */  // byte count is kept by stores only
+  burst_t burst;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ywm_tdma_cutter u_cutter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .seg_valid_i  (pend_push),
+      .seg_ready_o  (seg_ready),
+      .seg_i        (pend_q),
+      .drop_i       (ctx_killed_q),
+      .burst_valid_o(burst_valid),
+      .burst_ready_i(burst_ready),
+      .burst_o      (burst),
+      .busy_o       (cut_busy)
+  );
+
+  // READ TAGS AND AR
+  read_tag_t [NumReadTags-1:0] tag_q;
+  logic [NumReadTags-1:0] tag_valid_q;
+  logic [ReadTagWidth-1:0] free_tag;
+  logic tag_available;
+  logic ar_valid_q, ar_load;
+  axi_ax_t ar_q;
+
+  always_comb begin
+    free_tag = '0;
+    tag_available = 1'b0;
+    for (int t = NumReadTags - 1; t >= 0; t--) begin
+      if (!tag_valid_q[t]) begin
+        free_tag = ReadTagWidth'(t);
+        tag_available = 1'b1;
+      end
+    end
+  end
+
+  assign ar_load = burst_valid && tag_available && !fault_q && !abort_i
+                   && (!ar_valid_q || ar_ready_i);
+  assign burst_ready = ar_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+    end else begin
+      if (ar_valid_q && ar_ready_i) ar_valid_q <= 1'b0;
+      if (ar_load) begin
+        ar_valid_q <= 1'b1;
+        ar_q.id <= free_tag;
+        ar_q.addr <= burst.addr;
+        ar_q.len <= 8'(burst.len);
+        ar_q.size <= burst.wide ? AxiSizeWide : AxiSizeNarrow;
+        ar_q.burst <= AxiBurstIncr;
+        ar_q.lock <= 1'b0;
+        ar_q.cache <= AxiCacheValue;
+        ar_q.prot <= AxiProtValue;
+        ar_q.qos <= AxiQosValue;
+      end
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o = ar_q;
+
+  // R BEATS
+  axi_r_t r_q;
+  logic r_valid_q, r_adv, r_drop, r_error;
+  read_tag_t r_tag;
+  chunk_wr_t beat_wr;
+  logic bb_full, bb_empty, bb_pop;
+  chunk_wr_t bb_head, bb_next_unused;
+  logic bb_two_unused;
+  logic [$clog2(BeatBufDepth+1)-1:0] bb_count_unused;
+
+  assign r_tag = tag_q[r_q.id];
+  assign r_error = r_q.resp[1];
+  assign r_drop = ctx_killed_q[r_tag.ctx] || r_error;
+  assign r_adv = r_valid_q && (r_drop || !bb_full);
+  assign r_ready_o = !r_valid_q || r_adv;
+
+  always_comb begin
+    beat_wr = '0;
+    beat_wr.ctx = r_tag.ctx;
+    if (r_tag.wide) begin
+      beat_wr.en = '1;
+      for (int l = 0; l < DmaLanes; l++) begin
+        beat_wr.chunk[l] = r_tag.chunk + ChunkAddrWidth'(l);
+        beat_wr.data[l]  = r_q.data[l*ChunkWidth+:ChunkWidth];
+      end
+    end else begin
+      beat_wr.en = 4'b0001;
+      beat_wr.chunk[0] = r_tag.chunk;
+      beat_wr.data[0] = r_q.data[r_tag.addr[5:4]*ChunkWidth+:ChunkWidth];
+    end
+  end
+
+  assign fault_event = r_valid_q && r_error && !ctx_killed_q[r_tag.ctx];
+  assign fault_ctx   = r_tag.ctx;
+  assign fault_err   = (r_q.resp == AxiRespDecErr) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
+  assign fault_addr  = r_tag.addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_q <= '0;
+      tag_valid_q <= '0;
+      tag_q <= '0;
+    end else begin
+      if (r_adv) r_valid_q <= 1'b0;
+      if (r_valid_i && r_ready_o) begin
+        r_valid_q <= 1'b1;
+        r_q <= r_i;
+      end
+      if (r_adv) begin
+        tag_q[r_q.id].addr <= r_tag.addr + (r_tag.wide ? AxiAddrWidth'(64) : AxiAddrWidth'(16));
+        tag_q[r_q.id].chunk <= r_tag.chunk + (r_tag.wide ? ChunkAddrWidth'(4) : ChunkAddrWidth'(1));
+        tag_q[r_q.id].left <= r_tag.left - 1'b1;
+        if (r_q.last) tag_valid_q[r_q.id] <= 1'b0;
+      end
+      if (ar_load) begin
+        tag_valid_q[free_tag] <= 1'b1;
+        tag_q[free_tag].ctx   <= burst.ctx;
+        tag_q[free_tag].wide  <= burst.wide;
+        tag_q[free_tag].left  <= burst.len;
+        tag_q[free_tag].addr  <= burst.addr;
+        tag_q[free_tag].chunk <= burst.tchunk;
+      end
+    end
+  end
+
+  // BEAT BUFFER
+  ywm_tdma_fifo #(
+      .Depth (BeatBufDepth),
+      .data_t(chunk_wr_t)
+  ) u_beat_buf (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (r_adv && !r_drop),
+      .data_i (beat_wr),
+      .pop_i  (bb_pop),
+      .data_o (bb_head),
+      .next_o (bb_next_unused),
+      .empty_o(bb_empty),
+      .full_o (bb_full),
+      .two_o  (bb_two_unused),
+      .count_o(bb_count_unused)
+  );
+
+  // ZERO FILL
+  logic fill_req_valid, fill_req_take, fill_busy;
+  chunk_wr_t fill_wr;
+
+  ywm_tdma_fill u_fill (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (fill_push),
+      .fill_i     (fill_in),
+      .full_o     (fill_full),
+      .killed_i   (ctx_killed_q),
+      .req_valid_o(fill_req_valid),
+      .req_take_i (fill_req_take),
+      .req_o      (fill_wr),
+      .busy_o     (fill_busy)
+  );
+
+  // TMEM WRITE STAGE
+  logic wr_valid_q, wr_free, wr_load, wr_killed, prefer_fill_q, take_fill;
+  logic [CtxWidth-1:0] wr_ctx_q;
+  tmem_wr_req_t wr_q;
+  logic [DmaLanes-1:0] wr_left, wr_granted;
+  chunk_wr_t wr_src;
+  logic bb_live;
+
+  assign wr_killed = ctx_killed_q[wr_ctx_q];
+  assign wr_left = wr_q.en & ~tmem_wr_gnt_i;
+  assign wr_free = !wr_valid_q || (wr_left == '0) || wr_killed;
+  assign bb_live = !bb_empty && !ctx_killed_q[bb_head.ctx];
+  assign take_fill = fill_req_valid && (!bb_live || prefer_fill_q);
+  assign wr_load = wr_free && (bb_live || fill_req_valid);
+  assign fill_req_take = wr_load && take_fill;
+  assign bb_pop = (!bb_empty && ctx_killed_q[bb_head.ctx]) || (wr_load && !take_fill);
+  assign wr_src = take_fill ? fill_wr : bb_head;
+  assign wr_granted = wr_valid_q ? (wr_q.en & tmem_wr_gnt_i) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+      wr_ctx_q <= '0;
+      wr_q <= '0;
+      prefer_fill_q <= 1'b0;
+    end else begin
+      if (wr_valid_q) wr_q.en <= wr_killed ? '0 : wr_left;
+      if (wr_free) wr_valid_q <= 1'b0;
+      if (wr_load) begin
+        wr_valid_q <= 1'b1;
+        wr_ctx_q <= wr_src.ctx;
+        wr_q.en <= wr_src.en;
+        for (int l = 0; l < DmaLanes; l++) begin
+          wr_q.bank[l] <= swizzle_bank(wr_src.chunk[l], ctx_mode_q[wr_src.ctx]);
+          wr_q.row[l]  <= swizzle_row(wr_src.chunk[l]);
+          wr_q.data[l] <= take_fill ? '0 : wr_src.data[l];
+        end
+        prefer_fill_q <= !take_fill;
+      end
+    end
+  end
+
+  always_comb begin
+    tmem_wr_req_o = wr_q;
+    tmem_wr_req_o.en = (wr_valid_q && !wr_killed) ? wr_q.en : '0;
+  end
+
+  // CONTEXT TABLE
+  logic [NumCtx-1:0][CtxWidth-1:0] age;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) age[c] = CtxWidth'(c) - head_q;
+    for (int c = 0; c < NumCtx; c++) begin
+      kill_set[c] = ctx_valid_q[c] && (abort_i || (fault_event && (age[c] >= age[fault_ctx])));
+    end
+  end
+
+  assign pipe_empty = !walk_busy && !pend_valid_q && !cut_busy && !ar_valid_q && (tag_valid_q == '0)
+                      && !r_valid_q && bb_empty && !wr_valid_q && !fill_busy;
+  assign head_complete = ctx_valid_q[head_q]
+                         && (ctx_killed_q[head_q] ? pipe_empty
+                             : (ctx_walked_q[head_q]
+                                && (ctx_written_q[head_q] == ctx_expected_q[head_q])));
+  assign retire = head_complete;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_valid_q <= '0;
+      ctx_killed_q <= '0;
+      ctx_walked_q <= '0;
+      ctx_ranged_q <= '0;
+      ctx_slot_q <= '0;
+      ctx_err_q <= {NumCtx{ERR_NONE}};
+      ctx_addr_q <= '0;
+      ctx_expected_q <= '0;
+      ctx_written_q <= '0;
+      ctx_mode_q <= {NumCtx{SWZ_NONE}};
+      ctx_lo_q <= '0;
+      ctx_hi_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      ctx_count_q <= '0;
+      fault_q <= 1'b0;
+      done_q <= '0;
+    end else begin
+      // Faults and aborts
+      if (abort_i) fault_q <= 1'b0;
+      else if (fault_event) fault_q <= 1'b1;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (kill_set[c]) begin
+          ctx_killed_q[c] <= 1'b1;
+          if (ctx_err_q[c] == ERR_NONE) ctx_err_q[c] <= ERR_CANCELLED;
+        end
+      end
+      if (fault_event && !abort_i) begin
+        ctx_err_q[fault_ctx]  <= fault_err;
+        ctx_addr_q[fault_ctx] <= fault_addr;
+      end
+
+      // Byte accounting
+      if (row_valid && row_ready) begin
+        ctx_expected_q[row.ctx] <= ctx_expected_q[row.ctx] + ByteCountWidth'(row.row_bytes);
+        if (row.last) ctx_walked_q[row.ctx] <= 1'b1;
+      end
+      if (walk_abandon) ctx_walked_q[walk_abandon_ctx] <= 1'b1;
+      ctx_written_q[wr_ctx_q] <= ctx_written_q[wr_ctx_q] + (ByteCountWidth'($countones(
+          wr_granted
+      )) << 4);
+
+      // Range of the started walk
+      if (walk_start) begin
+        ctx_ranged_q[walk_wait_ctx] <= 1'b1;
+        ctx_lo_q[walk_wait_ctx] <= walk_lo;
+        ctx_hi_q[walk_wait_ctx] <= walk_hi;
+      end
+
+      // Retire in order
+      done_q <= '0;
+      if (retire) begin
+        done_q.valid <= 1'b1;
+        done_q.slot <= ctx_slot_q[head_q];
+        done_q.err <= ctx_err_q[head_q];
+        done_q.addr <= ctx_addr_q[head_q];
+        done_q.bytes <= ctx_killed_q[head_q] ? '0 : ctx_expected_q[head_q];
+        ctx_valid_q[head_q] <= 1'b0;
+        ctx_ranged_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+
+      // Allocate
+      if (alloc) begin
+        ctx_valid_q[tail_q] <= 1'b1;
+        ctx_slot_q[tail_q] <= req_i.slot;
+        ctx_killed_q[tail_q] <= kill_new;
+        ctx_walked_q[tail_q] <= kill_new;
+        ctx_ranged_q[tail_q] <= 1'b0;
+        ctx_err_q[tail_q] <= kill_new ? ERR_CANCELLED : ERR_NONE;
+        ctx_addr_q[tail_q] <= '0;
+        ctx_expected_q[tail_q] <= '0;
+        ctx_written_q[tail_q] <= '0;
+        ctx_mode_q[tail_q] <= req_i.tmem.swizzle;
+        tail_q <= tail_q + 1'b1;
+      end
+      ctx_count_q <= ctx_count_q + (CtxWidth + 1)'(alloc) - (CtxWidth + 1)'(retire);
+    end
+  end
+
+  assign done_o = done_q;
+
+  // CHECKS
+  `YWM_ASSERT_HANDSHAKE(ar_hs, ar_valid_o, ar_ready_i, ar_o)
+  `YWM_ASSERT_HANDSHAKE(req_hs, req_valid_i, req_ready_o, req_i)
+  `YWM_ASSERT(r_tag_known, r_valid_q |-> tag_valid_q[r_q.id])
+  `YWM_ASSERT(r_last_matches_len, r_valid_q |-> (r_q.last == (r_tag.left == '0)))
+  `YWM_ASSERT(tag_alloc_free, ar_load |-> !tag_valid_q[free_tag])
+  `YWM_ASSERT(ar_len_max, ar_valid_o |-> (ar_o.len <= 8'd15))
+  `YWM_ASSERT(
+      ar_no_page_cross,
+      ar_valid_o |-> ({1'b0, ar_o.addr[11:0]} + ((13'(ar_o.len) + 13'd1) << ar_o.size)) <= 13'd4096)
+  `YWM_ASSERT(
+      ar_aligned,
+      ar_valid_o |-> (ar_o.size == AxiSizeWide) ? (ar_o.addr[5:0] == '0) : (ar_o.addr[3:0] == '0))
+  `YWM_ASSERT(
+      write_within_expected,
+      (ctx_valid_q[head_q] && !ctx_killed_q[head_q]) |-> (ctx_written_q[head_q] <= ctx_expected_q[head_q]))
+  `YWM_ASSERT(walk_ctx_live, walk_valid |-> !ctx_valid_q[tail_q])
+  `YWM_ASSERT(wr_lanes_only_valid, !wr_valid_q |-> (tmem_wr_req_o.en == '0))
+  `YWM_ASSERT(grant_only_requested, (tmem_wr_gnt_i & ~tmem_wr_req_o.en) == '0)
+  for (genvar l = 0; l < DmaLanes; l++) begin : g_lane_hold
+    `YWM_ASSERT(lane_held,
+                (tmem_wr_req_o.en[l] && !tmem_wr_gnt_i[l]) |=> wr_killed
+                || (tmem_wr_req_o.en[l] && $stable(
+                    tmem_wr_req_o.bank[l]
+                ) && $stable(
+                    tmem_wr_req_o.row[l]
+                ) && $stable(
+                    tmem_wr_req_o.data[l]
+                )))
+  end
+  `YWM_ASSERT(no_tag_without_ctx, ctx_count_q == '0 |-> tag_valid_q == '0)
+  for (genvar t = 0; t < NumReadTags; t++) begin : g_tag_owner
+    `YWM_ASSERT(tag_has_owner, tag_valid_q[t] |-> ctx_valid_q[tag_q[t].ctx])
+  end
+  `YWM_ASSERT(ctx_count_max, ctx_count_q <= (CtxWidth + 1)'(NumCtx))
+
+endmodule

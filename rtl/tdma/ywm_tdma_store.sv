@@ -1,0 +1,600 @@
+// Store engine: tmem or epilogue rows to AXI write bursts.
+module ywm_tdma_store
+  import ywm_pkg::*;
+  import ywm_tdma_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic       req_valid_i,
+    output logic       req_ready_o,
+    input  store_req_t req_i,
+    output done_t      done_o,
+    input  logic       abort_i,
+
+    output tmem_rd_req_t                tmem_rd_req_o,
+    input  logic         [DmaLanes-1:0] tmem_rd_gnt_i,
+    input  tmem_rd_rsp_t                tmem_rd_rsp_i,
+
+    output logic      epi_req_valid_o,
+    input  logic      epi_req_ready_i,
+    output epi_req_t  epi_req_o,
+    input  logic      epi_beat_valid_i,
+    output logic      epi_beat_ready_o,
+    input  epi_beat_t epi_beat_i,
+
+    output logic    aw_valid_o,
+    input  logic    aw_ready_i,
+    output axi_ax_t aw_o,
+    output logic    w_valid_o,
+    input  logic    w_ready_i,
+    output axi_w_t  w_o,
+    input  logic    b_valid_i,
+    output logic    b_ready_o,
+    input  axi_b_t  b_i
+);
+
+  `include "ywm_assert.svh"
+
+  localparam int unsigned BurstQueueDepth = 4;
+  localparam int unsigned AccRowsSize = 64;
+
+  typedef struct packed {
+    logic [CtxWidth-1:0] ctx;
+    logic [3:0] len;
+    logic from_acc;
+    logic phantom;  // no AW was sent; data beats are only consumed
+  } wburst_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CtxWidth-1:0] ctx;
+    logic [AxiAddrWidth-1:0] lo;
+    logic [AxiAddrWidth-1:0] hi;
+    logic [10:0] bytes;
+  } write_tag_t;
+
+  // CONTEXTS
+  logic [NumCtx-1:0] ctx_valid_q, ctx_killed_q, ctx_walked_q, ctx_acc_q, ctx_acc_done_q;
+  logic [NumCtx-1:0][SlotWidth-1:0] ctx_slot_q;
+  err_e [NumCtx-1:0] ctx_err_q;
+  logic [NumCtx-1:0][AxiAddrWidth-1:0] ctx_addr_q;
+  logic [NumCtx-1:0][ByteCountWidth-1:0] ctx_expected_q, ctx_done_bytes_q;
+  swizzle_e [NumCtx-1:0] ctx_mode_q;
+  logic [CtxWidth-1:0] head_q, tail_q;
+  logic [CtxWidth:0] ctx_count_q;
+  logic fault_q;
+
+  logic alloc, kill_new, retire, fault_event, pipe_empty, head_complete;
+  logic [CtxWidth-1:0] fault_ctx;
+  err_e fault_err;
+  logic [AxiAddrWidth-1:0] fault_addr;
+  logic [NumCtx-1:0] kill_set, drop_early;
+  done_t done_q;
+
+  assign drop_early = ctx_killed_q & ~ctx_acc_q;
+
+  // WALKER
+  logic walk_valid, walk_ready, walk_wait, walk_start, walk_busy, walk_abandon;
+  logic [CtxWidth-1:0] walk_abandon_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */  // stores wait only for the epilogue, never on a range
+  logic [CtxWidth-1:0] walk_wait_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [15:0] walk_lo_unused, walk_hi_unused;
+  walk_cmd_t walk_cmd;
+  logic row_valid, row_ready;
+  row_t row;
+  logic walk_acc_q;
+  epi_req_t epi_req_q;
+
+  assign kill_new = fault_q || abort_i;
+  assign walk_valid = req_valid_i && (ctx_count_q < (CtxWidth + 1)'(NumCtx)) && !kill_new;
+  assign req_ready_o = (ctx_count_q < (CtxWidth + 1)'(NumCtx)) && (kill_new || walk_ready);
+  assign alloc = req_valid_i && req_ready_o;
+
+  always_comb begin
+    walk_cmd = '0;
+    walk_cmd.ctx = tail_q;
+    walk_cmd.drain = req_i.from_acc;
+    walk_cmd.tensor = req_i.tensor;
+    walk_cmd.box = req_i.box;
+    walk_cmd.tmem = req_i.tmem;
+    if (req_i.from_acc) begin
+      walk_cmd.box.size[0] = BoxSizeWidth'({req_i.epi.n_blocks_m1, 3'b111}) + 1'b1;
+      walk_cmd.box.size[1] = BoxSizeWidth'(AccRowsSize);
+      walk_cmd.box.size[2] = BoxSizeWidth'(1);
+      walk_cmd.box.size[3] = BoxSizeWidth'(1);
+      walk_cmd.tmem = '0;
+    end
+  end
+
+  ywm_tdma_walker u_walker (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_valid_i  (walk_valid),
+      .cmd_ready_o  (walk_ready),
+      .cmd_i        (walk_cmd),
+      .killed_i     (ctx_killed_q),
+      .wait_o       (walk_wait),
+      .wait_ctx_o   (walk_wait_ctx),
+      .tmem_lo_o    (walk_lo_unused),
+      .tmem_hi_o    (walk_hi_unused),
+      .start_i      (walk_start),
+      .row_valid_o  (row_valid),
+      .row_ready_i  (row_ready),
+      .row_o        (row),
+      .abandon_o    (walk_abandon),
+      .abandon_ctx_o(walk_abandon_ctx),
+      .busy_o       (walk_busy)
+  );
+
+  // EPILOGUE REQUEST
+  // In-bounds rows and columns of the 64 x N box, so the epilogue can keep its maximum to them.
+  function automatic logic [8:0] clip_lo(input logic [CoordWidth-1:0] start,
+                                         input logic [8:0] size);
+    logic signed [CoordWidth:0] first;
+    first = -(CoordWidth + 1)'(signed'(start));
+    if (first <= 0) return '0;
+    if (first >= (CoordWidth + 1)'(size)) return size;
+    return 9'(first);
+  endfunction
+
+  function automatic logic [8:0] clip_hi(input logic [CoordWidth-1:0] start,
+                                         input logic [ExtentWidth-1:0] extent,
+                                         input logic [8:0] size);
+    logic signed [CoordWidth+1:0] limit;
+    limit = (CoordWidth + 2)'(extent) - (CoordWidth + 2)'(signed'(start));
+    if (limit <= 0) return '0;
+    if (limit >= (CoordWidth + 2)'(size)) return size;
+    return 9'(limit);
+  endfunction
+
+  function automatic logic coord_inside(input logic [CoordWidth-1:0] start,
+                                        input logic [ExtentWidth-1:0] extent);
+    return ($signed(start) >= 0) &&
+        ($signed((CoordWidth + 1)'(signed'(start))) < $signed((CoordWidth + 1)'(extent)));
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_acc_q <= 1'b0;
+      epi_req_q  <= '0;
+    end else if (walk_valid && walk_ready) begin
+      logic [8:0] columns, row_lo, row_hi, col_lo, col_hi;
+      logic planes_in;
+      columns = {1'b0, req_i.epi.n_blocks_m1, 3'b111} + 1'b1;
+      planes_in = coord_inside(req_i.box.start[2], req_i.tensor.extent[2]) &&
+          coord_inside(req_i.box.start[3], req_i.tensor.extent[3]);
+      row_lo = clip_lo(req_i.box.start[1], 9'(AccRowsSize));
+      row_hi = clip_hi(req_i.box.start[1], req_i.tensor.extent[1], 9'(AccRowsSize));
+      col_lo = clip_lo(req_i.box.start[0], columns);
+      col_hi = clip_hi(req_i.box.start[0], req_i.tensor.extent[0], columns);
+      walk_acc_q <= req_i.from_acc;
+      epi_req_q.params <= req_i.epi;
+      epi_req_q.row_lo <= 7'(row_lo);
+      epi_req_q.row_hi <= (planes_in && (row_hi > row_lo)) ? 7'(row_hi) : 7'(row_lo);
+      epi_req_q.col_lo <= col_lo;
+      epi_req_q.col_hi <= (col_hi > col_lo) ? col_hi : col_lo;
+    end
+  end
+
+  assign epi_req_valid_o = walk_wait && walk_acc_q;
+  assign epi_req_o = epi_req_q;
+  assign walk_start = walk_wait && (!walk_acc_q || epi_req_ready_i);
+
+  // ROW SPLIT AND MERGE
+  seg_t pend_q, row_seg;
+  logic pend_valid_q, pend_closed_q;
+  logic row_live, mergeable, row_breaks, pend_push, pend_drop, pend_free, seg_ready;
+  logic acc_row_fifo_ready;
+
+  assign row_live = !drop_early[row.ctx];
+
+  always_comb begin
+    row_seg = '0;
+    row_seg.ctx = row.ctx;
+    row_seg.exact = !ctx_acc_q[row.ctx];
+    row_seg.addr = row.addr;
+    row_seg.tchunk = row.tchunk + ChunkAddrWidth'(row.lead >> 4);
+    row_seg.bytes = SegBytesWidth'(row.in_bytes);
+  end
+
+  assign mergeable = pend_valid_q && !pend_closed_q && pend_q.exact && row_seg.exact
+                     && (pend_q.ctx == row.ctx) && row.in
+                     && (row.addr == pend_q.addr + AxiAddrWidth'(pend_q.bytes))
+                     && (row_seg.tchunk == pend_q.tchunk + ChunkAddrWidth'(pend_q.bytes >> 4))
+                     && (pend_q.bytes < SegBytesWidth'(MergeBytes));
+  assign row_breaks = row_valid && row_live && row.in && !mergeable;
+  assign pend_drop = pend_valid_q && drop_early[pend_q.ctx];
+  assign pend_push = pend_valid_q && !pend_drop && seg_ready && (pend_closed_q || row_breaks);
+  assign pend_free = !pend_valid_q || pend_push || pend_drop;
+  assign row_ready = !row_live || ((!row.in || mergeable || pend_free)
+                                   && (!ctx_acc_q[row.ctx] || acc_row_fifo_ready));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+      pend_valid_q <= 1'b0;
+      pend_closed_q <= 1'b0;
+    end else begin
+      if (pend_push || pend_drop) pend_valid_q <= 1'b0;
+      if (row_valid && row_ready && row_live) begin
+        if (row.in && mergeable) begin
+          pend_q.bytes  <= pend_q.bytes + SegBytesWidth'(row.in_bytes);
+          pend_closed_q <= row.last;
+        end else if (row.in) begin
+          pend_q <= row_seg;
+          pend_valid_q <= 1'b1;
+          pend_closed_q <= row.last || !row_seg.exact;
+        end else begin
+          pend_closed_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // BURSTS
+  logic burst_valid, burst_ready, cut_busy;
+  burst_t burst;
+
+  ywm_tdma_cutter u_cutter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .seg_valid_i  (pend_push),
+      .seg_ready_o  (seg_ready),
+      .seg_i        (pend_q),
+      .drop_i       (drop_early),
+      .burst_valid_o(burst_valid),
+      .burst_ready_i(burst_ready),
+      .burst_o      (burst),
+      .busy_o       (cut_busy)
+  );
+
+  // WRITE TAGS AND AW
+  write_tag_t [NumWriteTags-1:0] tag_q;
+  logic [NumWriteTags-1:0] tag_busy, tag_overlap;
+  logic [WriteTagWidth-1:0] free_tag;
+  logic tag_available;
+  burst_t aw_burst_q;
+  logic aw_valid_q, aw_shown_q, aw_acc, aw_killed, aw_phantom, aw_drop, aw_free, aw_fire;
+  logic [ AxiAddrWidth-1:0] aw_hi_q;
+  logic [WriteTagWidth-1:0] aw_tag_q;
+  logic aw_ok, aw_clear_q;
+  logic wb_push, wb_full, wb_empty, wb_pop, wb_two_unused;
+  logic [$clog2(BurstQueueDepth+1)-1:0] wb_count_unused;
+  wburst_t wb_in, wb_head, wb_next_unused;
+  logic rb_push, rb_full, rb_empty, rb_ready, rb_two_unused;
+  logic [$clog2(BurstQueueDepth+1)-1:0] rb_count_unused;
+  burst_t rb_head, rb_next_unused;
+
+  always_comb begin
+    free_tag = '0;
+    tag_available = 1'b0;
+    for (int t = NumWriteTags - 1; t >= 0; t--) begin
+      tag_busy[t] = tag_q[t].valid;
+      if (!tag_q[t].valid) begin
+        free_tag = WriteTagWidth'(t);
+        tag_available = 1'b1;
+      end
+    end
+  end
+
+  assign aw_acc = ctx_acc_q[aw_burst_q.ctx];
+  assign aw_killed = aw_valid_q && !aw_shown_q && ctx_killed_q[aw_burst_q.ctx];
+
+  always_comb begin
+    for (int t = 0; t < NumWriteTags; t++) begin
+      tag_overlap[t] = tag_q[t].valid && (aw_burst_q.addr < tag_q[t].hi) && (tag_q[t].lo < aw_hi_q);
+    end
+  end
+
+  assign aw_phantom = aw_killed && aw_acc && !wb_full;
+  assign aw_drop = aw_killed && !aw_acc;
+  // The checks are registered to keep the AW port off the overlap comparators. They can only
+  // stay true once met, because this stage is the only one that allocates tags and fills the queues.
+  assign aw_ok = !(|tag_overlap) && tag_available && !wb_full && (aw_acc || !rb_full);
+  assign aw_valid_o = aw_valid_q && aw_clear_q && !aw_killed;
+  assign aw_fire = aw_valid_o && aw_ready_i;
+  assign aw_free = !aw_valid_q || aw_fire || aw_phantom || aw_drop;
+  assign burst_ready = aw_free;
+  assign wb_push = aw_fire || aw_phantom;
+  assign rb_push = aw_fire && !aw_acc;
+
+  always_comb begin
+    wb_in.ctx = aw_burst_q.ctx;
+    wb_in.len = aw_burst_q.len;
+    wb_in.from_acc = aw_acc;
+    wb_in.phantom = !aw_fire;
+  end
+
+  always_comb begin
+    aw_o = '0;
+    aw_o.id = AxiIdWidth'(aw_tag_q);
+    aw_o.addr = aw_burst_q.addr;
+    aw_o.len = 8'(aw_burst_q.len);
+    aw_o.size = aw_burst_q.wide ? AxiSizeWide : AxiSizeNarrow;
+    aw_o.burst = AxiBurstIncr;
+    aw_o.cache = AxiCacheValue;
+    aw_o.prot = AxiProtValue;
+    aw_o.qos = AxiQosValue;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_shown_q <= 1'b0;
+      aw_burst_q <= '0;
+      aw_tag_q   <= '0;
+      aw_hi_q    <= '0;
+      aw_clear_q <= 1'b0;
+    end else begin
+      if (!aw_valid_o) aw_tag_q <= free_tag;
+      aw_clear_q <= aw_valid_q && !aw_free && aw_ok;
+      if (aw_free) begin
+        aw_valid_q <= 1'b0;
+        aw_shown_q <= 1'b0;
+      end else if (aw_valid_o) begin
+        aw_shown_q <= 1'b1;
+      end
+      if (burst_valid && burst_ready) begin
+        aw_valid_q <= 1'b1;
+        aw_burst_q <= burst;
+        aw_hi_q <= burst.addr + AxiAddrWidth'(burst.bytes);
+      end
+    end
+  end
+
+  ywm_tdma_fifo #(
+      .Depth (BurstQueueDepth),
+      .data_t(wburst_t)
+  ) u_wbursts (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (wb_push),
+      .data_i (wb_in),
+      .pop_i  (wb_pop),
+      .data_o (wb_head),
+      .next_o (wb_next_unused),
+      .empty_o(wb_empty),
+      .full_o (wb_full),
+      .two_o  (wb_two_unused),
+      .count_o(wb_count_unused)
+  );
+
+  ywm_tdma_fifo #(
+      .Depth (BurstQueueDepth),
+      .data_t(burst_t)
+  ) u_rbursts (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rb_push),
+      .data_i (aw_burst_q),
+      .pop_i  (!rb_empty && rb_ready),
+      .data_o (rb_head),
+      .next_o (rb_next_unused),
+      .empty_o(rb_empty),
+      .full_o (rb_full),
+      .two_o  (rb_two_unused),
+      .count_o(rb_count_unused)
+  );
+
+  // B RESPONSES
+  /* verilator lint_off UNUSEDSIGNAL */  // the upper bound serves the overlap check
+  write_tag_t b_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign b_ready_o = 1'b1;
+  assign b_tag = tag_q[b_i.id[WriteTagWidth-1:0]];
+  assign fault_event = b_valid_i && b_i.resp[1] && !ctx_killed_q[b_tag.ctx];
+  assign fault_ctx = b_tag.ctx;
+  assign fault_err = (b_i.resp == AxiRespDecErr) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
+  assign fault_addr = b_tag.lo;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else begin
+      if (b_valid_i) tag_q[b_i.id[WriteTagWidth-1:0]].valid <= 1'b0;
+      if (aw_fire) begin
+        tag_q[aw_tag_q].valid <= 1'b1;
+        tag_q[aw_tag_q].ctx <= aw_burst_q.ctx;
+        tag_q[aw_tag_q].lo <= aw_burst_q.addr;
+        tag_q[aw_tag_q].hi <= aw_hi_q;
+        tag_q[aw_tag_q].bytes <= aw_burst_q.bytes;
+      end
+    end
+  end
+
+  // W DATA SOURCES
+  logic tm_valid, tm_ready, tm_busy, acc_valid, acc_ready, align_busy;
+  axi_w_t tm_beat, acc_beat;
+  logic row_done;
+  logic [CtxWidth-1:0] row_done_ctx;
+
+  ywm_tdma_reader u_reader (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .burst_valid_i(!rb_empty),
+      .burst_ready_o(rb_ready),
+      .burst_i      (rb_head),
+      .mode_i       (ctx_mode_q),
+      .tmem_rd_req_o(tmem_rd_req_o),
+      .tmem_rd_gnt_i(tmem_rd_gnt_i),
+      .tmem_rd_rsp_i(tmem_rd_rsp_i),
+      .beat_valid_o (tm_valid),
+      .beat_ready_i (tm_ready),
+      .beat_o       (tm_beat),
+      .busy_o       (tm_busy)
+  );
+
+  ywm_tdma_realign u_realign (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .row_valid_i   (row_valid && row_ready && ctx_acc_q[row.ctx]),
+      .row_ready_o   (acc_row_fifo_ready),
+      .row_i         (row),
+      .row_done_o    (row_done),
+      .row_done_ctx_o(row_done_ctx),
+      .epi_valid_i   (epi_beat_valid_i),
+      .epi_ready_o   (epi_beat_ready_o),
+      .epi_i         (epi_beat_i),
+      .beat_valid_o  (acc_valid),
+      .beat_ready_i  (acc_ready),
+      .beat_o        (acc_beat),
+      .busy_o        (align_busy)
+  );
+
+  // W CHANNEL
+  logic [3:0] w_beat_q;
+  logic w_valid_q, src_valid, w_load, w_take;
+  axi_w_t w_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // WLAST comes from the burst length
+  axi_w_t src_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign src_valid = !wb_empty && (wb_head.from_acc ? acc_valid : tm_valid);
+  assign src_beat = wb_head.from_acc ? acc_beat : tm_beat;
+  assign w_load = src_valid && !wb_head.phantom && (!w_valid_q || w_ready_i);
+  assign w_take = w_load || (src_valid && wb_head.phantom);
+  assign acc_ready = w_take && wb_head.from_acc;
+  assign tm_ready = w_take && !wb_head.from_acc;
+  assign wb_pop = w_take && (w_beat_q == wb_head.len);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q <= '0;
+      w_valid_q <= 1'b0;
+      w_q <= '0;
+    end else begin
+      if (w_take) w_beat_q <= wb_pop ? '0 : w_beat_q + 1'b1;
+      if (w_valid_q && w_ready_i) w_valid_q <= 1'b0;
+      if (w_load) begin
+        w_valid_q <= 1'b1;
+        w_q.data  <= src_beat.data;
+        w_q.strb  <= (ctx_killed_q[wb_head.ctx] || kill_set[wb_head.ctx]) ? '0 : src_beat.strb;
+        w_q.last  <= (w_beat_q == wb_head.len);
+      end
+    end
+  end
+
+  assign w_valid_o = w_valid_q;
+  assign w_o = w_q;
+
+  // CONTEXT TABLE
+  logic [NumCtx-1:0][CtxWidth-1:0] age;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) age[c] = CtxWidth'(c) - head_q;
+    for (int c = 0; c < NumCtx; c++) begin
+      kill_set[c] = ctx_valid_q[c] && (abort_i || (fault_event && (age[c] >= age[fault_ctx])));
+    end
+  end
+
+  assign pipe_empty = !walk_busy && !pend_valid_q && !cut_busy && !aw_valid_q && (tag_busy == '0)
+                      && wb_empty && !w_valid_q && rb_empty && !tm_busy && !align_busy;
+  assign head_complete = ctx_valid_q[head_q]
+                         && (ctx_killed_q[head_q] ? pipe_empty
+                             : (ctx_walked_q[head_q] && ctx_acc_done_q[head_q]
+                                && (ctx_done_bytes_q[head_q] == ctx_expected_q[head_q])));
+  assign retire = head_complete;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_valid_q <= '0;
+      ctx_killed_q <= '0;
+      ctx_walked_q <= '0;
+      ctx_acc_q <= '0;
+      ctx_acc_done_q <= '0;
+      ctx_slot_q <= '0;
+      ctx_err_q <= {NumCtx{ERR_NONE}};
+      ctx_addr_q <= '0;
+      ctx_expected_q <= '0;
+      ctx_done_bytes_q <= '0;
+      ctx_mode_q <= {NumCtx{SWZ_NONE}};
+      head_q <= '0;
+      tail_q <= '0;
+      ctx_count_q <= '0;
+      fault_q <= 1'b0;
+      done_q <= '0;
+    end else begin
+      // Faults and aborts
+      if (abort_i) fault_q <= 1'b0;
+      else if (fault_event) fault_q <= 1'b1;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (kill_set[c]) begin
+          ctx_killed_q[c] <= 1'b1;
+          if (ctx_err_q[c] == ERR_NONE) ctx_err_q[c] <= ERR_CANCELLED;
+        end
+      end
+      if (fault_event && !abort_i) begin
+        ctx_err_q[fault_ctx]  <= fault_err;
+        ctx_addr_q[fault_ctx] <= fault_addr;
+      end
+
+      // Byte accounting
+      if (row_valid && row_ready) begin
+        if (row.in) begin
+          ctx_expected_q[row.ctx] <= ctx_expected_q[row.ctx] + ByteCountWidth'(row.in_bytes);
+        end
+        if (row.last) ctx_walked_q[row.ctx] <= 1'b1;
+      end
+      if (walk_abandon) ctx_walked_q[walk_abandon_ctx] <= 1'b1;
+      if (b_valid_i && !b_i.resp[1]) begin
+        ctx_done_bytes_q[b_tag.ctx] <= ctx_done_bytes_q[b_tag.ctx] + ByteCountWidth'(b_tag.bytes);
+      end
+      if (row_done) ctx_acc_done_q[row_done_ctx] <= 1'b1;
+
+      // Retire in order
+      done_q <= '0;
+      if (retire) begin
+        done_q.valid <= 1'b1;
+        done_q.slot <= ctx_slot_q[head_q];
+        done_q.err <= ctx_err_q[head_q];
+        done_q.addr <= ctx_addr_q[head_q];
+        ctx_valid_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+
+      // Allocate
+      if (alloc) begin
+        ctx_valid_q[tail_q] <= 1'b1;
+        ctx_slot_q[tail_q] <= req_i.slot;
+        ctx_killed_q[tail_q] <= kill_new;
+        ctx_walked_q[tail_q] <= kill_new;
+        ctx_acc_q[tail_q] <= req_i.from_acc;
+        ctx_acc_done_q[tail_q] <= kill_new || !req_i.from_acc;
+        ctx_err_q[tail_q] <= kill_new ? ERR_CANCELLED : ERR_NONE;
+        ctx_addr_q[tail_q] <= '0;
+        ctx_expected_q[tail_q] <= '0;
+        ctx_done_bytes_q[tail_q] <= '0;
+        ctx_mode_q[tail_q] <= req_i.tmem.swizzle;
+        tail_q <= tail_q + 1'b1;
+      end
+      ctx_count_q <= ctx_count_q + (CtxWidth + 1)'(alloc) - (CtxWidth + 1)'(retire);
+    end
+  end
+
+  assign done_o = done_q;
+
+  // CHECKS
+  `YWM_ASSERT_HANDSHAKE(aw_hs, aw_valid_o, aw_ready_i, aw_o)
+  `YWM_ASSERT_HANDSHAKE(w_hs, w_valid_o, w_ready_i, w_o)
+  `YWM_ASSERT_HANDSHAKE(req_hs, req_valid_i, req_ready_o, req_i)
+  `YWM_ASSERT_HANDSHAKE(epi_req_hs, epi_req_valid_o, epi_req_ready_i, epi_req_o)
+  `YWM_ASSERT(b_tag_known, b_valid_i |-> tag_q[b_i.id[WriteTagWidth-1:0]].valid)
+  `YWM_ASSERT(b_id_in_range, b_valid_i |-> (b_i.id < AxiIdWidth'(NumWriteTags)))
+  `YWM_ASSERT(aw_len_max, aw_valid_o |-> (aw_o.len <= 8'd15))
+  `YWM_ASSERT(
+      aw_no_page_cross,
+      aw_valid_o |-> ({1'b0, aw_o.addr[11:0]} + ((13'(aw_o.len) + 13'd1) << aw_o.size) - ((aw_o.size == AxiSizeWide) ? 13'(aw_o.addr[5:0]) : 13'(aw_o.addr[3:0]))) <= 13'd4096)
+  `YWM_ASSERT(aw_no_overlap, aw_valid_o |-> (tag_overlap == '0))
+  `YWM_ASSERT(tag_alloc_free, aw_fire |-> !tag_q[aw_tag_q].valid)
+  `YWM_ASSERT(
+      done_within_expected,
+      (ctx_valid_q[head_q] && !ctx_killed_q[head_q]) |-> (ctx_done_bytes_q[head_q] <= ctx_expected_q[head_q]))
+  `YWM_ASSERT(acc_needs_epi, (epi_beat_valid_i && epi_beat_ready_o) |-> align_busy)
+  `YWM_ASSERT(no_tag_without_ctx, ctx_count_q == '0 |-> tag_busy == '0)
+  for (genvar t = 0; t < NumWriteTags; t++) begin : g_tag_owner
+    `YWM_ASSERT(tag_has_owner, tag_q[t].valid |-> ctx_valid_q[tag_q[t].ctx])
+  end
+  `YWM_ASSERT(ctx_count_max, ctx_count_q <= (CtxWidth + 1)'(NumCtx))
+
+endmodule
