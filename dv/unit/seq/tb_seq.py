@@ -1,0 +1,803 @@
+"""cocotb tests of the MMA sequencer against tile-memory, array and accumulator models."""
+
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+CLOCK_NS = 10
+TMEM_LATENCY = int(os.environ.get("YWM_TMEM_READ_LATENCY", "2"))
+ACC_LATENCY = int(os.environ.get("YWM_ACC_READ_LATENCY", "2"))
+C_LATENCY = int(os.environ["YWM_C_LATENCY"])
+STEP_LATENCY = int(os.environ["YWM_STEP_LATENCY"])
+
+# A block recurring 8 cycles later reads before its last result has landed.
+STEP_DELAY = max(1, ACC_LATENCY + 1 - C_LATENCY)
+FORWARDING_AT_N8 = STEP_DELAY + STEP_LATENCY >= 8
+
+FMT_FP16, FMT_BF16, FMT_FP4 = 0, 1, 6
+ERR_NONE, ERR_FEATURE, ERR_SPARSE_IDX, ERR_CANCELLED = 0, 7, 12, 17
+ERR_NAMES = {ERR_NONE: "NONE", ERR_FEATURE: "FEATURE", ERR_SPARSE_IDX: "SPARSE_IDX",
+             ERR_CANCELLED: "CANCELLED"}
+CHUNKS = 16384
+SWZ_MASK = {0: 0, 1: 1, 2: 3, 3: 7, 4: 15, 5: 31, 6: 63}
+
+
+# PACKED STRUCTS
+
+
+class Layout:
+    """Bit positions of a packed struct, fields listed from the MSB down."""
+
+    def __init__(self, fields):
+        self.fields = {}
+        pos = sum(width for _, width in fields)
+        self.width = pos
+        for name, width in fields:
+            pos -= width
+            self.fields[name] = (pos, width)
+
+    def get(self, value, name):
+        lsb, width = self.fields[name]
+        return (value >> lsb) & ((1 << width) - 1)
+
+    def pack(self, **values):
+        packed = 0
+        for name, field in values.items():
+            lsb, width = self.fields[name]
+            assert 0 <= field < (1 << width), (name, field)
+            packed |= field << lsb
+        return packed
+
+
+DESC = Layout([("swizzle", 3), ("stride", 14), ("base", 14)])
+MMA_REQ = Layout([("slot", 5), ("a_fmt", 3), ("b_fmt", 3), ("k", 16), ("n_blocks_m1", 5),
+                  ("col_block", 5), ("tile", 1), ("c_zero", 1), ("sparse", 1), ("a", 31),
+                  ("b", 31), ("meta", 31), ("scale_a", 31), ("scale_b", 31)])
+DONE = Layout([("valid", 1), ("slot", 5), ("err", 5), ("addr", 40), ("bytes", 32)])
+TAG = Layout([("tile", 1), ("row_block", 3), ("col_block", 5), ("slot", 5), ("last", 1)])
+STEP = Layout([("valid", 1), ("a_fmt", 3), ("b_fmt", 3), ("sparse", 1), ("a", 2048),
+               ("meta", 1024), ("scale_a", 256), ("b", 4096), ("scale_b", 256), ("tag", 15)])
+STEP_C = Layout([("valid", 1), ("zero", 1), ("data", 2048)])
+STEP_D = Layout([("valid", 1), ("err", 1), ("tag", 15), ("data", 2048)])
+ACC_REQ = Layout([("valid", 1), ("tile", 1), ("row_block", 3), ("col_block", 5)])
+ACC_RSP = Layout([("valid", 1), ("data", 2048)])
+ACC_WR = Layout([("valid", 1), ("tile", 1), ("row_block", 3), ("col_block", 5), ("data", 2048)])
+OP_REQ = Layout([("valid", 1), ("bank_en", 64), ("row", 512)])
+
+
+def swizzle_bank(chunk, mode):
+    return (chunk & 63) ^ ((chunk >> 6) & SWZ_MASK[mode])
+
+
+def words(value, count, width):
+    mask = (1 << width) - 1
+    return [(value >> (i * width)) & mask for i in range(count)]
+
+
+def join(values, width):
+    packed = 0
+    for i, value in enumerate(values):
+        packed |= value << (i * width)
+    return packed
+
+
+# NUMBERS
+
+
+def encode(values, fmt):
+    """Integer-valued elements to FP16 or BF16 bit patterns."""
+    if fmt == FMT_FP16:
+        return np.asarray(values, dtype=np.float16).view(np.uint16).astype(np.int64)
+    bits32 = np.asarray(values, dtype=np.float32).view(np.uint32)
+    assert np.all(bits32 & 0xFFFF == 0)
+    return (bits32 >> 16).astype(np.int64)
+
+
+def decode(bits, fmt):
+    bits = np.asarray(bits, dtype=np.uint64)
+    if fmt == FMT_FP16:
+        return bits.astype(np.uint16).view(np.float16).astype(np.float64)
+    return (bits.astype(np.uint32) << 16).view(np.float32).astype(np.float64)
+
+
+def fp32_bits(values):
+    as32 = np.asarray(values, dtype=np.float32)
+    assert np.array_equal(as32.astype(np.float64), np.asarray(values)), "sum not exact"
+    return as32.view(np.uint32).astype(np.int64)
+
+
+def fp32_values(bits):
+    return np.asarray(bits, dtype=np.uint32).view(np.float32).astype(np.float64)
+
+
+# TILE MEMORY
+
+
+class Tmem:
+    """Chunk storage by (bank, row) with the owner MMA of every chunk."""
+
+    def __init__(self):
+        self.data = {}
+        self.owner = {}
+        self.next_line = 0
+
+    def place(self, rng, rows, row_chunks, case2_prob, odd_factor=1, force=None):
+        if force is not None:
+            stride, mode, offset = force
+        elif rng.random() < case2_prob:
+            stride, mode = 64 * odd_factor, 6
+            offset = rng.randrange(64)
+        else:
+            need = max(1, (row_chunks - 1).bit_length())
+            j = min(6, rng.choice([need, need, need + 1]))
+            stride, mode, offset = 1 << j, j, 0
+        base = self.next_line * 64 + offset
+        end = base + (rows - 1) * stride + row_chunks
+        if end > CHUNKS:
+            raise MemoryError
+        self.next_line = (end + 63) // 64
+        return base, stride, mode
+
+    def write_rows(self, desc, bits, owner):
+        base, stride, mode = desc
+        rows, elems = bits.shape
+        for row in range(rows):
+            for chunk in range(elems // 8):
+                address = base + row * stride + chunk
+                key = (swizzle_bank(address, mode), address >> 6)
+                assert key not in self.owner, "operand regions overlap"
+                self.data[key] = join([int(x) for x in bits[row, chunk * 8:chunk * 8 + 8]], 16)
+                self.owner[key] = owner
+
+
+# MMA
+
+
+class Mma:
+    def __init__(self, index, slot, fmt, k, n, col_block, tile, c_zero, rng, tmem,
+                 case2_prob=0.15, unsupported=None, a_layout=None, b_layout=None):
+        self.index = index
+        self.slot = slot
+        self.fmt = fmt
+        self.k = k
+        self.n = n
+        self.col_block = col_block
+        self.tile = tile
+        self.c_zero = c_zero
+        self.unsupported = unsupported
+        self.a_val = np.array([[rng.randint(-3, 3) for _ in range(k)] for _ in range(64)])
+        self.b_val = np.array([[rng.randint(-3, 3) for _ in range(k)] for _ in range(n)])
+        self.steps = 8 * (n // 8) * (k // 16)
+        if unsupported:
+            self.a_desc = self.b_desc = (0, 1, 0)
+            return
+        row_chunks = k // 8
+        self.a_desc = tmem.place(rng, 64, row_chunks, case2_prob / 2, force=a_layout)
+        self.b_desc = tmem.place(rng, n, row_chunks, case2_prob,
+                                 odd_factor=rng.choice([1, 3]) if n <= 16 else 1,
+                                 force=b_layout)
+        tmem.write_rows(self.a_desc, encode(self.a_val, fmt).reshape(64, k), index)
+        tmem.write_rows(self.b_desc, encode(self.b_val, fmt).reshape(n, k), index)
+
+    def packed(self):
+        def desc(d):
+            return DESC.pack(base=d[0], stride=d[1], swizzle=d[2])
+        fmt = FMT_FP4 if self.unsupported == "fp4" else self.fmt
+        return MMA_REQ.pack(slot=self.slot, a_fmt=fmt, b_fmt=fmt, k=self.k,
+                            n_blocks_m1=self.n // 8 - 1, col_block=self.col_block,
+                            tile=self.tile, c_zero=int(self.c_zero),
+                            sparse=int(self.unsupported == "sparse"),
+                            a=desc(self.a_desc), b=desc(self.b_desc))
+
+
+def random_mma(rng, tmem, index, **fixed):
+    n = fixed.pop("n", rng.choice([8, 16, 24, 32, 64]))
+    k = fixed.pop("k", rng.choice([16, 32, 48, 64]))
+    col_block = fixed.pop("col_block", rng.randrange(0, 32 - n // 8 + 1))
+    return Mma(index, index % 32, fixed.pop("fmt", rng.choice([FMT_FP16, FMT_BF16])), k, n,
+               col_block, fixed.pop("tile", rng.randrange(2)),
+               fixed.pop("c_zero", rng.random() < 0.3), rng, tmem, **fixed)
+
+
+# BENCH
+
+
+class SeqBench:
+    def __init__(self, dut, rng, max_cycles, ready_drop=0.0, grant_deny=0.0, gap_prob=0.0,
+                 real_acc=False, epi_prob=0.0, epi_same_tile=0.5):
+        self.dut = dut
+        self.real_acc = real_acc
+        self.epi_prob = epi_prob
+        self.epi_same_tile = epi_same_tile
+        self.epi_req = None
+        self.epi_due = {}
+        self.epi_checked = 0
+        self.refused = 0
+        self.known = np.ones((2, 64, 256), dtype=bool)
+        self.rng = rng
+        self.max_cycles = max_cycles
+        self.ready_drop = ready_drop
+        self.grant_deny = grant_deny
+        self.gap_prob = gap_prob
+        self.cycle = 0
+        self.tmem = Tmem()
+        self.acc = np.zeros((2, 64, 256), dtype=np.int64)
+        self.pending = []
+        self.presented = None
+        self.accepted = []
+        self.handed = set()
+        self.done = {}
+        self.returns = {}
+        self.acc_returns = {}
+        self.c_due = {}
+        self.d_due = {}
+        self.fired = {}
+        self.step_count = {}
+        self.inject = None
+        self.abort = False
+        self.abort_at = None
+        self.halt_since = None
+        self.halt_clear_after = None
+        self.write_blackout = False
+        self.faulted = None
+        self.dropped = []
+        self.ready_prev = 0
+        self.writes = 0
+        self.forwards = 0
+
+    def check(self, cond, message):
+        assert cond, f"cycle {self.cycle}: {message}"
+
+    # reset and clock
+    async def start(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        self.idle_inputs()
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+        for _ in range(3):
+            await FallingEdge(dut.clk_i)
+            self.check(int(dut.mma_req_ready_o.value) == 0, "ready during reset")
+        dut.rst_ni.value = 1
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.mma_req_valid_i.value = 0
+        dut.mma_req_i.value = 0
+        dut.mma_abort_i.value = 0
+        dut.op_gnt_i.value = 0
+        dut.op_rsp_i.value = 0
+        dut.step_d_i.value = 0
+        if self.real_acc:
+            dut.epi_rd_req_i.value = 0
+        else:
+            dut.acc_rd_ready_i.value = 1
+            dut.acc_rd_rsp_i.value = 0
+
+    # one cycle: drive inputs after the falling edge, sample after they settle
+    async def step(self):
+        await FallingEdge(self.dut.clk_i)
+        self.cycle += 1
+        self.check(self.cycle <= self.max_cycles, "watchdog: cycle limit reached")
+        self.drive()
+        await Timer(1, unit="ns")
+        self.sample()
+
+    def drive(self):
+        dut, rng, cycle = self.dut, self.rng, self.cycle
+        if self.abort_at is not None and cycle == self.abort_at:
+            self.start_halt(cycle)
+        if self.halt_clear_after is not None and self.abort and cycle >= self.halt_clear_after \
+                and len(self.done) == len(self.accepted):
+            self.abort = False
+            self.halt_clear_after = None
+            self.halt_since = None
+        dut.mma_abort_i.value = int(self.abort)
+
+        if self.presented is None and self.pending and not self.abort and self.halt_since is None \
+                and rng.random() >= self.gap_prob:
+            self.presented = self.pending.pop(0)
+        dut.mma_req_valid_i.value = int(self.presented is not None)
+        dut.mma_req_i.value = self.presented.packed() if self.presented else 0
+
+        op_req = dut.op_req_o.value.to_unsigned()
+        self.op_req = op_req
+        self.gnt = OP_REQ.get(op_req, "valid") == 1 and rng.random() >= self.grant_deny
+        dut.op_gnt_i.value = int(self.gnt)
+        ret = self.returns.pop(cycle, None)
+        dut.op_rsp_i.value = 0 if ret is None else (1 << 8192) | join(ret, 128)
+
+        if self.real_acc:
+            if self.epi_req is None and rng.random() < self.epi_prob:
+                tile = rng.randrange(2)
+                if self.accepted and rng.random() < self.epi_same_tile:
+                    tile = self.accepted[-1].tile
+                self.epi_req = (tile, rng.randrange(64), rng.randrange(8))
+            dut.epi_rd_req_i.value = 0 if self.epi_req is None else \
+                1 << 10 | self.epi_req[0] << 9 | self.epi_req[1] << 3 | self.epi_req[2]
+        else:
+            self.ready = int(rng.random() >= self.ready_drop)
+            dut.acc_rd_ready_i.value = self.ready
+            rsp = self.acc_returns.pop(cycle, None)
+            dut.acc_rd_rsp_i.value = 0 if rsp is None else \
+                ACC_RSP.pack(valid=1, data=join(rsp, 32))
+
+        self.d_now = self.d_due.pop(cycle, None)
+        if self.d_now is None:
+            dut.step_d_i.value = 0
+        else:
+            dut.step_d_i.value = STEP_D.pack(valid=1, err=int(self.d_now["err"]),
+                                             tag=self.d_now["tag"],
+                                             data=join(self.d_now["data"], 32))
+            if self.d_now["err"]:
+                self.faulted = self.d_now["mma"]
+                self.start_halt(cycle)
+
+    def start_halt(self, cycle):
+        if self.halt_since is None:
+            self.halt_since = cycle
+            self.write_blackout = True
+        # commands not yet handed over are retired by the queue itself
+        self.dropped.extend(self.pending)
+        self.pending = []
+        self.abort = True
+        self.halt_clear_after = cycle + 6
+
+    def sample(self):
+        dut, cycle = self.dut, self.cycle
+
+        # operand requests: every chunk must belong to an MMA already handed over
+        if self.gnt:
+            req = self.op_req
+            en = OP_REQ.get(req, "bank_en")
+            rows = words(OP_REQ.get(req, "row"), 64, 8)
+            data = [0] * 64
+            for bank in range(64):
+                if en >> bank & 1:
+                    key = (bank, rows[bank])
+                    owner = self.tmem.owner.get(key)
+                    self.check(owner is not None, f"request of unowned chunk {key}")
+                    self.check(owner in self.handed, f"chunk {key} of MMA {owner} fetched "
+                               "before its hand-over")
+                    data[bank] = self.tmem.data[key]
+            self.returns[cycle + TMEM_LATENCY] = data
+
+        # hand-over
+        if self.presented is not None and int(dut.mma_req_ready_o.value):
+            mma = self.presented
+            self.accepted.append(mma)
+            self.handed.add(mma.index)
+            self.presented = None
+            if not self.abort:
+                self.write_blackout = False
+
+        # epilogue segment reads of the real memory, checked where the words are known
+        if self.real_acc:
+            self.sample_epi()
+            self.ready = int(dut.acc_rd_ready_o.value)
+            if ACC_REQ.get(dut.acc_rd_req_o.value.to_unsigned(), "valid") and not self.ready:
+                self.refused += 1
+
+        # accumulator read, snapshot before this cycle's write
+        req = dut.acc_rd_req_o.value.to_unsigned()
+        if ACC_REQ.get(req, "valid") and self.ready:
+            tile, rb, cb = (ACC_REQ.get(req, f) for f in ("tile", "row_block", "col_block"))
+            block = self.acc[tile, rb * 8:rb * 8 + 8, cb * 8:cb * 8 + 8].reshape(64)
+            # a result of this block still to land means the read data is stale
+            stale = [d for when, d in self.d_due.items() if when >= cycle
+                     and d["tag"] >> 6 == (tile << 8 | rb << 5 | cb)]
+            if self.d_now is not None:
+                stale.append(self.d_now)
+            stale = [d for d in stale if d["tag"] >> 6 == (tile << 8 | rb << 5 | cb)]
+            stale += [d for d in self.c_due.values() if d["tag"] >> 6 == (tile << 8 | rb << 5 | cb)]
+            if stale:
+                self.forwards += 1
+            self.acc_returns[cycle + ACC_LATENCY] = [int(x) for x in block]
+
+        # accumulator write of this cycle's result
+        wr = dut.acc_wr_o.value.to_unsigned()
+        d = self.d_now
+        expect = d is not None and not d["err"] and not self.abort and not self.write_blackout
+        self.check(ACC_WR.get(wr, "valid") == int(expect),
+                   f"acc write {ACC_WR.get(wr, 'valid')} where {int(expect)} was expected")
+        if expect:
+            tag = d["tag"]
+            tile, rb, cb = (TAG.get(tag, f) for f in ("tile", "row_block", "col_block"))
+            self.check((ACC_WR.get(wr, "tile"), ACC_WR.get(wr, "row_block"),
+                        ACC_WR.get(wr, "col_block")) == (tile, rb, cb), "acc write address")
+            self.check(words(ACC_WR.get(wr, "data"), 64, 32) == d["data"], "acc write data")
+            self.acc[tile, rb * 8:rb * 8 + 8, cb * 8:cb * 8 + 8] = \
+                np.array(d["data"]).reshape(8, 8)
+            self.known[tile, rb * 8:rb * 8 + 8, cb * 8:cb * 8 + 8] = True
+            self.writes += 1
+
+        # array step
+        step = dut.step_o.value.to_unsigned()
+        if STEP.get(step, "valid"):
+            self.take_step(step)
+
+        # C of a step issued C_LATENCY cycles ago
+        step_c = dut.step_c_o.value.to_unsigned()
+        due = self.c_due.pop(cycle, None)
+        self.check(STEP_C.get(step_c, "valid") == int(due is not None), "step C timing")
+        if due is not None:
+            self.finish_step(due, step_c)
+
+        # completion
+        done = dut.mma_done_o.value.to_unsigned()
+        if DONE.get(done, "valid"):
+            self.take_done(DONE.get(done, "slot"), DONE.get(done, "err"))
+
+    def sample_epi(self):
+        dut, cycle = self.dut, self.cycle
+        expected = self.epi_due.pop(cycle, None)
+        rsp = dut.epi_rd_rsp_o.value.to_unsigned()
+        self.check(rsp >> 1024 == int(expected is not None), "epilogue response valid")
+        for index, word in enumerate(expected or []):
+            if word is not None:
+                self.check((rsp >> (32 * index)) & 0xFFFFFFFF == word,
+                           f"epilogue word {index} differs")
+                self.epi_checked += 1
+        if self.epi_req is not None and int(dut.epi_rd_ready_o.value):
+            tile, row, seg = self.epi_req
+            cols = range(seg * 32, seg * 32 + 32)
+            self.epi_due[cycle + ACC_LATENCY] = [
+                int(self.acc[tile, row, c]) if self.known[tile, row, c] else None for c in cols]
+            self.epi_req = None
+
+    def take_step(self, step):
+        tag = STEP.get(step, "tag")
+        slot = TAG.get(tag, "slot")
+        owners = [m for m in self.accepted if m.slot == slot and m.index not in self.done]
+        self.check(len(owners) >= 1, f"step of unknown slot {slot}")
+        mma = owners[0]
+        self.check(STEP.get(step, "sparse") == 0 and STEP.get(step, "meta") == 0
+                   and STEP.get(step, "scale_a") == 0 and STEP.get(step, "scale_b") == 0,
+                   "dense step carries meta or scales")
+        self.check(STEP.get(step, "a_fmt") == mma.fmt and STEP.get(step, "b_fmt") == mma.fmt,
+                   "step format")
+        count = self.step_count.get(mma.index, 0)
+        self.step_count[mma.index] = count + 1
+        self.fired.setdefault(mma.index, []).append(self.cycle)
+        self.check(TAG.get(tag, "last") == int(count + 1 == mma.steps), "last flag")
+        a_rows = [words(x, 16, 16) for x in words(STEP.get(step, "a"), 8, 256)]
+        b_cols = words(STEP.get(step, "b"), 8, 512)
+        self.check(all(x >> 256 == 0 for x in b_cols), "dense B upper half not zero")
+        b_rows = [words(x, 16, 16) for x in b_cols]
+        err = self.inject is not None and self.inject == (mma.index, count)
+        self.c_due[self.cycle + C_LATENCY] = {
+            "mma": mma, "tag": tag, "err": err, "issue": self.cycle,
+            "a": decode(np.array(a_rows), mma.fmt), "b": decode(np.array(b_rows), mma.fmt)}
+
+    def finish_step(self, due, step_c):
+        if STEP_C.get(step_c, "zero"):
+            c = np.zeros((8, 8))
+        else:
+            c = fp32_values(words(STEP_C.get(step_c, "data"), 64, 32)).reshape(8, 8)
+        result = due["a"] @ due["b"].T + c
+        due["data"] = [int(x) for x in fp32_bits(result).reshape(64)]
+        self.d_due[due["issue"] + STEP_LATENCY] = due
+
+    def take_done(self, slot, err):
+        index = len(self.done)
+        self.check(index < len(self.accepted), "done without an accepted MMA")
+        mma = self.accepted[index]
+        self.check(slot == mma.slot, f"done slot {slot}, expected {mma.slot}")
+        if self.faulted is mma:
+            expected = ERR_SPARSE_IDX
+        elif self.halt_since is not None and self.cycle > self.halt_since:
+            expected = ERR_CANCELLED
+        elif mma.unsupported:
+            expected = ERR_FEATURE
+        else:
+            expected = ERR_NONE
+        self.check(err == expected,
+                   f"MMA {mma.index} done {ERR_NAMES.get(err, err)}, "
+                   f"expected {ERR_NAMES[expected]}")
+        self.done[mma.index] = err
+        if err == ERR_FEATURE:
+            self.start_halt(self.cycle)
+        if err == ERR_NONE:
+            self.check(self.step_count.get(mma.index, 0) == mma.steps,
+                       f"MMA {mma.index} done after {self.step_count.get(mma.index, 0)} steps")
+
+    async def reset_mid_run(self, cycles):
+        """Reset the unit and its neighbours; accepted MMAs not yet done are lost."""
+        dut = self.dut
+        dut.rst_ni.value = 0
+        self.idle_inputs()
+        for _ in range(cycles):
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            self.check(int(dut.mma_req_ready_o.value) == 0, "ready during reset")
+        lost = [m.index for m in self.accepted if m.index not in self.done]
+        self.accepted = [m for m in self.accepted if m.index in self.done]
+        self.presented = None
+        self.pending = []
+        self.returns, self.acc_returns, self.c_due, self.d_due = {}, {}, {}, {}
+        self.d_now = None
+        dut.rst_ni.value = 1
+        return lost
+
+    async def run(self, mmas):
+        self.pending = list(mmas)
+        while self.pending or self.presented is not None or len(self.done) < len(self.accepted) \
+                or self.abort or (self.abort_at is not None and self.cycle < self.abort_at):
+            await self.step()
+        for _ in range(STEP_LATENCY + 4):
+            await self.step()
+        self.check(not self.d_due and not self.c_due and not self.returns, "traffic left over")
+
+
+# EXPECTED TILES
+
+
+def expected_tiles(initial, mmas, results, known0=None):
+    """GEMM model of the done MMAs in order; cells of faulted MMAs become unknown."""
+    values = initial.astype(np.float64).copy()
+    known = np.ones(values.shape, dtype=bool) if known0 is None else known0.copy()
+    for mma in mmas:
+        err = results.get(mma.index)
+        cols = slice(mma.col_block * 8, mma.col_block * 8 + mma.n)
+        if err == ERR_NONE:
+            c = np.zeros((64, mma.n)) if mma.c_zero else values[mma.tile, :, cols]
+            values[mma.tile, :, cols] = mma.a_val @ mma.b_val.T + c
+            if mma.c_zero:
+                known[mma.tile, :, cols] = True
+        elif err in (ERR_SPARSE_IDX, "partial"):
+            known[mma.tile, :, cols] = False
+    return values, known
+
+
+async def check_tiles(bench, initial, mmas, partial=()):
+    results = dict(bench.done)
+    for index in partial:
+        if results.get(index) != ERR_NONE:
+            results[index] = "partial"
+    values, known = expected_tiles(initial, mmas, results)
+    got = fp32_values(bench.acc)
+    bad = np.argwhere(known & (got != values))
+    assert len(bad) == 0, f"{len(bad)} accumulator words differ, first at {bad[0]}: " \
+        f"got {got[tuple(bad[0])]}, expected {values[tuple(bad[0])]}"
+    return int(known.sum())
+
+
+def initial_acc(rng):
+    values = np.array([rng.randint(-8, 8) for _ in range(2 * 64 * 256)], dtype=np.float32)
+    return values.reshape(2, 64, 256)
+
+
+async def setup(dut, seed, max_cycles, **kwargs):
+    rng = random.Random(seed)
+    bench = SeqBench(dut, rng, max_cycles, **kwargs)
+    init = initial_acc(rng)
+    bench.acc = init.view(np.uint32).astype(np.int64)
+    await bench.start()
+    return bench, rng, init
+
+
+def make_mmas(bench, rng, count, **fixed):
+    mmas = []
+    for index in range(count):
+        try:
+            mmas.append(random_mma(rng, bench.tmem, index, **dict(fixed)))
+        except MemoryError:
+            break
+    return mmas
+
+
+# TESTS
+
+
+@cocotb.test()
+async def single_mma(dut):
+    """Directed shapes: both tiles, C zero and from acc, N = 256, K = 256, both layout rules."""
+    bench, rng, init = await setup(dut, 11, 6000)
+    mmas = [Mma(0, 3, FMT_FP16, 32, 16, 0, 0, True, rng, bench.tmem),
+            Mma(1, 4, FMT_BF16, 48, 24, 5, 1, False, rng, bench.tmem),
+            Mma(2, 5, FMT_FP16, 16, 8, 31, 1, False, rng, bench.tmem),
+            Mma(3, 6, FMT_FP16, 16, 256, 0, 0, False, rng, bench.tmem, a_layout=(2, 1, 0),
+                b_layout=(2, 1, 0)),
+            Mma(4, 7, FMT_BF16, 256, 8, 9, 1, False, rng, bench.tmem, a_layout=(64, 6, 0),
+                b_layout=(192, 6, 37)),
+            Mma(5, 8, FMT_FP16, 32, 16, 12, 1, False, rng, bench.tmem, a_layout=(64, 6, 21),
+                b_layout=(4, 2, 0)),
+            Mma(6, 9, FMT_FP16, 64, 8, 20, 0, False, rng, bench.tmem, a_layout=(8, 3, 0),
+                b_layout=(64, 6, 63))]
+    await bench.run(mmas)
+    assert all(bench.done[m.index] == ERR_NONE for m in mmas)
+    await check_tiles(bench, init, mmas)
+
+
+@cocotb.test()
+async def chained_k16_n8(dut):
+    """Chained K = 16, N = 8 MMAs on one block column: forwarding and idle cycles."""
+    bench, rng, init = await setup(dut, 12, 3000)
+    mmas = [Mma(i, i, rng.choice([FMT_FP16, FMT_BF16]), 16, 8, 7, 1, i == 0, rng, bench.tmem,
+                case2_prob=0.0) for i in range(24)]
+    await bench.run(mmas)
+    await check_tiles(bench, init, mmas)
+    firsts = [bench.fired[m.index][0] for m in mmas]
+    lasts = [bench.fired[m.index][-1] for m in mmas]
+    gaps = [firsts[i + 1] - lasts[i] - 1 for i in range(len(mmas) - 1)]
+    steady = gaps[2:]
+    per_mma = (firsts[-1] - firsts[2]) / (len(mmas) - 3)
+    dut._log.info("chained K=16 N=8: %.2f cycles per MMA, idle cycles between MMAs %s, "
+                  "%d reads needing forwarding", per_mma, gaps, bench.forwards)
+    if FORWARDING_AT_N8:
+        assert bench.forwards >= 8 * 20
+    assert max(steady) <= 1, f"more than one idle array cycle between chained MMAs: {gaps}"
+
+
+@cocotb.test()
+async def chained_two_tiles(dut):
+    """Back-to-back MMAs alternating tiles and offsets, some N = 8 on shared blocks."""
+    bench, rng, init = await setup(dut, 13, 4000)
+    mmas = []
+    for index in range(16):
+        mmas.append(Mma(index, index, FMT_FP16, 16 * rng.randint(1, 2), 8 * rng.randint(1, 3),
+                        rng.choice([0, 1, 2]), index % 2, index < 2, rng, bench.tmem))
+    await bench.run(mmas)
+    await check_tiles(bench, init, mmas)
+
+
+@cocotb.test()
+async def random_backpressure(dut):
+    """Random shapes, layouts, tiles and offsets with acc ready drops and grant refusals."""
+    bench, rng, init = await setup(dut, 14, 12000, ready_drop=0.3, grant_deny=0.25,
+                                   gap_prob=0.3)
+    mmas = make_mmas(bench, rng, 30)
+    assert len(mmas) >= 12
+    await bench.run(mmas)
+    assert all(bench.done[m.index] == ERR_NONE for m in mmas)
+    await check_tiles(bench, init, mmas)
+    dut._log.info("%d MMAs, %d block writes, %d reads needing forwarding in %d cycles",
+                  len(mmas), bench.writes, bench.forwards, bench.cycle)
+
+
+@cocotb.test()
+async def ready_drops_on_chain(dut):
+    """N = 8 chains with every other acc read refused, as when the epilogue shares the tile."""
+    bench, rng, init = await setup(dut, 15, 4000, ready_drop=0.2)
+    mmas = [Mma(i, i, FMT_BF16, 16 * rng.randint(1, 3), 8, 3, 0, False, rng, bench.tmem)
+            for i in range(12)]
+    await bench.run(mmas)
+    await check_tiles(bench, init, mmas)
+    assert bench.forwards > 0 or not FORWARDING_AT_N8
+
+
+@cocotb.test()
+async def sparse_index_fault(dut):
+    """A 2:4 index error faults its MMA, cancels the younger ones, and the queue recovers."""
+    bench, rng, init = await setup(dut, 16, 6000)
+    mmas = [Mma(i, i, FMT_FP16, 32, 16, 2 * i, i % 2, False, rng, bench.tmem, case2_prob=0.0)
+            for i in range(6)]
+    bench.inject = (3, 5)
+    await bench.run(mmas)
+    assert bench.done[3] == ERR_SPARSE_IDX
+    assert all(bench.done[i] == ERR_CANCELLED for i in range(4, len(bench.accepted)))
+    later = [Mma(10 + i, 20 + i, FMT_FP16, 32, 16, 2 * (3 + i), 1, True, rng, bench.tmem,
+                 case2_prob=0.0) for i in range(2)]
+    bench.inject = None
+    await bench.run(later)
+    assert all(bench.done[m.index] == ERR_NONE for m in later)
+    known = await check_tiles(bench, init, mmas + later)
+    assert known > 2 * 64 * 256 - 64 * 16
+
+
+@cocotb.test()
+async def abort_mid_run(dut):
+    """An abort cancels every accepted MMA, writes nothing more, and the queue recovers."""
+    bench, rng, init = await setup(dut, 17, 8000, ready_drop=0.1)
+    mmas = make_mmas(bench, rng, 8, k=64)
+    bench.abort_at = 60
+    await bench.run(mmas)
+    assert any(err == ERR_CANCELLED for err in bench.done.values())
+    cancelled = [i for i, err in bench.done.items() if err == ERR_CANCELLED]
+    later = [Mma(20 + i, 8 + i, FMT_FP16, 16, 8 * (i + 1), 8 * i, i % 2, True, rng, bench.tmem)
+             for i in range(3)]
+    await bench.run(later)
+    assert all(bench.done[m.index] == ERR_NONE for m in later)
+    await check_tiles(bench, init, mmas + later, partial=cancelled)
+
+
+@cocotb.test()
+async def unsupported_formats(dut):
+    """Sparse and FP4 MMAs complete with ERR_FEATURE and fetch nothing."""
+    bench, rng, init = await setup(dut, 18, 4000)
+    first = [Mma(0, 0, FMT_FP16, 16, 8, 0, 0, True, rng, bench.tmem),
+             Mma(1, 1, FMT_FP16, 64, 8, 1, 0, False, rng, bench.tmem, unsupported="sparse"),
+             Mma(2, 2, FMT_FP16, 16, 8, 2, 0, True, rng, bench.tmem)]
+    await bench.run(first)
+    assert [bench.done[i] for i in range(3)] == [ERR_NONE, ERR_FEATURE, ERR_CANCELLED]
+    second = [Mma(3, 3, FMT_FP16, 64, 8, 4, 1, True, rng, bench.tmem, unsupported="fp4"),
+              Mma(4, 4, FMT_FP16, 16, 8, 5, 1, True, rng, bench.tmem)]
+    await bench.run(second)
+    assert bench.done[3] == ERR_FEATURE
+    third = [Mma(5, 5, FMT_BF16, 16, 16, 6, 1, True, rng, bench.tmem)]
+    await bench.run(third)
+    assert bench.done[5] == ERR_NONE
+    await check_tiles(bench, init, first + second + third)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with MMAs in flight, then a hand-over offered in the first cycle after reset."""
+    bench, rng, init = await setup(dut, 19, 5000, ready_drop=0.1)
+    first = make_mmas(bench, rng, 6, k=32)
+    bench.pending = list(first)
+    for _ in range(70):
+        await bench.step()
+    lost = await bench.reset_mid_run(2)
+    assert lost, "reset came after every MMA was done"
+    later = [Mma(30 + i, i, FMT_FP16, 16, 8 * (i + 1), 4 * i, i % 2, True, rng, bench.tmem,
+                 case2_prob=0.0) for i in range(3)]
+    await bench.run(later)
+    assert all(bench.done[m.index] == ERR_NONE for m in later)
+    await check_tiles(bench, init, first + later, partial=lost)
+
+
+@cocotb.test()
+async def real_acc_with_epilogue(dut):
+    """Sequencer on the real accumulator memory, the epilogue reading both tiles meanwhile."""
+    rng = random.Random(20)
+    bench = SeqBench(dut, rng, 8000, real_acc=True, epi_prob=0.6, epi_same_tile=0.5)
+    bench.known[:] = False
+    await bench.start()
+    mmas = []
+    for tile in range(2):
+        for col_block in range(0, 32, 8):
+            mmas.append(Mma(len(mmas), len(mmas), FMT_FP16, 16, 64, col_block, tile, True, rng,
+                            bench.tmem, case2_prob=0.0))
+    for index in range(12):
+        mmas.append(Mma(len(mmas), len(mmas) % 32, rng.choice([FMT_FP16, FMT_BF16]),
+                        16 * rng.randint(1, 2), 8 * rng.randint(1, 2), rng.randrange(0, 8),
+                        index % 2, False, rng, bench.tmem, case2_prob=0.0))
+    await bench.run(mmas)
+    bench.epi_prob = 0.0
+    chain = [Mma(len(mmas) + i, (len(mmas) + i) % 32, FMT_FP16, 32, 8, 2, 1, False, rng,
+                 bench.tmem, case2_prob=0.0) for i in range(6)]
+    await bench.run(chain)
+    mmas += chain
+    assert all(bench.done[m.index] == ERR_NONE for m in mmas)
+    assert bench.refused > 20, "the epilogue never took the accumulator from the sequencer"
+    assert bench.forwards >= 8 * 5 or not FORWARDING_AT_N8
+    bench.epi_prob = 0.6
+    values, known = expected_tiles(np.zeros((2, 64, 256)), mmas, bench.done,
+                                   np.zeros((2, 64, 256), dtype=bool))
+    got = fp32_values(bench.acc)
+    assert known[:, :, :64].all()
+    assert not np.any(known & (got != values)), "accumulator differs from the GEMM model"
+    for tile in range(2):
+        for row in range(64):
+            for seg in range(8):
+                bench.epi_req = (tile, row, seg)
+                while bench.epi_req is not None:
+                    await bench.step()
+    for _ in range(ACC_LATENCY + 1):
+        await bench.step()
+    dut._log.info("%d epilogue words checked, %d block reads refused, %d reads needing "
+                  "forwarding", bench.epi_checked, bench.refused, bench.forwards)
+    assert bench.epi_checked >= 2 * 64 * 256
+
+
+@cocotb.test()
+async def sparse_fault_on_last_step(dut):
+    """A 2:4 index error on the last step, while the next MMA already issues on the same tile."""
+    bench, rng, init = await setup(dut, 24, 4000)
+    mmas = [Mma(i, i, FMT_BF16, 16, 8, 4, 0, False, rng, bench.tmem, case2_prob=0.0)
+            for i in range(5)]
+    bench.inject = (1, mmas[1].steps - 1)
+    await bench.run(mmas)
+    assert [bench.done[i] for i in range(3)] == [ERR_NONE, ERR_SPARSE_IDX, ERR_CANCELLED]
+    assert bench.step_count.get(2, 0) > 0, "the younger MMA never issued before the fault"
+    later = [Mma(10, 9, FMT_BF16, 16, 8, 4, 0, True, rng, bench.tmem, case2_prob=0.0),
+             Mma(11, 10, FMT_FP16, 32, 8, 4, 0, False, rng, bench.tmem, case2_prob=0.0)]
+    bench.inject = None
+    await bench.run(later)
+    assert all(bench.done[m.index] == ERR_NONE for m in later)
+    await check_tiles(bench, init, mmas + later)

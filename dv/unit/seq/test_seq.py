@@ -1,0 +1,59 @@
+"""MMA sequencer unit tests: cocotb on Verilator with Python models around the unit."""
+
+import re
+from pathlib import Path
+
+import pytest
+
+from common import ywm_build
+
+HERE = Path(__file__).resolve().parent
+TOP = "ywm_seq"
+FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/seq/ywm_seq.f"]
+# Seed 1 starts clk_i high at time zero, which Verilator takes as a rising edge
+# before the testbench has applied reset, so assertions fire on random state.
+SEED = 2
+TESTS = ["single_mma", "chained_k16_n8", "chained_two_tiles", "random_backpressure",
+         "ready_drops_on_chain", "sparse_index_fault", "sparse_fault_on_last_step",
+         "abort_mid_run", "unsupported_formats", "reset_mid_traffic"]
+JOINED_TOP = "ywm_seq_acc_tb"
+JOINED_FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/seq/ywm_seq.f",
+                    "rtl/acc/ywm_acc.f"]
+
+
+def package_constant(path, name):
+    text = (ywm_build.REPO / path).read_text()
+    match = re.search(rf"localparam\s+int\s+unsigned\s+{name}\s*=\s*(\d+)\s*;", text)
+    assert match, f"{name} not found in {path}"
+    return match.group(1)
+
+
+def timing_env():
+    return {
+        "YWM_TMEM_READ_LATENCY": package_constant("rtl/pkg/ywm_pkg.sv", "TmemReadLatency"),
+        "YWM_ACC_READ_LATENCY": package_constant("rtl/pkg/ywm_pkg.sv", "AccReadLatency"),
+        "YWM_C_LATENCY": package_constant("rtl/pkg/ywm_num_pkg.sv", "CLatency"),
+        "YWM_STEP_LATENCY": package_constant("rtl/pkg/ywm_num_pkg.sv", "StepLatency"),
+    }
+
+
+@pytest.fixture(scope="module")
+def runner():
+    return ywm_build.build("seq", TOP, FILELISTS)
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_seq(runner, testcase):
+    ywm_build.run(runner, "seq", TOP, "tb_seq", HERE, testcase=testcase, seed=SEED,
+                  extra_env=timing_env())
+
+
+@pytest.fixture(scope="module")
+def joined_runner():
+    return ywm_build.build("seq_acc", JOINED_TOP, JOINED_FILELISTS,
+                           extra_sources=[HERE / "ywm_seq_acc_tb.sv"])
+
+
+def test_seq_with_acc(joined_runner):
+    ywm_build.run(joined_runner, "seq_acc", JOINED_TOP, "tb_seq", HERE,
+                  testcase="real_acc_with_epilogue", seed=SEED, extra_env=timing_env())

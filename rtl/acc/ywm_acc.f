@@ -1,0 +1,1 @@
+rtl/acc/ywm_acc.sv

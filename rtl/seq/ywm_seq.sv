@@ -1,0 +1,350 @@
+// MMA sequencer expanding accepted MMAs into array steps and reporting their completion.
+module ywm_seq
+  import ywm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // MMA QUEUE
+    input  logic     mma_req_valid_i,
+    output logic     mma_req_ready_o,
+    input  mma_req_t mma_req_i,
+    output done_t    mma_done_o,
+    input  logic     mma_abort_i,
+
+    // TILE MEMORY OPERAND PORT
+    output tmem_op_req_t op_req_o,
+    input  logic         op_gnt_i,
+    input  tmem_op_rsp_t op_rsp_i,
+
+    // ARRAY
+    output step_t   step_o,
+    output step_c_t step_c_o,
+    input  step_d_t step_d_i,
+
+    // ACCUMULATOR
+    output acc_blk_req_t acc_rd_req_o,
+    input  logic         acc_rd_ready_i,
+    input  acc_blk_rsp_t acc_rd_rsp_i,
+    output acc_blk_wr_t  acc_wr_o
+);
+
+  `include "ywm_assert.svh"
+
+  localparam int unsigned Depth = 8;
+  localparam int unsigned PtrWidth = $clog2(Depth) + 1;
+  localparam int unsigned MaxUnissued = 3;  // issuing, prefetched and next
+  localparam int unsigned MaxUnfetched = 2;
+  localparam int unsigned MmaRows = AccRows;
+
+  // Passes per MMA: K over the dense K-slice of the format (32 bytes per row).
+  function automatic logic [KWidth-1:0] passes_m1(input fmt_e fmt, input logic [KWidth-1:0] k);
+    unique case (fmt)
+      FMT_FP16, FMT_BF16: return (k >> 4) - 1'b1;
+      FMT_TF32:           return (k >> 3) - 1'b1;
+      FMT_FP4:            return (k >> 6) - 1'b1;
+      default:            return (k >> 5) - 1'b1;
+    endcase
+  endfunction
+
+  // Sparse A and FP4 block scales need the meta and scale fetches, which are
+  // not built, so such an MMA is refused with ERR_FEATURE.
+  function automatic logic unsupported(input logic sparse, input fmt_e a_fmt, input fmt_e b_fmt);
+    return sparse || (a_fmt == FMT_FP4) || (b_fmt == FMT_FP4);
+  endfunction
+
+  // MMA QUEUE
+  // Entries stay from hand-over until done. Pointers: head (oldest not done),
+  // issue, fetch and tail.
+  mma_req_t [        Depth-1:0]             queue_q;
+  logic     [        Depth-1:0][KWidth-1:0] queue_passes_m1_q;
+  logic     [        Depth-1:0]             queue_skip_q;
+  logic     [     PtrWidth-1:0]             head_q;
+  logic     [     PtrWidth-1:0]             issue_q;
+  logic     [     PtrWidth-1:0]             fetch_q;
+  logic     [     PtrWidth-1:0]             tail_q;
+  logic     [     PtrWidth-1:0]             issue_d;
+  logic     [     PtrWidth-1:0]             fetch_d;
+  logic     [$clog2(Depth)-1:0]             head_index;
+  logic     [$clog2(Depth)-1:0]             issue_index;
+  logic     [$clog2(Depth)-1:0]             fetch_index;
+  logic                                     active_q;
+  logic                                     push;
+  logic                                     pop;
+
+  assign head_index = head_q[PtrWidth-2:0];
+  assign issue_index = issue_q[PtrWidth-2:0];
+  assign fetch_index = fetch_q[PtrWidth-2:0];
+
+  assign mma_req_ready_o = active_q
+      && (PtrWidth'(tail_q - head_q) < PtrWidth'(Depth))
+      && (PtrWidth'(tail_q - issue_q) < PtrWidth'(MaxUnissued))
+      && (PtrWidth'(tail_q - fetch_q) < PtrWidth'(MaxUnfetched));
+  assign push = mma_req_valid_i && mma_req_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      queue_q[tail_q[PtrWidth-2:0]] <= mma_req_i;
+      queue_passes_m1_q[tail_q[PtrWidth-2:0]] <= passes_m1(mma_req_i.a_fmt, mma_req_i.k);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_skip_q <= '0;
+    end else if (push) begin
+      queue_skip_q[tail_q[PtrWidth-2:0]] <=
+          unsupported(mma_req_i.sparse, mma_req_i.a_fmt, mma_req_i.b_fmt);
+    end
+  end
+
+  // FLUSH
+  // A 2:4 index error, an unsupported MMA at the head or an abort cancels
+  // every accepted MMA. After a fault the flush holds until the abort that
+  // follows it has come and gone, so an MMA handed over in between is
+  // cancelled too.
+  logic flush_q;
+  logic await_abort_q;
+  logic sparse_err_q;
+  logic fault;
+  logic release_flush;
+  logic in_flight;
+  logic fetch_idle;
+  logic result_last;
+  logic feature_fault;
+
+  assign fault = step_d_i.valid && step_d_i.err && !flush_q && !mma_abort_i;
+  assign release_flush = !mma_abort_i && !await_abort_q && (head_q == tail_q) && !in_flight
+      && fetch_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+      await_abort_q <= 1'b0;
+      sparse_err_q <= 1'b0;
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+      flush_q  <= (flush_q && !release_flush) || mma_abort_i || fault || feature_fault;
+      if (fault || feature_fault) begin
+        await_abort_q <= 1'b1;
+      end else if (mma_abort_i) begin
+        await_abort_q <= 1'b0;
+      end
+      if (fault) begin
+        sparse_err_q <= 1'b1;
+      end else if (pop) begin
+        sparse_err_q <= 1'b0;
+      end
+    end
+  end
+
+  // COMPLETION
+  // An MMA is done in the cycle its last result is written. A cancelled MMA
+  // is done once nothing is in flight, so no late write can follow its done.
+  // Issue and fetch stop at an unsupported MMA, which completes with
+  // ERR_FEATURE when it reaches the head.
+  logic  normal_pop;
+  logic  flush_pop;
+  logic  head_valid;
+  done_t done_d;
+  done_t done_q;
+
+  assign head_valid = head_q != tail_q;
+  assign normal_pop = !flush_q && !mma_abort_i && !fault && head_valid
+      && (result_last || (queue_skip_q[head_index] && (head_q == issue_q)));
+  assign feature_fault = normal_pop && queue_skip_q[head_index];
+  assign flush_pop = flush_q && head_valid && !in_flight && fetch_idle;
+  assign pop = normal_pop || flush_pop;
+
+  always_comb begin
+    done_d = '0;
+    done_d.valid = pop;
+    done_d.slot = queue_q[head_index].slot;
+    if (flush_pop) begin
+      done_d.err = sparse_err_q ? ERR_SPARSE_IDX : ERR_CANCELLED;
+    end else if (queue_skip_q[head_index]) begin
+      done_d.err = ERR_FEATURE;
+    end else begin
+      done_d.err = ERR_NONE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else begin
+      done_q <= done_d;
+    end
+  end
+
+  assign mma_done_o = done_q;
+
+  // POINTERS
+  logic issue_valid;
+  logic fetch_valid;
+  logic mma_issued;
+  logic mma_fetched;
+
+  assign issue_valid = (issue_q != tail_q) && !flush_q && !queue_skip_q[issue_index];
+  assign fetch_valid = (fetch_q != tail_q) && !flush_q && !queue_skip_q[fetch_index];
+
+  always_comb begin
+    issue_d = issue_q;
+    fetch_d = fetch_q;
+    if (flush_q || feature_fault) begin
+      issue_d = tail_q;
+      fetch_d = tail_q;
+    end else begin
+      if (mma_issued) begin
+        issue_d = issue_q + 1'b1;
+      end
+      if (mma_fetched) begin
+        fetch_d = fetch_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      issue_q <= '0;
+      fetch_q <= '0;
+      tail_q  <= '0;
+    end else begin
+      head_q  <= head_q + PtrWidth'(pop);
+      tail_q  <= tail_q + PtrWidth'(push);
+      issue_q <= issue_d;
+      fetch_q <= fetch_d;
+    end
+  end
+
+  // FETCH
+  logic                              gnt;
+  logic                              gnt_b;
+  logic                              gnt_half;
+  logic [MmaRows-1:0][BankWidth-1:0] gnt_map;
+  logic                              ret;
+  logic                              ret_b;
+  logic                              ret_half;
+  logic [        1:0]                a_granted;
+  logic [        1:0]                b_granted;
+
+  ywm_seq_fetch u_fetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_q),
+      .mma_valid_i   (fetch_valid),
+      .mma_i         (queue_q[fetch_index]),
+      .passes_m1_i   (queue_passes_m1_q[fetch_index]),
+      .mma_fetched_o (mma_fetched),
+      .op_req_o      (op_req_o),
+      .op_gnt_i      (op_gnt_i),
+      .op_rsp_valid_i(op_rsp_i.valid),
+      .a_granted_i   (a_granted),
+      .b_granted_i   (b_granted),
+      .gnt_o         (gnt),
+      .gnt_b_o       (gnt_b),
+      .gnt_half_o    (gnt_half),
+      .gnt_map_o     (gnt_map),
+      .ret_o         (ret),
+      .ret_b_o       (ret_b),
+      .ret_half_o    (ret_half),
+      .idle_o        (fetch_idle)
+  );
+
+  // OPERAND BUFFERS
+  logic                                   a_valid;
+  logic                                   b_valid;
+  logic                                   take_a;
+  logic                                   take_b;
+  logic [RowBlockWidth-1:0]               row_block;
+  logic [    BlockRows-1:0][StepBits-1:0] step_a;
+  logic [    BlockCols-1:0][StepBits-1:0] step_b;
+
+  ywm_seq_opbuf u_opbuf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_q),
+      .gnt_i      (gnt),
+      .gnt_b_i    (gnt_b),
+      .gnt_half_i (gnt_half),
+      .gnt_map_i  (gnt_map),
+      .ret_i      (ret),
+      .ret_b_i    (ret_b),
+      .ret_half_i (ret_half),
+      .ret_data_i (op_rsp_i.data),
+      .a_granted_o(a_granted),
+      .b_granted_o(b_granted),
+      .a_valid_o  (a_valid),
+      .b_valid_o  (b_valid),
+      .take_a_i   (take_a),
+      .take_b_i   (take_b),
+      .row_block_i(row_block),
+      .step_a_o   (step_a),
+      .step_b_o   (step_b)
+  );
+
+  // ISSUE
+  ywm_seq_issue u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_q),
+      .mma_valid_i   (issue_valid),
+      .mma_i         (queue_q[issue_index]),
+      .passes_m1_i   (queue_passes_m1_q[issue_index]),
+      .mma_issued_o  (mma_issued),
+      .a_valid_i     (a_valid),
+      .b_valid_i     (b_valid),
+      .take_a_o      (take_a),
+      .take_b_o      (take_b),
+      .row_block_o   (row_block),
+      .step_a_i      (step_a),
+      .step_b_i      (step_b),
+      .step_o        (step_o),
+      .step_c_o      (step_c_o),
+      .step_d_i      (step_d_i),
+      .acc_rd_req_o  (acc_rd_req_o),
+      .acc_rd_ready_i(acc_rd_ready_i),
+      .acc_rd_rsp_i  (acc_rd_rsp_i),
+      .result_last_o (result_last),
+      .in_flight_o   (in_flight)
+  );
+
+  // ACCUMULATOR WRITE
+  // The results of a faulting step, and every result during a flush or an
+  // abort, are dropped.
+  assign acc_wr_o.valid = step_d_i.valid && !step_d_i.err && !flush_q && !mma_abort_i;
+  assign acc_wr_o.tile = step_d_i.tag.tile;
+  assign acc_wr_o.row_block = step_d_i.tag.row_block;
+  assign acc_wr_o.col_block = step_d_i.tag.col_block;
+  assign acc_wr_o.data = step_d_i.data;
+
+  // CHECKS
+  logic [PtrWidth-1:0] issued_count;
+  logic [PtrWidth-1:0] fetched_count;
+  logic [PtrWidth-1:0] held_count;
+
+  assign issued_count = issue_q - head_q;
+  assign fetched_count = fetch_q - head_q;
+  assign held_count = tail_q - head_q;
+
+  `YWM_ASSERT_HANDSHAKE(mma_req_hs, mma_req_valid_i, mma_req_ready_o, mma_req_i)
+  `YWM_ASSERT(queue_bounded, held_count <= PtrWidth'(Depth))
+  `YWM_ASSERT(pointers_ordered, (issued_count <= fetched_count) && (fetched_count <= held_count))
+  `YWM_ASSERT(done_of_held_mma, mma_done_o.valid |-> $past(head_valid))
+  `YWM_ASSERT(last_result_of_head, result_last |-> head_valid && (head_q != issue_q))
+  `YWM_ASSERT(issue_stops_at_unsupported, mma_issued |-> !queue_skip_q[issue_index])
+  `YWM_ASSERT(result_of_head_slot,
+              (step_d_i.valid && !flush_q) |-> step_d_i.tag.slot == queue_q[head_index].slot)
+  `YWM_ASSERT(no_write_in_abort, mma_abort_i |-> !acc_wr_o.valid)
+  `YWM_ASSERT(no_read_in_flush, flush_q |-> !acc_rd_req_o.valid)
+  `YWM_ASSERT(no_new_fetch_in_flush, (flush_q && op_req_o.valid) |-> $past
+                                     (op_req_o.valid && !op_gnt_i))
+  `YWM_ASSERT(mma_k_whole_slices, push |-> (mma_req_i.k != '0))
+  `YWM_ASSERT_KNOWN(mma_req_ready_known, mma_req_ready_o)
+  `YWM_ASSERT_KNOWN(done_valid_known, mma_done_o.valid)
+  `YWM_ASSERT_KNOWN(acc_wr_valid_known, acc_wr_o.valid)
+  `YWM_ASSERT_KNOWN(op_req_valid_known, op_req_o.valid)
+
+endmodule

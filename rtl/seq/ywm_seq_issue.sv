@@ -1,0 +1,349 @@
+// Array step issue with accumulator read scheduling, hazard hold and result forwarding.
+module ywm_seq_issue
+  import ywm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // MMA UNDER ISSUE
+    input  logic                  mma_valid_i,
+    // The tmem descriptors are read by the fetch side only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mma_req_t              mma_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [KWidth-1:0] passes_m1_i,
+    output logic                  mma_issued_o,
+
+    // OPERAND BUFFERS
+    input  logic                                   a_valid_i,
+    input  logic                                   b_valid_i,
+    output logic                                   take_a_o,
+    output logic                                   take_b_o,
+    output logic [RowBlockWidth-1:0]               row_block_o,
+    input  logic [    BlockRows-1:0][StepBits-1:0] step_a_i,
+    input  logic [    BlockCols-1:0][StepBits-1:0] step_b_i,
+
+    // ARRAY
+    output step_t   step_o,
+    output step_c_t step_c_o,
+    // The 2:4 index error of a result is handled by the completion logic.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  step_d_t step_d_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ACCUMULATOR READ
+    output acc_blk_req_t acc_rd_req_o,
+    input  logic         acc_rd_ready_i,
+    input  acc_blk_rsp_t acc_rd_rsp_i,
+
+    // STEPS IN FLIGHT
+    output logic result_last_o,  // the result arriving now ends its MMA
+    output logic in_flight_o
+);
+
+  `include "ywm_assert.svh"
+
+  import ywm_num_pkg::CLatency;
+  import ywm_num_pkg::StepLatency;
+
+  // PIPELINE GEOMETRY
+  // A step fires in cycle x together with its acc read. It reaches the opc
+  // input StepDelay cycles later and its C is loaded into the C register in
+  // cycle CLoad after the fire, where a result that landed after x is
+  // forwarded in place of the read data.
+  localparam int unsigned StepDelay = (AccReadLatency + 1 > CLatency) ? AccReadLatency + 1 - CLatency : 1;
+  localparam int unsigned CLoad = StepDelay + CLatency - 1;  // cycles from fire to C register load
+  localparam int unsigned CStage = CLoad - 1;  // shadow stage seen at C load
+  localparam int unsigned RspDelay = CLoad - AccReadLatency;
+  localparam int unsigned FwdDepth = CLoad;
+  localparam int unsigned Track = StepDelay + StepLatency;  // cycles from fire to result
+  localparam int unsigned HazardWindow = StepLatency - CLatency;
+  localparam int unsigned BlockIdWidth = 1 + RowBlockWidth + ColBlockWidth;
+
+  `YWM_STATIC_ASSERT(c_before_result, CLatency >= 1 && CLatency < StepLatency)
+  `YWM_STATIC_ASSERT(c_load_after_read, CLoad >= AccReadLatency)
+
+  // STEP POSITION
+  logic [RowBlockWidth-1:0] row_block_q;
+  logic [ColBlockWidth-1:0] col_step_q;  // column block within the MMA
+  logic [       KWidth-1:0] pass_q;
+  logic [ColBlockWidth-1:0] col_block;
+  logic [ BlockIdWidth-1:0] block;
+  logic                     last_row_block;
+  logic                     last_col_block;
+  logic                     last_pass;
+  logic                     needs_c;
+
+  assign col_block = mma_i.col_block + col_step_q;
+  assign block = {mma_i.tile, row_block_q, col_block};
+  assign last_row_block = &row_block_q;
+  assign last_col_block = col_step_q == mma_i.n_blocks_m1;
+  assign last_pass = pass_q == passes_m1_i;
+  assign needs_c = !(mma_i.c_zero && (pass_q == '0));
+
+  // SHADOW OF STEPS IN FLIGHT
+  logic [Track-1:0]                   shadow_valid_q;
+  logic [Track-1:0]                   shadow_last_q;
+  logic [Track-1:0]                   shadow_zero_q;
+  logic [Track-1:0][BlockIdWidth-1:0] shadow_block_q;
+
+  // HAZARD
+  // A step that reads C holds while the result of the same block is too late
+  // even for forwarding.
+  logic                               hazard;
+
+  always_comb begin
+    hazard = 1'b0;
+    for (int unsigned stage = 0; stage < HazardWindow; stage++) begin
+      if (shadow_valid_q[stage] && (shadow_block_q[stage] == block)) begin
+        hazard = 1'b1;
+      end
+    end
+    hazard = hazard && needs_c;
+  end
+
+  // FIRE
+  logic candidate;
+  logic fire;
+
+  assign candidate = mma_valid_i && !flush_i && a_valid_i && b_valid_i && !hazard;
+  assign fire = candidate && (!needs_c || acc_rd_ready_i);
+  assign take_b_o = fire && last_row_block;
+  assign take_a_o = take_b_o && last_col_block;
+  assign mma_issued_o = take_a_o && last_pass;
+  assign row_block_o = row_block_q;
+
+  assign acc_rd_req_o.valid = candidate && needs_c;
+  assign acc_rd_req_o.tile = mma_i.tile;
+  assign acc_rd_req_o.row_block = row_block_q;
+  assign acc_rd_req_o.col_block = col_block;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_block_q <= '0;
+      col_step_q <= '0;
+      pass_q <= '0;
+    end else if (flush_i) begin
+      row_block_q <= '0;
+      col_step_q <= '0;
+      pass_q <= '0;
+    end else if (fire) begin
+      row_block_q <= row_block_q + 1'b1;
+      if (last_row_block) begin
+        col_step_q <= last_col_block ? '0 : col_step_q + 1'b1;
+        if (last_col_block) begin
+          pass_q <= last_pass ? '0 : pass_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_valid_q <= '0;
+      shadow_last_q  <= '0;
+      shadow_zero_q  <= '0;
+      shadow_block_q <= '0;
+    end else begin
+      shadow_valid_q <= {shadow_valid_q[Track-2:0], fire};
+      shadow_last_q  <= {shadow_last_q[Track-2:0], mma_issued_o};
+      shadow_zero_q  <= {shadow_zero_q[Track-2:0], !needs_c};
+      shadow_block_q <= {shadow_block_q[Track-2:0], block};
+    end
+  end
+
+  // STEP REGISTERS
+  step_t [StepDelay-1:0] step_q;
+  logic  [StepDelay-1:0] step_valid_q;
+  step_t                 step_d;
+
+  always_comb begin
+    step_d = '0;
+    step_d.valid = 1'b1;
+    step_d.a_fmt = mma_i.a_fmt;
+    step_d.b_fmt = mma_i.b_fmt;
+    step_d.a = step_a_i;
+    for (int unsigned col = 0; col < BlockCols; col++) begin
+      step_d.b[col][StepBits-1:0] = step_b_i[col];
+    end
+    step_d.tag.tile = mma_i.tile;
+    step_d.tag.row_block = row_block_q;
+    step_d.tag.col_block = col_block;
+    step_d.tag.slot = mma_i.slot;
+    step_d.tag.last = mma_issued_o;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= '0;
+    end else begin
+      step_valid_q[0] <= fire;
+      for (int unsigned stage = 1; stage < StepDelay; stage++) begin
+        step_valid_q[stage] <= step_valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire) begin
+      step_q[0] <= step_d;
+    end
+    for (int unsigned stage = 1; stage < StepDelay; stage++) begin
+      step_q[stage] <= step_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    step_o = step_q[StepDelay-1];
+    step_o.valid = step_valid_q[StepDelay-1];
+  end
+
+  // READ DATA ALIGNMENT
+  logic                                    rsp_valid;
+  logic [BlockWords-1:0][AccWordWidth-1:0] rsp_data;
+
+  if (RspDelay == 0) begin : g_rsp_direct
+    assign rsp_valid = acc_rd_rsp_i.valid;
+    assign rsp_data  = acc_rd_rsp_i.data;
+  end else begin : g_rsp_delay
+    logic [RspDelay-1:0] rsp_valid_q;
+    logic [RspDelay-1:0][BlockWords-1:0][AccWordWidth-1:0] rsp_data_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsp_valid_q <= '0;
+      end else begin
+        rsp_valid_q[0] <= acc_rd_rsp_i.valid;
+        for (int unsigned stage = 1; stage < RspDelay; stage++) begin
+          rsp_valid_q[stage] <= rsp_valid_q[stage-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      rsp_data_q[0] <= acc_rd_rsp_i.data;
+      for (int unsigned stage = 1; stage < RspDelay; stage++) begin
+        rsp_data_q[stage] <= rsp_data_q[stage-1];
+      end
+    end
+
+    assign rsp_valid = rsp_valid_q[RspDelay-1];
+    assign rsp_data  = rsp_data_q[RspDelay-1];
+  end
+
+  // RECENT RESULTS
+  // Results that land in or after the read cycle of a step are missing from
+  // its read data, so the last FwdDepth results are kept for forwarding.
+  logic [BlockIdWidth-1:0]                                     result_block;
+  logic [    FwdDepth-1:0]                                     recent_valid_q;
+  logic [    FwdDepth-1:0][BlockIdWidth-1:0]                   recent_block_q;
+  logic [    FwdDepth-1:0][  BlockWords-1:0][AccWordWidth-1:0] recent_data_q;
+
+  assign result_block = {step_d_i.tag.tile, step_d_i.tag.row_block, step_d_i.tag.col_block};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_valid_q <= '0;
+      recent_block_q <= '0;
+    end else begin
+      recent_valid_q[0] <= step_d_i.valid;
+      recent_block_q[0] <= result_block;
+      for (int unsigned age = 1; age < FwdDepth; age++) begin
+        recent_valid_q[age] <= recent_valid_q[age-1];
+        recent_block_q[age] <= recent_block_q[age-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_d_i.valid) begin
+      recent_data_q[0] <= step_d_i.data;
+    end
+    for (int unsigned age = 1; age < FwdDepth; age++) begin
+      recent_data_q[age] <= recent_data_q[age-1];
+    end
+  end
+
+  // C SELECT
+  // The youngest matching result wins.
+  logic                                      c_valid;
+  logic                                      c_zero;
+  logic [BlockIdWidth-1:0]                   c_block;
+  logic [  BlockWords-1:0][AccWordWidth-1:0] c_data;
+
+  assign c_valid = shadow_valid_q[CStage];
+  assign c_zero  = shadow_zero_q[CStage];
+  assign c_block = shadow_block_q[CStage];
+
+  always_comb begin
+    c_data = rsp_data;
+    for (int age = int'(FwdDepth) - 1; age >= 0; age--) begin
+      if (recent_valid_q[age] && (recent_block_q[age] == c_block)) begin
+        c_data = recent_data_q[age];
+      end
+    end
+    if (step_d_i.valid && (result_block == c_block)) begin
+      c_data = step_d_i.data;
+    end
+    if (c_zero) begin
+      c_data = '0;
+    end
+  end
+
+  logic                                    step_c_valid_q;
+  logic                                    step_c_zero_q;
+  logic [BlockWords-1:0][AccWordWidth-1:0] step_c_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_c_valid_q <= 1'b0;
+      step_c_zero_q  <= 1'b0;
+    end else begin
+      step_c_valid_q <= c_valid;
+      step_c_zero_q  <= c_zero;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_valid) begin
+      step_c_data_q <= c_data;
+    end
+  end
+
+  assign step_c_o.valid = step_c_valid_q;
+  assign step_c_o.zero = step_c_zero_q;
+  assign step_c_o.data = step_c_data_q;
+
+  assign result_last_o = shadow_valid_q[Track-1] && shadow_last_q[Track-1];
+  assign in_flight_o = |shadow_valid_q;
+
+  // CHECKS
+  logic older_pending;
+
+  always_comb begin
+    older_pending = 1'b0;
+    for (int unsigned stage = CStage + 1; stage < Track - 1; stage++) begin
+      if (shadow_valid_q[stage] && (shadow_block_q[stage] == c_block)) begin
+        older_pending = 1'b1;
+      end
+    end
+  end
+
+  `YWM_ASSERT(result_when_expected, step_d_i.valid == shadow_valid_q[Track-1])
+  `YWM_ASSERT(
+      result_tag_matches,
+      step_d_i.valid |-> (result_block == shadow_block_q[Track-1]) && (step_d_i.tag.last == shadow_last_q[Track-1]))
+  `YWM_ASSERT(c_read_data_present, (c_valid && !c_zero) |-> rsp_valid)
+  `YWM_ASSERT(c_producer_landed, (c_valid && !c_zero) |-> !older_pending)
+  `YWM_ASSERT(acc_rd_held,
+              (acc_rd_req_o.valid && !acc_rd_ready_i) |=> (acc_rd_req_o.valid || flush_i))
+  `YWM_ASSERT(acc_rd_stable,
+              (acc_rd_req_o.valid && !acc_rd_ready_i) |=> (!acc_rd_req_o.valid || $stable
+              (acc_rd_req_o)))
+  `YWM_ASSERT(fire_with_operands, fire |-> a_valid_i && b_valid_i && mma_valid_i)
+  `YWM_ASSERT_KNOWN(step_valid_known, step_o.valid)
+  `YWM_ASSERT_KNOWN(step_c_valid_known, step_c_o.valid)
+  `YWM_ASSERT_KNOWN(acc_rd_valid_known, acc_rd_req_o.valid)
+
+endmodule
