@@ -7,5 +7,77 @@ package ywm_num_pkg;
   localparam int unsigned OpcLatency = 1;
   localparam int unsigned CLatency = 2;
   localparam int unsigned StepLatency = 7;
+  localparam int unsigned DotStages = StepLatency - OpcLatency;
+
+  // OPERAND FORM
+  localparam int unsigned SlotsPerUnit = 16;
+  localparam int unsigned LanesPerUnit = 2 * SlotsPerUnit;  // slot s feeds lanes 2s and 2s+1
+  localparam int unsigned HalvesPerSlot = 2;
+  localparam int unsigned HalfSigWidth = 8;
+  localparam int unsigned SlotSigWidth = HalvesPerSlot * HalfSigWidth;
+  localparam int unsigned WideSigWidth = 11;  // 1.10
+  localparam int unsigned ExpWidth = 10;  // signed, unbiased
+  localparam int unsigned ProdExpWidth = ExpWidth + 1;
+
+  // PRODUCTS
+  localparam int unsigned WideProdWidth = 2 * WideSigWidth;  // 2.20
+  localparam int unsigned WideProdFrac = 2 * (WideSigWidth - 1);
+  localparam int unsigned HalfProdWidth = 2 * HalfSigWidth;  // 2.14
+  localparam int unsigned HalfProdFrac = 2 * (HalfSigWidth - 1);
+
+  // ALIGNMENT WINDOW
+  // Bit 0 has weight 2^(emax-48). Products reach 2^(emax+1), and 57 magnitude
+  // bits hold 65 terms below 4*2^emax, so the top bit is the sign.
+  localparam int unsigned WindowFrac = 48;
+  localparam int unsigned TermWidth = WindowFrac + 2;
+  localparam int unsigned WindowWidth = 58;
+  localparam int unsigned MagWidth = WindowWidth - 1;
+  localparam int unsigned ShiftWidth = 6;
+  localparam int unsigned CSigWidth = 24;  // 1.23
+
+  // FP32 RESULT
+  localparam int unsigned Fp32ExpBias = 127;
+  localparam logic [31:0] Fp32CanonicalNan = 32'h7FC0_0000;
+  localparam logic [30:0] Fp32InfMagnitude = 31'h7F80_0000;
+
+  // Multiplier slot configuration, from the operand formats.
+  typedef enum logic [1:0] {
+    PM_WIDE   = 2'd0,  // one 11 x 11 product per slot (FP16, BF16, TF32)
+    PM_NARROW = 2'd1,  // two 8 x 8 significand products (FP8)
+    PM_INT    = 2'd2,  // two 8 x 8 magnitude products (INT8)
+    PM_FP4    = 2'd3   // four products per slot with block scales
+  } prod_mode_e;
+
+  // Unpacked operands of one multiplier slot. A wide operand uses half 0 and
+  // sig[10:0]; narrow halves use sig[7:0] and sig[15:8] as 1.7 significands.
+  typedef struct packed {
+    logic [HalvesPerSlot-1:0] sign;
+    logic [HalvesPerSlot-1:0] zero;
+    logic [HalvesPerSlot-1:0] infinite;
+    logic [HalvesPerSlot-1:0] nan;
+    logic [HalvesPerSlot-1:0][ExpWidth-1:0] exp;
+    logic [SlotSigWidth-1:0] sig;
+  } slot_operand_t;
+
+  typedef slot_operand_t [SlotsPerUnit-1:0] unit_operand_t;
+
+  typedef struct packed {
+    logic valid;
+    logic err;  // duplicate 2:4 index
+    prod_mode_e mode;
+    ywm_pkg::step_tag_t tag;
+    unit_operand_t [ywm_pkg::BlockRows-1:0] a;
+    unit_operand_t [ywm_pkg::BlockCols-1:0] b;
+  } opc_out_t;
+
+  // Class and exponent of one product lane.
+  typedef struct packed {
+    logic used;  // lane is a term in this mode
+    logic sign;
+    logic zero;
+    logic infinite;
+    logic nan;  // NaN operand or infinity times zero
+    logic [ProdExpWidth-1:0] exp;  // signed
+  } lane_class_t;
 
 endpackage

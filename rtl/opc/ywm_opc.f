@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/opc/ywm_opc.sv
