@@ -52,6 +52,13 @@ module ywm_cmd_decode
     endcase
   endfunction
 
+  // Formats whose operand path is built. The others, sparsity and the
+  // epilogue arithmetic fault with ERR_FEATURE rather than return
+  // unspecified results.
+  function automatic logic format_built(input fmt_e fmt);
+    return fmt == FMT_FP16 || fmt == FMT_BF16;
+  endfunction
+
   function automatic logic conflict_free(input tmem_desc_t desc,
                                          input logic [ChunkAddrWidth:0] row_chunks);
     logic pow2_ok;
@@ -131,7 +138,8 @@ module ywm_cmd_decode
     mma_k_bad1 = mma1.k == '0 || (mma1.k & ((16'd1 << k_shift1) - 16'd1)) != '0;
     mma_n_bad1 = ({1'b0, mma1.col_block} + {1'b0, mma1.n_blocks_m1}) > 6'd31;
     mma_feature_bad1 = (mma1.sparse && !EnSparse) ||
-        ((mma1.a_fmt == FMT_FP4 || mma1.b_fmt == FMT_FP4) && !EnFp4);
+        ((mma1.a_fmt == FMT_FP4 || mma1.b_fmt == FMT_FP4) && !EnFp4) ||
+        mma1.sparse || !format_built(mma1.a_fmt) || !format_built(mma1.b_fmt);
     b_span1 = {mma1.n_blocks_m1, 3'b111} * mma1.b.stride;
   end
 
@@ -142,13 +150,14 @@ module ywm_cmd_decode
 
   always_comb begin
     acc_format1  = 1'b0;
-    acc_feature1 = 1'b0;
+    acc_feature1 = acc1.out_fmt != OUT_RAW || acc1.relu || acc1.scale_en || acc1.bias_en ||
+        acc1.amax_en;
     unique case (acc1.out_fmt)
       OUT_RAW, OUT_FP32:  acc_esize1 = ESZ_4;
       OUT_FP16, OUT_BF16: acc_esize1 = ESZ_2;
       OUT_E4M3, OUT_E5M2: begin
-        acc_esize1   = ESZ_1;
-        acc_feature1 = !EnFp8Out;
+        acc_esize1 = ESZ_1;
+        if (!EnFp8Out) acc_feature1 = 1'b1;
       end
       default: begin
         acc_esize1  = ESZ_4;

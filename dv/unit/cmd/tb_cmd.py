@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 from cmd_fields import (ARRIVE, BARRIER_INIT, DONE, E4M3, E5M2, ERR, FP4, FP16, INT8, LOAD,
-                        LOAD_REQ, MMA, MMA_REQ, NOP, OUT_E4M3, OUT_FP16, OUT_FP32, Q_LOAD,
+                        LOAD_REQ, MMA, MMA_REQ, NOP, OUT_E4M3, OUT_FP16, OUT_FP32, OUT_RAW, Q_LOAD,
                         Q_MMA, Q_RSVD, Q_STORE, STORE, STORE_ACC, STORE_REQ, SWZ_8, SWZ_64,
                         TENSOR, TF32, command, header, pack, payload, unpack)
 from cmd_spec import empty_tables, expected_request, load_bytes, route, tensor_entry, validate
@@ -58,10 +58,11 @@ def mma_cmd(a_fmt=FP16, b_fmt=FP16, k=64, n_blocks_m1=7, col_block=0, sparse=0, 
     return command(MMA, fields, **hdr)
 
 
-def acc_cmd(tensor=1, out_fmt=OUT_FP32, n_blocks_m1=3, col_block=0, amax_en=0, amax_tensor=0,
-            **hdr):
+def acc_cmd(tensor=1, out_fmt=OUT_RAW, n_blocks_m1=3, col_block=0, amax_en=0, amax_tensor=0,
+            relu=0, scale_en=0, bias_en=0, **hdr):
     fields = {"tensor": tensor, "out_fmt": out_fmt, "n_blocks_m1": n_blocks_m1,
-              "col_block": col_block, "tile": 1, "relu": 1, "scale_en": 1, "bias_en": 1,
+              "col_block": col_block, "tile": 1, "relu": relu, "scale_en": scale_en,
+              "bias_en": bias_en,
               "scale_base": 100, "bias_base": 200, "amax_en": amax_en, "amax_tensor": amax_tensor,
               "box_start0": 8, "box_start1": 3, "box_start2": 2, "box_start3": 1,
               "amax_start0": 4, "amax_start1": 5, "amax_start2": 6, "amax_start3": 7}
@@ -426,7 +427,7 @@ async def routing_and_requests(dut):
                          stride=8))
     await issue(copy_cmd(STORE, tensor=5, sizes=(32, 16, 1, 1), starts=(4, -1, 0, 0), base=7,
                          stride=16, swizzle=3))
-    await issue(acc_cmd(tensor=5, out_fmt=OUT_FP32, n_blocks_m1=3, amax_en=1, amax_tensor=6))
+    await issue(acc_cmd(tensor=5, out_fmt=OUT_RAW, n_blocks_m1=3))
     await issue(mma_cmd(k=64, n_blocks_m1=31))
     await issue(nop_cmd(Q_MMA))
     await issue(nop_cmd(Q_STORE))
@@ -615,6 +616,12 @@ VALIDATION_CASES = [
     ("store_align", copy_cmd(STORE, tensor=1, sizes=(24, 2, 1, 1))),
     ("store_range", copy_cmd(STORE, tensor=1, sizes=(64, 200, 1, 1), base=15000, stride=8)),
     ("acc_ok", acc_cmd(tensor=4, out_fmt=OUT_FP32)),
+    ("acc_raw_ok", acc_cmd(tensor=4)),
+    ("acc_relu_not_built", acc_cmd(tensor=4, relu=1)),
+    ("acc_scale_not_built", acc_cmd(tensor=4, scale_en=1, bias_en=1)),
+    ("mma_tf32_not_built", mma_cmd(a_fmt=TF32, b_fmt=TF32, k=64,
+                                   a={"base": 0, "stride": 16, "swizzle": 4},
+                                   b={"base": 1024, "stride": 16, "swizzle": 4})),
     ("acc_format", acc_cmd(tensor=1, out_fmt=OUT_FP32)),
     ("acc_fp16_ok", acc_cmd(tensor=2, out_fmt=OUT_FP16)),
     ("acc_fmt_rsvd", acc_cmd(tensor=4, out_fmt=7)),
@@ -931,7 +938,7 @@ async def random_traffic(dut):
         program.append(init_cmd(data_bar, arrivals=1, nbytes=512 if producer == Q_LOAD else 0,
                                 qsel=producer))
     program += [tensor_cmd(0, esize=1, extents=(64, 64, 4, 1)),
-                tensor_cmd(1, esize=1, extents=(64, 64, 1, 1), qsel=Q_STORE)]
+                tensor_cmd(1, esize=2, extents=(64, 64, 1, 1), qsel=Q_STORE)]
 
     def filler(queue):
         if queue == Q_LOAD:
@@ -940,7 +947,7 @@ async def random_traffic(dut):
         if queue == Q_MMA:
             return rng.choice([mma_cmd(k=16 * rng.randint(1, 4)), nop_cmd(Q_MMA)])
         return rng.choice([copy_cmd(STORE, tensor=0, sizes=(64, rng.randint(1, 4), 1, 1)),
-                           acc_cmd(tensor=1, out_fmt=OUT_FP16), nop_cmd(Q_STORE)])
+                           acc_cmd(tensor=1, out_fmt=OUT_RAW), nop_cmd(Q_STORE)])
 
     def producer_cmd(pair):
         queue = pair["producer"]
