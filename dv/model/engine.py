@@ -1,0 +1,831 @@
+from collections import deque
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import commands as cm
+from .formats import FINITE, INF, NAN, ZERO, decode
+from .numerics import fused_step
+
+# GEOMETRY
+NUM_QUEUES = 3
+QUEUE_DEPTH = 32
+NUM_BARRIERS = 32
+NUM_TENSOR_ENTRIES = 8
+CHUNK_BYTES = 16
+TMEM_BYTES = 262144
+TMEM_CHUNKS = TMEM_BYTES // CHUNK_BYTES
+TMEM_BANKS = 64
+ACC_TILES = 2
+ACC_ROWS = 64
+ACC_COLS = 256
+ERR_LOG_DEPTH = 16
+WINDOW_BITS = 48
+PAGE_BYTES = 4096
+
+SLICE = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 8, cm.FMT_E4M3: 32,
+         cm.FMT_E5M2: 32, cm.FMT_INT8: 32, cm.FMT_FP4: 64}
+ELEMENT_BITS = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 32, cm.FMT_E4M3: 8,
+                cm.FMT_E5M2: 8, cm.FMT_INT8: 8, cm.FMT_FP4: 4}
+OUT_BYTES = {cm.OUT_RAW: 4, cm.OUT_FP32: 4, cm.OUT_FP16: 2, cm.OUT_BF16: 2,
+             cm.OUT_E4M3: 1, cm.OUT_E5M2: 1}
+
+
+class ModelError(Exception):
+    """The command stream reads state that the specification leaves undefined."""
+
+
+# SWIZZLE
+def swizzle_bank(chunk, mode):
+    """Bank of a chunk address; mode m XORs the low m bits of the line index into it."""
+    mask = (1 << mode) - 1 if 0 < mode <= cm.SWZ_64 else 0
+    return (chunk & 63) ^ ((chunk >> 6) & 63 & mask)
+
+
+def physical_chunk(chunk, mode):
+    """Bank row * 64 + bank, the place a logical chunk occupies in tile memory."""
+    return ((chunk >> 6) << 6) | swizzle_bank(chunk, mode)
+
+
+# GLOBAL MEMORY
+class GlobalMemory:
+    """Sparse byte memory in 4 KiB pages, with bytes whose final value may be either of two."""
+
+    def __init__(self):
+        self.pages = {}
+        self.alternate = {}  # page -> (values, mask) of bytes that may hold another value
+        self.unknown = {}  # page -> mask of bytes with no defined value
+
+    def _page(self, number, table=None, dtype=np.uint8):
+        table = self.pages if table is None else table
+        page = table.get(number)
+        if page is None:
+            page = np.zeros(PAGE_BYTES, dtype=dtype)
+            table[number] = page
+        return page
+
+    def _spans(self, address, length):
+        offset = 0
+        while offset < length:
+            number, start = divmod(address + offset, PAGE_BYTES)
+            count = min(PAGE_BYTES - start, length - offset)
+            yield number, start, offset, count
+            offset += count
+
+    def read(self, address, length):
+        out = np.zeros(length, dtype=np.uint8)
+        for number, start, offset, count in self._spans(address, length):
+            page = self.pages.get(number)
+            if page is not None:
+                out[offset:offset + count] = page[start:start + count]
+        return out
+
+    def write(self, address, data):
+        data = np.frombuffer(bytes(data), dtype=np.uint8) if not isinstance(
+            data, np.ndarray) else data.astype(np.uint8, copy=False)
+        for number, start, offset, count in self._spans(address, len(data)):
+            self._page(number)[start:start + count] = data[offset:offset + count]
+
+    def write_maybe(self, address, data):
+        """Bytes that may or may not have been written (a cancelled or faulted store)."""
+        data = np.asarray(data, dtype=np.uint8)
+        for number, start, offset, count in self._spans(address, len(data)):
+            values, mask = self.alternate.setdefault(
+                number, (np.zeros(PAGE_BYTES, np.uint8), np.zeros(PAGE_BYTES, bool)))
+            values[start:start + count] = data[offset:offset + count]
+            mask[start:start + count] = True
+
+    def mark_unknown(self, address, length):
+        for number, start, _, count in self._spans(address, length):
+            mask = self.unknown.setdefault(number, np.zeros(PAGE_BYTES, bool))
+            mask[start:start + count] = True
+
+    def copy(self):
+        other = GlobalMemory()
+        other.pages = {n: p.copy() for n, p in self.pages.items()}
+        other.alternate = {n: (v.copy(), m.copy()) for n, (v, m) in self.alternate.items()}
+        other.unknown = {n: m.copy() for n, m in self.unknown.items()}
+        return other
+
+    def compare(self, actual, limit=8):
+        """Differences against another memory as (address, expected, actual), at most limit."""
+        problems = []
+        for number in sorted(set(self.pages) | set(actual.pages)):
+            expected = self.pages.get(number, np.zeros(PAGE_BYTES, np.uint8))
+            seen = actual.pages.get(number, np.zeros(PAGE_BYTES, np.uint8))
+            bad = expected != seen
+            if number in self.alternate:
+                values, mask = self.alternate[number]
+                bad &= ~(mask & (values == seen))
+            if number in self.unknown:
+                bad &= ~self.unknown[number]
+            for offset in np.flatnonzero(bad)[:limit - len(problems)]:
+                problems.append((number * PAGE_BYTES + int(offset), int(expected[offset]),
+                                 int(seen[offset])))
+            if len(problems) >= limit:
+                break
+        return problems
+
+
+# TILE MEMORY
+class TileMemory:
+    """256 KiB as 64 banks of 256 rows of 16 bytes, addressed through the swizzle."""
+
+    def __init__(self):
+        self.data = np.zeros((TMEM_CHUNKS, CHUNK_BYTES), dtype=np.uint8)
+        self.defined = np.zeros((TMEM_CHUNKS, CHUNK_BYTES), dtype=bool)
+
+    def _places(self, first_chunk, count, mode):
+        chunks = np.arange(first_chunk, first_chunk + count)
+        return physical_chunk(chunks, mode)
+
+    def write(self, first_chunk, data, mode):
+        """Bytes contiguous in chunk order from first_chunk (a whole number of chunks)."""
+        rows = np.asarray(data, dtype=np.uint8).reshape(-1, CHUNK_BYTES)
+        places = self._places(first_chunk, len(rows), mode)
+        self.data[places] = rows
+        self.defined[places] = True
+
+    def undefine(self, first_chunk, count, mode):
+        self.defined[self._places(first_chunk, count, mode)] = False
+
+    def read(self, first_chunk, count, mode):
+        places = self._places(first_chunk, count, mode)
+        if not self.defined[places].all():
+            raise ModelError(f"tile memory chunks from {first_chunk:#x} read before written")
+        return self.data[places].reshape(-1)
+
+
+# RECORDS
+@dataclass
+class Retirement:
+    queue: int
+    seq: int
+    opcode: int
+    status: str  # done, fault or cancel
+    err: int = cm.ERR_NONE
+    detail: int = 0
+
+
+@dataclass
+class ErrorRecord:
+    queue: int
+    seq: int
+    opcode: int
+    err: int
+    detail: int
+    detail_choices: tuple = ()  # other acceptable details (AXI addresses of the failing burst)
+
+
+@dataclass
+class Barrier:
+    phase: int = 0
+    initialized: bool = False
+    arrivals_left: int = 0
+    bytes_left: int = 0
+    arrivals_reload: int = 0
+    bytes_reload: int = 0
+
+
+@dataclass
+class TensorEntry:
+    esize: int = cm.ESZ_1
+    base: int = 0
+    extent: list = field(default_factory=lambda: [0, 0, 0, 0])
+    stride: list = field(default_factory=lambda: [0, 0, 0])
+
+    @property
+    def esize_bytes(self):
+        return cm.ESIZE_BYTES.get(self.esize, 0)
+
+
+@dataclass
+class AxiFaults:
+    """Address ranges answered with an error response: (low, high, resp) with resp 2 or 3."""
+    reads: list = field(default_factory=list)
+    writes: list = field(default_factory=list)
+
+    @staticmethod
+    def _hit(ranges, low, high):
+        for range_low, range_high, resp in ranges:
+            if low < range_high and range_low < high:
+                return resp, max(low, range_low)
+        return None
+
+    def read_error(self, low, high):
+        return self._hit(self.reads, low, high)
+
+    def write_error(self, low, high):
+        return self._hit(self.writes, low, high)
+
+
+def merge_intervals(intervals):
+    merged = []
+    for low, high in sorted(intervals):
+        if merged and low <= merged[-1][1]:
+            merged[-1][1] = max(merged[-1][1], high)
+        else:
+            merged.append([low, high])
+    return [tuple(item) for item in merged]
+
+
+# BOX WALKER
+def box_rows(entry, start, size):
+    """Rows of a box in tile-memory order: (row index, in-bounds element range, byte address).
+
+    The range is (lo, hi) in box elements of the innermost dimension, empty when the row
+    is out of bounds; the address is that of box element lo.
+    """
+    esize = entry.esize_bytes
+    rows = []
+    index = 0
+    for i3 in range(size[3]):
+        for i2 in range(size[2]):
+            for i1 in range(size[1]):
+                coords = (start[1] + i1, start[2] + i2, start[3] + i3)
+                inside = all(0 <= c < entry.extent[d + 1] for d, c in enumerate(coords))
+                lo = max(0, -start[0])
+                hi = min(size[0], entry.extent[0] - start[0])
+                if not inside or hi <= lo:
+                    rows.append((index, (0, 0), None))
+                else:
+                    address = entry.base + (start[0] + lo) * esize + sum(
+                        c * entry.stride[d] for d, c in enumerate(coords))
+                    rows.append((index, (lo, hi), address))
+                index += 1
+    return rows
+
+
+# VECTOR FUSED STEP
+_DECODE_CACHE = {}
+
+
+def _decode_arrays(fmt):
+    """Per-code class, sign, significand, exponent and normalized exponent of a narrow format."""
+    if fmt not in _DECODE_CACHE:
+        size = 1 << (16 if fmt in ("fp16", "bf16") else 8)
+        cls = np.zeros(size, np.int8)
+        sign = np.zeros(size, np.int8)
+        mant = np.zeros(size, np.int64)
+        exp = np.zeros(size, np.int64)
+        norm = np.zeros(size, np.int64)
+        names = {ZERO: 0, FINITE: 1, INF: 2, NAN: 3}
+        for code in range(size):
+            item = decode(fmt, code)
+            cls[code] = names[item.cls]
+            sign[code] = item.sign
+            if item.cls == FINITE:
+                trailing = (item.mant & -item.mant).bit_length() - 1
+                mant[code] = item.mant >> trailing
+                exp[code] = item.exp + trailing
+                norm[code] = item.norm_exp
+        _DECODE_CACHE[fmt] = (cls, sign, mant, exp, norm)
+    return _DECODE_CACHE[fmt]
+
+
+def _bit_length(values):
+    """Bit length of non-negative int64 values below 2^62."""
+    _, exps = np.frexp(values.astype(np.float64))
+    exps = exps.astype(np.int64)
+    too_long = (exps > 0) & ((values >> np.maximum(exps - 1, 0)) == 0)
+    return exps - too_long
+
+
+def _decode_fp32(bits):
+    bits = bits.astype(np.int64)
+    sign = (bits >> 31) & 1
+    exp_field = (bits >> 23) & 0xFF
+    frac = bits & 0x7FFFFF
+    cls = np.where(exp_field == 0xFF, np.where(frac != 0, 3, 2),
+                   np.where((exp_field == 0) & (frac == 0), 0, 1)).astype(np.int8)
+    mant = np.where(exp_field == 0, frac, frac | (1 << 23))
+    exp = np.where(exp_field == 0, -149, exp_field - 150)
+    mant = np.where(cls == 1, mant, 0)
+    norm = np.where(cls == 1, exp + _bit_length(mant) - 1, 0)
+    return cls, sign, mant, exp, norm
+
+
+def _round_fp32(total, lsb):
+    """FP32 bits of total * 2^lsb (int64 arrays, total != 0) with RNE and overflow to infinity."""
+    sign = (total < 0).astype(np.uint32)
+    magnitude = np.abs(total)
+    lead = lsb + _bit_length(magnitude) - 1
+    quantum = np.maximum(lead, -126) - 23
+    shift = quantum - lsb
+    right = np.clip(shift, 0, 63)
+    kept = magnitude >> right
+    remainder = magnitude - (kept << right)
+    half = np.where(right > 0, np.int64(1) << np.maximum(right - 1, 0), 0)
+    up = (right > 0) & ((remainder > half) | ((remainder == half) & ((kept & 1) == 1)))
+    kept = kept + up
+    kept = np.where(shift < 0, magnitude, kept)
+    quantum = np.where(shift < 0, lsb, quantum)
+    with np.errstate(over="ignore"):
+        value = np.ldexp(kept.astype(np.float64), quantum.astype(np.int32)).astype(np.float32)
+    return value.view(np.uint32) | (sign << 31)
+
+
+def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits):
+    """Fused steps of a whole block: a (rows, P), b (cols, P) codes, c (rows, cols) FP32 bits.
+
+    Follows the same contract as numerics.fused_step, element for element.
+    """
+    rows, products = a_codes.shape
+    cols = b_codes.shape[0]
+    if a_fmt == "int8":
+        a_values = a_codes.astype(np.int64)
+        a_values = np.where(a_values >= 128, a_values - 256, a_values)
+        b_values = b_codes.astype(np.int64)
+        b_values = np.where(b_values >= 128, b_values - 256, b_values)
+        total = a_values @ b_values.T + c_bits.astype(np.int64)
+        return (total & 0xFFFFFFFF).astype(np.uint32)
+
+    a_cls, a_sign, a_mant, a_exp, a_norm = (t[a_codes] for t in _decode_arrays(a_fmt))
+    b_cls, b_sign, b_mant, b_exp, b_norm = (t[b_codes] for t in _decode_arrays(b_fmt))
+    a_cls, a_sign, a_mant, a_exp, a_norm = (t[:, None, :] for t in (a_cls, a_sign, a_mant,
+                                                                     a_exp, a_norm))
+    b_cls, b_sign, b_mant, b_exp, b_norm = (t[None, :, :] for t in (b_cls, b_sign, b_mant,
+                                                                     b_exp, b_norm))
+    c_cls, c_sign, c_mant, c_exp, c_norm = _decode_fp32(c_bits)
+
+    # specials
+    p_sign = a_sign ^ b_sign
+    p_nan = (a_cls == 3) | (b_cls == 3) | ((a_cls == 2) & (b_cls == 0)) | (
+        (a_cls == 0) & (b_cls == 2))
+    p_inf = ((a_cls == 2) | (b_cls == 2)) & ~p_nan
+    nan = p_nan.any(axis=2) | (c_cls == 3)
+    inf_pos = (p_inf & (p_sign == 0)).any(axis=2) | ((c_cls == 2) & (c_sign == 0))
+    inf_neg = (p_inf & (p_sign == 1)).any(axis=2) | ((c_cls == 2) & (c_sign == 1))
+
+    # finite non-zero terms and their emax
+    p_finite = (a_cls == 1) & (b_cls == 1)
+    c_finite = c_cls == 1
+    very_low = np.int64(-1 << 20)
+    p_norm = np.where(p_finite, a_norm + b_norm, very_low)
+    emax = np.maximum(p_norm.max(axis=2), np.where(c_finite, c_norm, very_low))
+    any_finite = p_finite.any(axis=2) | c_finite
+    lsb = np.where(any_finite, emax - WINDOW_BITS, 0)
+
+    # alignment with truncation toward zero
+    p_mant = np.where(p_finite, a_mant * b_mant, 0)
+    p_shift = (a_exp + b_exp) - lsb[:, :, None]
+    p_mag = np.where(p_shift >= 0, p_mant << np.clip(p_shift, 0, 62),
+                     p_mant >> np.clip(-p_shift, 0, 63))
+    p_mag = np.where(p_finite, p_mag, 0)
+    c_shift = c_exp - lsb
+    c_mag = np.where(c_shift >= 0, c_mant << np.clip(c_shift, 0, 62),
+                     c_mant >> np.clip(-c_shift, 0, 63))
+    c_mag = np.where(c_finite, c_mag, 0)
+    total = np.where(p_sign == 1, -p_mag, p_mag).sum(axis=2) + np.where(c_sign == 1, -c_mag,
+                                                                        c_mag)
+
+    # round and pack
+    nonzero = total != 0
+    rounded = _round_fp32(np.where(nonzero, total, 1), lsb)
+    all_negative_zero = ((p_sign == 1).all(axis=2)) & (c_sign == 1)
+    zero_result = np.where(all_negative_zero, np.uint32(0x80000000), np.uint32(0))
+    result = np.where(any_finite, np.where(nonzero, rounded, np.uint32(0)), zero_result)
+    result = np.where(inf_pos, np.uint32(0x7F800000), result)
+    result = np.where(inf_neg, np.uint32(0xFF800000), result)
+    result = np.where(nan | (inf_pos & inf_neg), np.uint32(0x7FC00000), result)
+    return result.astype(np.uint32)
+
+
+# ENGINE
+class Engine:
+    """Command-level behaviour of the engine for a command stream.
+
+    Cross-queue order comes only from barriers, so the stream's result is fixed whenever
+    every access that two queues share is ordered by one; the model runs the heads of the
+    queues in turn and does not model time.
+    """
+
+    def __init__(self, memory=None, en_sparse=True, en_fp4=True, en_fp8_out=True,
+                 faults=None, fast=True):
+        self.memory = memory if memory is not None else GlobalMemory()
+        self.features = dict(sparse=en_sparse, fp4=en_fp4, fp8_out=en_fp8_out)
+        self.faults = faults if faults is not None else AxiFaults()
+        self.fast = fast
+        self.tmem = TileMemory()
+        self.acc = np.zeros((ACC_TILES, ACC_ROWS, ACC_COLS), dtype=np.uint32)
+        self.acc_defined = np.zeros((ACC_TILES, ACC_ROWS, ACC_COLS), dtype=bool)
+        self.reset()
+
+    def reset(self):
+        """Block reset: queues, barriers, tables and logs clear; memories keep no defined data."""
+        self.queues = [deque() for _ in range(NUM_QUEUES)]
+        self.barriers = [Barrier() for _ in range(NUM_BARRIERS)]
+        self.tables = [[TensorEntry() for _ in range(NUM_TENSOR_ENTRIES)] for _ in range(2)]
+        self.halted = [False] * NUM_QUEUES
+        self.accepted = [0] * NUM_QUEUES
+        self.retirements = [[] for _ in range(NUM_QUEUES)]
+        self.error_log = []  # as the block's log holds it, popped by the reader
+        self.error_history = []
+        self.error_overflow = 0
+        self.footprints = {}  # (queue, seq) -> merged global byte intervals
+        self.commands = {}  # (queue, seq) -> command
+        self.tmem.defined[:] = False
+        self.acc_defined[:] = False
+
+    # SUBMISSION
+    def submit(self, command):
+        """Accept a command into its queue; returns (queue, sequence number)."""
+        queue = command.queue()
+        seq = self.accepted[queue]
+        self.accepted[queue] += 1
+        self.commands[(queue, seq)] = command
+        if self.halted[queue]:
+            self._cancel(queue, seq, command)
+        else:
+            self.queues[queue].append((seq, command))
+        return queue, seq
+
+    def submit_all(self, stream):
+        return [self.submit(command) for command in stream]
+
+    # SCHEDULING
+    def run(self):
+        """Dispatch and retire until every queue head waits or every queue is empty."""
+        progress = True
+        while progress:
+            progress = False
+            for queue in range(NUM_QUEUES):
+                while self.queues[queue] and self._step(queue):
+                    progress = True
+
+    def blocked(self):
+        """Queues whose head waits on a barrier."""
+        return [q for q in range(NUM_QUEUES) if self.queues[q]]
+
+    def expire_watchdogs(self):
+        """Fault every waiting head, as its queue watchdog will."""
+        for queue in self.blocked():
+            seq, command = self.queues[queue].popleft()
+            self._fault(queue, seq, command, cm.ERR_WATCHDOG, command.wait_bar)
+
+    def settle(self):
+        """Run to the end, letting watchdogs end waits that can never be met."""
+        self.run()
+        while self.blocked():
+            self.expire_watchdogs()
+            self.run()
+
+    def clear_halt(self, queue):
+        self.halted[queue] = False
+
+    def wait_met(self, command):
+        if not command.wait_en:
+            return True
+        barrier = self.barriers[command.wait_bar]
+        return barrier.initialized and barrier.phase != command.wait_parity
+
+    def _step(self, queue):
+        seq, command = self.queues[queue][0]
+        err, detail = self._validate(queue, command)
+        if err == cm.ERR_NONE and not self.wait_met(command):
+            return False
+        self.queues[queue].popleft()
+        if err != cm.ERR_NONE:
+            self._fault(queue, seq, command, err, detail)
+            return True
+
+        err, detail, nbytes, choices = self._execute(queue, seq, command)
+        if err != cm.ERR_NONE:
+            self._fault(queue, seq, command, err, detail, choices)
+            return True
+
+        if command.arrive_en:
+            err = self._arrive(command.arrive_bar, nbytes)
+            if err != cm.ERR_NONE:
+                self._fault(queue, seq, command, err, command.arrive_bar)
+                return True
+        self.retirements[queue].append(Retirement(queue, seq, command.opcode, "done"))
+        return True
+
+    # FAULTS
+    def _fault(self, queue, seq, command, err, detail, choices=()):
+        self.retirements[queue].append(Retirement(queue, seq, command.opcode, "fault", err,
+                                                  detail))
+        record = ErrorRecord(queue, seq, command.opcode, err, detail, tuple(choices))
+        self.error_history.append(record)
+        if len(self.error_log) < ERR_LOG_DEPTH:
+            self.error_log.append(record)
+        else:
+            self.error_overflow += 1
+        self.halted[queue] = True
+        while self.queues[queue]:
+            later_seq, later = self.queues[queue].popleft()
+            self._cancel(queue, later_seq, later)
+
+    def _cancel(self, queue, seq, command):
+        self.retirements[queue].append(Retirement(queue, seq, command.opcode, "cancel",
+                                                  cm.ERR_CANCELLED))
+        self._undefine_effects(queue, seq, command)
+
+    def _undefine_effects(self, queue, seq, command):
+        """A cancelled command may have started, so its destination may be partly written."""
+        err, _ = self._validate(queue, command)
+        if err != cm.ERR_NONE:
+            return
+        if command.opcode == cm.OP_LOAD:
+            entry = self.tables[0][command.tensor]
+            self._footprint(queue, seq, entry, command.start, command.size)
+            rows = int(np.prod(command.size[1:]))
+            row_chunks = command.size[0] * entry.esize_bytes // CHUNK_BYTES
+            for row in range(rows):
+                self.tmem.undefine(command.tmem.base + row * command.tmem.stride, row_chunks,
+                                   command.tmem.swizzle)
+        elif command.opcode == cm.OP_MMA:
+            columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
+            self.acc_defined[command.tile, :, columns] = False
+        elif command.opcode in (cm.OP_STORE, cm.OP_STORE_ACC):
+            for low, high in self._store_footprint(queue, seq, command):
+                self.memory.mark_unknown(low, high - low)
+
+    # BARRIERS
+    def _arrive(self, bar, nbytes):
+        barrier = self.barriers[bar]
+        if not barrier.initialized:
+            return cm.ERR_BAR_UNINIT
+        if barrier.arrivals_left == 0:
+            return cm.ERR_BAR_COUNT
+        if nbytes > barrier.bytes_left:
+            return cm.ERR_BAR_BYTES
+        barrier.arrivals_left -= 1
+        barrier.bytes_left -= nbytes
+        if barrier.arrivals_left == 0 and barrier.bytes_left == 0:
+            barrier.phase ^= 1
+            barrier.arrivals_left = barrier.arrivals_reload
+            barrier.bytes_left = barrier.bytes_reload
+        return cm.ERR_NONE
+
+    # VALIDATION
+    def _validate(self, queue, command):
+        opcode = command.opcode
+        if opcode not in cm.COMMAND_CLASSES:
+            return cm.ERR_OPCODE, 0
+        if command.qsel == cm.Q_RSVD and opcode in (cm.OP_NOP, cm.OP_TENSOR,
+                                                     cm.OP_BARRIER_INIT):
+            return cm.ERR_QUEUE, 0
+        if opcode == cm.OP_TENSOR and queue == cm.Q_MMA:
+            return cm.ERR_QUEUE, 0
+        if opcode in (cm.OP_LOAD, cm.OP_STORE):
+            return self._validate_copy(command, self.tables[0 if opcode == cm.OP_LOAD else 1])
+        if opcode == cm.OP_MMA:
+            return self._validate_mma(command)
+        if opcode == cm.OP_STORE_ACC:
+            return self._validate_store_acc(command)
+        if opcode == cm.OP_BARRIER_INIT and command.arrivals == 0:
+            return cm.ERR_BAR_INIT, command.bar
+        return cm.ERR_NONE, 0
+
+    def _validate_copy(self, command, table):
+        entry = table[command.tensor]
+        if entry.esize not in cm.ESIZE_BYTES:
+            return cm.ERR_FORMAT, 0
+        esize = entry.esize_bytes
+        if any((value * esize) % CHUNK_BYTES for value in (entry.extent[0], command.size[0],
+                                                            command.start[0])):
+            return cm.ERR_ALIGN, 0
+        if any(size == 0 for size in command.size):
+            return cm.ERR_BOX, 0
+        rows = int(np.prod(command.size[1:]))
+        row_chunks = command.size[0] * esize // CHUNK_BYTES
+        if command.tmem.base + (rows - 1) * command.tmem.stride + row_chunks > TMEM_CHUNKS:
+            return cm.ERR_TMEM_RANGE, 0
+        return cm.ERR_NONE, 0
+
+    def _row_chunks(self, fmt, elements):
+        return -(-elements * ELEMENT_BITS[fmt] // (8 * CHUNK_BYTES))
+
+    def _validate_mma(self, command):
+        formats = (command.a_fmt, command.b_fmt)
+        fp8 = (cm.FMT_E4M3, cm.FMT_E5M2)
+        if cm.FMT_RSVD in formats or not (command.a_fmt == command.b_fmt or (
+                command.a_fmt in fp8 and command.b_fmt in fp8)):
+            return cm.ERR_FORMAT, 0
+        step = SLICE[command.a_fmt] * (2 if command.sparse else 1)
+        if command.k == 0 or command.k % step:
+            return cm.ERR_SHAPE, 0
+        if command.col_block * 8 + command.n > ACC_COLS:
+            return cm.ERR_SHAPE, 0
+        if (command.sparse and not self.features["sparse"]) or (
+                cm.FMT_FP4 in formats and not self.features["fp4"]):
+            return cm.ERR_FEATURE, 0
+        a_elements = command.k // 2 if command.sparse else command.k
+        checks = ((command.a, ACC_ROWS, self._row_chunks(command.a_fmt, a_elements)),
+                  (command.b, command.n, self._row_chunks(command.b_fmt, command.k)))
+        for desc, rows, row_chunks in checks:
+            if desc.base + (rows - 1) * desc.stride + row_chunks > TMEM_CHUNKS:
+                return cm.ERR_TMEM_RANGE, 0
+        for desc, rows, row_chunks in checks:
+            if not conflict_free(desc, row_chunks):
+                return cm.ERR_ALIGN, 0
+        return cm.ERR_NONE, 0
+
+    def _validate_store_acc(self, command):
+        table = self.tables[1]
+        entry = table[command.tensor]
+        if command.out_fmt not in OUT_BYTES:
+            return cm.ERR_FORMAT, 0
+        if entry.esize_bytes != OUT_BYTES[command.out_fmt]:
+            return cm.ERR_FORMAT, 0
+        if command.col_block * 8 + command.n > ACC_COLS:
+            return cm.ERR_SHAPE, 0
+        if command.out_fmt in (cm.OUT_E4M3, cm.OUT_E5M2) and not self.features["fp8_out"]:
+            return cm.ERR_FEATURE, 0
+        if command.amax_en and table[command.amax_tensor].esize_bytes != 4:
+            return cm.ERR_FORMAT, 0
+        return cm.ERR_NONE, 0
+
+    # EXECUTION
+    def _execute(self, queue, seq, command):
+        """Returns (error, detail, arrival bytes, other acceptable details)."""
+        opcode = command.opcode
+        if opcode == cm.OP_TENSOR:
+            self.tables[0 if queue == cm.Q_LOAD else 1][command.index] = TensorEntry(
+                command.esize, command.base, list(command.extent), list(command.stride))
+            return cm.ERR_NONE, 0, 0, ()
+        if opcode == cm.OP_BARRIER_INIT:
+            self.barriers[command.bar] = Barrier(0, True, command.arrivals, command.bytes,
+                                                 command.arrivals, command.bytes)
+            return cm.ERR_NONE, 0, 0, ()
+        if opcode == cm.OP_LOAD:
+            return self._load(queue, seq, command)
+        if opcode == cm.OP_STORE:
+            return self._store(queue, seq, command)
+        if opcode == cm.OP_STORE_ACC:
+            return self._store_acc(queue, seq, command)
+        if opcode == cm.OP_MMA:
+            return self._mma(command)
+        return cm.ERR_NONE, 0, 0, ()
+
+    def _footprint(self, queue, seq, entry, start, size):
+        esize = entry.esize_bytes
+        intervals = [(address, address + (hi - lo) * esize)
+                     for _, (lo, hi), address in box_rows(entry, start, size) if address is not None]
+        merged = merge_intervals(intervals)
+        self.footprints[(queue, seq)] = merged
+        return merged
+
+    def _load(self, queue, seq, command):
+        entry = self.tables[0][command.tensor]
+        esize = entry.esize_bytes
+        row_bytes = command.size[0] * esize
+        desc = command.tmem
+        footprint = self._footprint(queue, seq, entry, command.start, command.size)
+        total = int(np.prod(command.size)) * esize
+
+        for low, high in footprint:
+            hit = self.faults.read_error(low, high)
+            if hit is not None:
+                resp, address = hit
+                rows = int(np.prod(command.size[1:]))
+                for row in range(rows):
+                    self.tmem.undefine(desc.base + row * desc.stride, row_bytes // CHUNK_BYTES,
+                                       desc.swizzle)
+                err = cm.ERR_AXI_SLVERR if resp == 2 else cm.ERR_AXI_DECERR
+                return err, address, 0, ()
+
+        for index, (lo, hi), address in box_rows(entry, command.start, command.size):
+            data = np.zeros(row_bytes, dtype=np.uint8)
+            if address is not None:
+                data[lo * esize:hi * esize] = self.memory.read(address, (hi - lo) * esize)
+            self.tmem.write(desc.base + index * desc.stride, data, desc.swizzle)
+        return cm.ERR_NONE, 0, total, ()
+
+    def _store_footprint(self, queue, seq, command):
+        if command.opcode == cm.OP_STORE:
+            entry = self.tables[1][command.tensor]
+            return self._footprint(queue, seq, entry, command.start, command.size)
+        entry = self.tables[1][command.tensor]
+        footprint = self._footprint(queue, seq, entry, command.start, [command.n, ACC_ROWS, 1, 1])
+        if command.amax_en:
+            amax_entry = self.tables[1][command.amax_tensor]
+            extra = [interval for _, (lo, hi), address in box_rows(
+                amax_entry, command.amax_start, [1, 1, 1, 1]) if address is not None
+                for interval in [(address, address + 4)]]
+            footprint = merge_intervals(footprint + extra)
+            self.footprints[(queue, seq)] = footprint
+        return footprint
+
+    def _write_global(self, queue, seq, writes):
+        """Apply a store's writes, or on an AXI error keep them as possible values only."""
+        for address, data in writes:
+            hit = self.faults.write_error(address, address + len(data))
+            if hit is not None:
+                resp, failing = hit
+                for other_address, other_data in writes:
+                    self.memory.write_maybe(other_address, other_data)
+                err = cm.ERR_AXI_SLVERR if resp == 2 else cm.ERR_AXI_DECERR
+                return err, failing
+        for address, data in writes:
+            self.memory.write(address, data)
+        return cm.ERR_NONE, 0
+
+    def _store(self, queue, seq, command):
+        entry = self.tables[1][command.tensor]
+        esize = entry.esize_bytes
+        row_chunks = command.size[0] * esize // CHUNK_BYTES
+        desc = command.tmem
+        self._store_footprint(queue, seq, command)
+        writes = []
+        for index, (lo, hi), address in box_rows(entry, command.start, command.size):
+            if address is None:
+                continue
+            data = self.tmem.read(desc.base + index * desc.stride, row_chunks, desc.swizzle)
+            writes.append((address, data[lo * esize:hi * esize].copy()))
+        err, detail = self._write_global(queue, seq, writes)
+        return err, detail, 0, ()
+
+    def _store_acc(self, queue, seq, command):
+        if command.out_fmt != cm.OUT_RAW or command.amax_en:
+            raise NotImplementedError("only the raw STORE_ACC is modelled so far")
+        entry = self.tables[1][command.tensor]
+        columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
+        if not self.acc_defined[command.tile, :, columns].all():
+            raise ModelError("STORE_ACC reads an accumulator region never written")
+        words = self.acc[command.tile, :, columns]
+        self._store_footprint(queue, seq, command)
+        writes = []
+        for row, (lo, hi), address in box_rows(entry, command.start, [command.n, ACC_ROWS, 1, 1]):
+            if address is None:
+                continue
+            writes.append((address, words[row, lo:hi].astype("<u4").view(np.uint8).copy()))
+        err, detail = self._write_global(queue, seq, writes)
+        return err, detail, 0, ()
+
+    # MMA
+    def operand_codes(self, desc, rows, fmt, elements):
+        """Element codes of K-major operand rows, shape (rows, elements)."""
+        bits = ELEMENT_BITS[fmt]
+        row_chunks = self._row_chunks(fmt, elements)
+        out = np.zeros((rows, elements), dtype=np.int64)
+        for row in range(rows):
+            data = self.tmem.read(desc.base + row * desc.stride, row_chunks, desc.swizzle)
+            if bits == 4:
+                nibbles = np.stack([data & 0xF, data >> 4], axis=1).reshape(-1)
+                out[row] = nibbles[:elements]
+            else:
+                out[row] = data[:elements * bits // 8].view(f"<u{bits // 8}")
+        return out
+
+    def _mma(self, command):
+        if command.sparse or cm.FMT_FP4 in (command.a_fmt, command.b_fmt):
+            raise NotImplementedError("sparse and FP4 operand layouts are not modelled yet")
+        a_name = cm.FMT_NAMES[command.a_fmt]
+        b_name = cm.FMT_NAMES[command.b_fmt]
+        a_codes = self.operand_codes(command.a, ACC_ROWS, command.a_fmt, command.k)
+        b_codes = self.operand_codes(command.b, command.n, command.b_fmt, command.k)
+        columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
+        if command.c_zero:
+            acc = np.zeros((ACC_ROWS, command.n), dtype=np.uint32)
+        else:
+            if not self.acc_defined[command.tile, :, columns].all():
+                raise ModelError("MMA reads an accumulator region never written")
+            acc = self.acc[command.tile, :, columns].copy()
+
+        step = SLICE[command.a_fmt]
+        vector = self.fast and command.a_fmt != cm.FMT_TF32
+        for first in range(0, command.k, step):
+            a_slice = a_codes[:, first:first + step]
+            b_slice = b_codes[:, first:first + step]
+            if vector:
+                acc = fused_block(a_name, b_name, a_slice, b_slice, acc)
+            else:
+                acc = self.scalar_block(a_name, b_name, a_slice, b_slice, acc)
+        self.acc[command.tile, :, columns] = acc
+        self.acc_defined[command.tile, :, columns] = True
+        return cm.ERR_NONE, 0, 0, ()
+
+    @staticmethod
+    def scalar_block(a_name, b_name, a_slice, b_slice, acc):
+        out = np.zeros_like(acc)
+        for row in range(a_slice.shape[0]):
+            a_row = [int(x) for x in a_slice[row]]
+            for col in range(b_slice.shape[0]):
+                out[row, col] = fused_step(a_name, b_name, a_row,
+                                           [int(x) for x in b_slice[col]], int(acc[row, col]))
+        return out
+
+    # RESULTS
+    def retired_counts(self):
+        return [len(items) for items in self.retirements]
+
+    def barrier_state(self, bar):
+        return self.barriers[bar]
+
+
+def conflict_free(desc, row_chunks):
+    """Operand descriptor rule: power-of-two stride with its own swizzle, or odd multiple of 64."""
+    stride = desc.stride
+    if stride in (2, 4, 8, 16, 32, 64) and desc.base % stride == 0 and (
+            desc.swizzle == stride.bit_length() - 1):
+        return row_chunks <= stride
+    if stride and stride % 64 == 0 and (stride // 64) % 2 == 1 and desc.swizzle == cm.SWZ_64:
+        return row_chunks <= stride
+    return False
+
+
+__all__ = ["Engine", "GlobalMemory", "TileMemory", "AxiFaults", "ModelError", "fused_block",
+           "swizzle_bank", "physical_chunk", "box_rows", "conflict_free"]

@@ -1,0 +1,122 @@
+"""Random operands for fused steps with exponents spread over a chosen number of binades."""
+
+from .formats import FORMATS
+from .numerics import PRODUCTS, SCALE_BLOCK
+
+# normalized exponent range of one operand, subnormals included
+EXP_RANGE = {
+    "fp16": (-24, 15),
+    "bf16": (-133, 127),
+    "tf32": (-136, 126),
+    "e4m3": (-9, 8),
+    "e5m2": (-16, 15),
+    "fp4": (-1, 2),
+}
+# operand tops for wide formats stay clear of FP32 overflow and deep underflow
+TOP_LIMIT = {"bf16": (-60, 55), "tf32": (-60, 55)}
+FP32_EXP_RANGE = (-149, 127)
+
+
+def element(rng, fmt, exp, sign):
+    """Random code of fmt whose magnitude lies in [2^exp, 2^(exp+1))."""
+    info = FORMATS[fmt]
+    frac_bits = info.frac_bits
+    if fmt == "tf32":
+        # FP32 bits with random low bits, so the TF32 rounding in opc is exercised
+        return _fp32(rng, exp, sign)
+    while True:
+        if exp >= info.emin:
+            code = ((exp + info.bias) << frac_bits) | rng.getrandbits(frac_bits)
+        else:
+            position = exp - (info.emin - frac_bits)
+            code = (1 << position) | rng.getrandbits(position) if position else 1
+        code |= sign << (info.bits - 1)
+        if not (fmt == "e4m3" and (code & 0x7F) == 0x7F):
+            return code
+
+
+def _fp32(rng, exp, sign):
+    exp = min(max(exp, FP32_EXP_RANGE[0]), FP32_EXP_RANGE[1])
+    if exp >= -126:
+        return (sign << 31) | ((exp + 127) << 23) | rng.getrandbits(23)
+    position = exp + 149
+    return (sign << 31) | (1 << position) | (rng.getrandbits(position) if position else 0)
+
+
+def fp32_word(rng, exp, zero_rate=0.0):
+    """Random FP32 accumulator word with magnitude in [2^exp, 2^(exp+1))."""
+    sign = rng.getrandbits(1)
+    if rng.random() < zero_rate:
+        return sign << 31
+    return _fp32(rng, exp, sign)
+
+
+def choose_top(rng, fmt, half_spread):
+    """Largest operand exponent of a row, so that [top - half_spread + 1, top] fits the format."""
+    low, high = TOP_LIMIT.get(fmt, EXP_RANGE[fmt])
+    low = max(low, EXP_RANGE[fmt][0] + half_spread - 1)
+    return rng.randint(low, high) if low <= high else high
+
+
+def operand_row(rng, fmt, count, top, half_spread, zero_rate=0.03):
+    """count codes of fmt with exponents drawn from [top - half_spread + 1, top]."""
+    low = max(EXP_RANGE[fmt][0], top - half_spread + 1)
+    row = []
+    for _ in range(count):
+        sign = rng.getrandbits(1)
+        if rng.random() < zero_rate:
+            row.append(sign << (31 if fmt == "tf32" else FORMATS[fmt].bits - 1))
+        else:
+            row.append(element(rng, fmt, rng.randint(low, top), sign))
+    return row
+
+
+def fp4_row(rng, count, top, half_spread, zero_rate=0.03):
+    """FP4 codes and E8M0 scales; the block scales carry the spread."""
+    codes = [0 if rng.random() < zero_rate else rng.getrandbits(4) for _ in range(count)]
+    scales = []
+    for _ in range((count + SCALE_BLOCK - 1) // SCALE_BLOCK):
+        scale_exp = rng.randint(top - half_spread + 4, top - 2)
+        scales.append(min(max(scale_exp, -127), 127) + 127)
+    return codes, scales
+
+
+def random_step(rng, a_fmt, b_fmt=None, spread=40, zero_rate=0.03):
+    """(a, b, c, a_scales, b_scales) of one step with term exponents over about spread binades."""
+    b_fmt = b_fmt or a_fmt
+    count = PRODUCTS[a_fmt]
+    if a_fmt == "int8":
+        a = [rng.getrandbits(8) for _ in range(count)]
+        b = [rng.getrandbits(8) for _ in range(count)]
+        return a, b, rng.getrandbits(32), None, None
+
+    half = spread // 2
+    if a_fmt == "fp4":
+        top_a, top_b = rng.randint(-40, 40), rng.randint(-40, 40)
+        a, a_scales = fp4_row(rng, count, top_a, half, zero_rate)
+        b, b_scales = fp4_row(rng, count, top_b, half, zero_rate)
+    else:
+        top_a, top_b = choose_top(rng, a_fmt, half), choose_top(rng, b_fmt, half)
+        a = operand_row(rng, a_fmt, count, top_a, half, zero_rate)
+        b = operand_row(rng, b_fmt, count, top_b, half, zero_rate)
+        a_scales = b_scales = None
+    c = fp32_word(rng, top_a + top_b - rng.randrange(spread) + 1, zero_rate)
+    return a, b, c, a_scales, b_scales
+
+
+def pack(codes, width):
+    """Codes packed into one integer, element 0 in the low bits."""
+    word = 0
+    for index, code in enumerate(codes):
+        word |= (code & ((1 << width) - 1)) << (index * width)
+    return word
+
+
+def unpack(word, width, count):
+    return [(word >> (index * width)) & ((1 << width) - 1) for index in range(count)]
+
+
+def element_width(fmt):
+    if fmt in ("tf32", "fp32"):
+        return 32
+    return 8 if fmt == "int8" else FORMATS[fmt].bits

@@ -1,0 +1,436 @@
+import ml_dtypes
+import numpy as np
+import pytest
+
+from model import commands as cm
+from model.engine import (AxiFaults, Engine, GlobalMemory, ModelError, TileMemory, box_rows,
+                          conflict_free, fused_block, physical_chunk, swizzle_bank)
+from model.numerics import fused_step
+
+
+# HELPERS
+def fp16(values):
+    return np.asarray(values, dtype=np.float64).astype(np.float16).view(np.uint16)
+
+
+def place(memory, address, codes, row_stride):
+    raw = np.ascontiguousarray(codes).view(np.uint8).reshape(codes.shape[0], -1)
+    for row in range(raw.shape[0]):
+        memory.write(address + row * row_stride, raw[row])
+
+
+def operand_stride(k):
+    chunks = max(2, k * 2 // 16)
+    stride = 1 << (chunks - 1).bit_length()
+    return stride, stride.bit_length() - 1
+
+
+def stage(engine, memory, codes, address, tmem_base, table_index, bar=None):
+    """TENSOR and LOAD of a K-major FP16 operand; returns its tile-memory descriptor."""
+    rows, k = codes.shape
+    place(memory, address, codes, k * 2)
+    engine.submit(cm.Tensor(index=table_index, esize=cm.ESZ_2, base=address,
+                            extent=[k, rows, 1, 1], stride=[k * 2, k * 2 * rows, k * 2 * rows]))
+    stride, swizzle = operand_stride(k)
+    desc = cm.TmemDesc(tmem_base, stride, swizzle)
+    load = cm.Load(tensor=table_index, size=[k, rows, 1, 1], tmem=desc)
+    if bar is not None:
+        load.arrive(bar)
+    engine.submit(load)
+    return desc
+
+
+def store_acc(engine, address, tile, col_block, n, table_index=0):
+    engine.submit(cm.Tensor(index=table_index, esize=cm.ESZ_4, base=address, extent=[n, 64, 1, 1],
+                            stride=[n * 4, n * 4 * 64, n * 4 * 64], qsel=cm.Q_STORE))
+    engine.submit(cm.StoreAcc(tensor=table_index, tile=tile, col_block=col_block, n=n))
+
+
+def read_matrix(memory, address, rows, cols):
+    return memory.read(address, rows * cols * 4).view(np.float32).reshape(rows, cols)
+
+
+# ENCODING
+@pytest.mark.parametrize("command", [
+    cm.Nop(qsel=cm.Q_STORE, irq=True).wait(31, 1).arrive(17),
+    cm.Tensor(index=5, esize=cm.ESZ_4, base=0xAB_CDEF_0120, extent=[0xFFFFF, 3, 2, 1],
+              stride=[0x10, 0xFFFF_FFFF0, 0x20]),
+    cm.Load(tensor=7, start=[-16, 5, -(1 << 20), (1 << 20) - 1], size=[4095, 1, 2, 3],
+            tmem=cm.TmemDesc(0x3FFF, 17, cm.SWZ_64)).arrive(2),
+    cm.Store(tensor=1, start=[0, 0, 0, 0], size=[8, 8, 1, 1], tmem=cm.TmemDesc(5, 6, cm.SWZ_2)),
+    cm.Mma(a_fmt=cm.FMT_E4M3, b_fmt=cm.FMT_E5M2, k=0xFFF0, n=256, col_block=31, tile=1,
+           c_zero=False, sparse=True, a=cm.TmemDesc(1, 2, 3), b=cm.TmemDesc(4, 5, 6),
+           meta=cm.TmemDesc(7, 8, 1), scale_a=cm.TmemDesc(9, 10, 2),
+           scale_b=cm.TmemDesc(0x3FFF, 0x3FFF, 5)).wait(3, 0),
+    cm.StoreAcc(tensor=2, start=[3, -2, 0, 1], tile=1, col_block=5, n=8, out_fmt=cm.OUT_E5M2,
+                relu=True, scale_en=True, bias_en=True, scale_base=0x1234, bias_base=0x2345,
+                amax_en=True, amax_tensor=6, amax_start=[-1, 2, 3, 4]),
+    cm.BarrierInit(bar=31, arrivals=0xFFFF, bytes=0xFFFF_FFFF, qsel=cm.Q_MMA),
+])
+def test_encode_decode_round_trip(command):
+    word = command.encode()
+    assert word < 1 << 256
+    assert cm.same(cm.decode(word), command)
+
+
+def test_header_bits():
+    word = cm.Nop(qsel=cm.Q_MMA, irq=True).wait(0b10101, 1).arrive(0b01110).encode()
+    assert word & 0xF == cm.OP_NOP
+    assert (word >> 4) & 3 == cm.Q_MMA
+    assert (word >> 6) & 1 == 1
+    assert (word >> 7) & 1 == 1
+    assert (word >> 8) & 0x1F == 0b10101
+    assert (word >> 13) & 1 == 1
+    assert (word >> 14) & 1 == 1
+    assert (word >> 15) & 0x1F == 0b01110
+
+
+def test_payload_field_positions():
+    # MMA: a_fmt [34:32], b_fmt [37:35], k [53:38], n_blocks_m1 [58:54], col_block [63:59]
+    word = cm.Mma(a_fmt=cm.FMT_BF16, b_fmt=cm.FMT_BF16, k=0x1234, n=16, col_block=3, tile=1,
+                  c_zero=True).encode()
+    assert (word >> 32) & 7 == cm.FMT_BF16
+    assert (word >> 38) & 0xFFFF == 0x1234
+    assert (word >> 54) & 0x1F == 1
+    assert (word >> 59) & 0x1F == 3
+    assert (word >> 64) & 1 == 1
+    assert (word >> 65) & 1 == 1
+    # copy: tensor [34:32], start0 [55:35], size0 [151:140], tmem base [195:182]
+    word = cm.Load(tensor=6, start=[-1, 0, 0, 0], size=[9, 1, 1, 1],
+                   tmem=cm.TmemDesc(0x155, 0, 0)).encode()
+    assert (word >> 32) & 7 == 6
+    assert (word >> 35) & 0x1FFFFF == 0x1FFFFF
+    assert (word >> 119) & 0xFFF == 9
+    assert (word >> 167) & 0x3FFF == 0x155
+    # tensor: base in 16-byte units at [75:40]
+    word = cm.Tensor(index=1, esize=cm.ESZ_2, base=0x1230).encode()
+    assert (word >> 35) & 3 == cm.ESZ_2
+    assert (word >> 40) & ((1 << 36) - 1) == 0x123
+
+
+def test_routing():
+    assert cm.Load().queue() == cm.Q_LOAD
+    assert cm.Mma().queue() == cm.Q_MMA
+    assert cm.StoreAcc().queue() == cm.Q_STORE
+    assert cm.Nop(qsel=cm.Q_STORE).queue() == cm.Q_STORE
+    assert cm.RawCommand(raw_opcode=9, qsel=cm.Q_RSVD).queue() == cm.Q_LOAD
+
+
+# SWIZZLE AND TILE MEMORY
+def test_swizzle_matches_package_function():
+    for chunk in range(0, 16384, 37):
+        in_line, line = chunk & 63, (chunk >> 6) & 63
+        for mode in range(7):
+            mask = (1 << mode) - 1
+            assert swizzle_bank(chunk, mode) == in_line ^ (line & mask)
+    assert physical_chunk(64 * 3 + 5, cm.SWZ_4) == 64 * 3 + (5 ^ 3)
+
+
+def test_swizzled_rows_are_conflict_free():
+    # 64 rows at stride S with mode S hit 64 distinct banks in each chunk column
+    for stride in (2, 4, 8, 16, 32, 64, 192):
+        mode = cm.SWZ_64 if stride > 32 else stride.bit_length() - 1
+        assert conflict_free(cm.TmemDesc(0, stride, mode), stride)
+        for column in range(min(stride, 4)):
+            banks = {swizzle_bank(row * stride + column, mode) for row in range(64)}
+            if stride >= 64:
+                assert len(banks) == 64
+    assert not conflict_free(cm.TmemDesc(2, 4, cm.SWZ_4), 4)
+    assert not conflict_free(cm.TmemDesc(0, 128, cm.SWZ_64), 4)
+    assert not conflict_free(cm.TmemDesc(0, 8, cm.SWZ_8), 9)
+
+
+def test_tile_memory_swizzle_is_a_permutation_within_a_line():
+    tmem = TileMemory()
+    data = np.arange(64 * 16, dtype=np.uint16).astype(np.uint8)
+    tmem.write(128, data, cm.SWZ_16)
+    assert np.array_equal(tmem.read(128, 64, cm.SWZ_16), data)
+    plain = tmem.read(128, 64, cm.SWZ_NONE).reshape(64, 16)
+    for chunk in range(64):
+        assert np.array_equal(plain[swizzle_bank(128 + chunk, cm.SWZ_16)],
+                              data.reshape(64, 16)[chunk])
+    with pytest.raises(ModelError):
+        tmem.read(0, 1, cm.SWZ_NONE)
+
+
+# BOX WALKER
+def test_box_rows_edge_fill_and_order():
+    memory = GlobalMemory()
+    engine = Engine(memory)
+    entry_cmd = cm.Tensor(index=0, esize=cm.ESZ_2, base=0x1000, extent=[16, 3, 2, 1],
+                          stride=[64, 256, 512])
+    engine.submit(entry_cmd)
+    engine.run()
+    entry = engine.tables[0][0]
+    rows = box_rows(entry, [-8, -1, 1, 0], [16, 4, 2, 1])
+    assert [index for index, _, _ in rows] == list(range(8))
+    # dim1 -1 is outside, dim2 2 is outside
+    assert rows[0][2] is None and rows[4][2] is None and rows[5][2] is None
+    assert rows[1][1] == (8, 16) and rows[1][2] == 0x1000 + 256
+    assert rows[3][2] == 0x1000 + 2 * 64 + 256
+
+
+def test_load_places_rows_with_zero_fill():
+    memory = GlobalMemory()
+    source = np.arange(1, 16 * 4 + 1, dtype=np.uint16).reshape(4, 16)
+    place(memory, 0x2000, source, 32)
+    engine = Engine(memory)
+    engine.submit(cm.Tensor(index=2, esize=cm.ESZ_2, base=0x2000, extent=[16, 4, 1, 1],
+                            stride=[32, 128, 128]))
+    desc = cm.TmemDesc(100, 3, cm.SWZ_NONE)
+    engine.submit(cm.BarrierInit(bar=4, arrivals=1, bytes=6 * 24 * 2))
+    engine.submit(cm.Load(tensor=2, start=[-8, 1, 0, 0], size=[24, 6, 1, 1], tmem=desc).arrive(4))
+    engine.run()
+    assert engine.retirements[0][-1].status == "done"
+    assert engine.barriers[4].phase == 1
+    for row in range(6):
+        data = engine.tmem.read(100 + 3 * row, 3, cm.SWZ_NONE).view(np.uint16)
+        expected = np.zeros(24, np.uint16)
+        if row + 1 < 4:
+            expected[8:24] = source[row + 1]
+        assert np.array_equal(data, expected), row
+
+
+def test_store_writes_only_in_bounds_bytes():
+    memory = GlobalMemory()
+    memory.write(0x4000, np.full(512, 0xEE, np.uint8))
+    engine = Engine(memory)
+    engine.tmem.write(0, np.arange(256, dtype=np.uint8), cm.SWZ_NONE)
+    engine.submit(cm.Tensor(index=0, esize=cm.ESZ_1, base=0x4000, extent=[48, 2, 1, 1],
+                            stride=[64, 128, 128], qsel=cm.Q_STORE))
+    engine.submit(cm.Store(tensor=0, start=[32, 1, 0, 0], size=[32, 2, 1, 1],
+                           tmem=cm.TmemDesc(0, 2, cm.SWZ_NONE)))
+    engine.run()
+    out = memory.read(0x4000, 256)
+    assert (out[:64 + 32] == 0xEE).all()
+    assert np.array_equal(out[64 + 32:64 + 48], np.arange(16, dtype=np.uint8))
+    assert (out[64 + 48:] == 0xEE).all()
+    assert engine.footprints[(cm.Q_STORE, 1)] == [(0x4000 + 96, 0x4000 + 112)]
+
+
+# BARRIERS AND QUEUES
+def test_barrier_phase_needs_arrivals_and_bytes():
+    engine = Engine()
+    engine.submit(cm.BarrierInit(bar=1, arrivals=2, bytes=0))
+    engine.submit(cm.Nop().arrive(1))
+    engine.run()
+    assert engine.barriers[1].phase == 0 and engine.barriers[1].arrivals_left == 1
+    engine.submit(cm.Nop(qsel=cm.Q_STORE).arrive(1))
+    engine.run()
+    assert engine.barriers[1].phase == 1 and engine.barriers[1].arrivals_left == 2
+
+
+def test_barrier_errors_fault_the_arriving_command():
+    engine = Engine()
+    engine.submit(cm.Nop(qsel=cm.Q_MMA).arrive(3))
+    engine.submit(cm.Nop(qsel=cm.Q_MMA))
+    engine.submit(cm.BarrierInit(bar=5, arrivals=1, bytes=64, qsel=cm.Q_STORE))
+    engine.submit(cm.Nop(qsel=cm.Q_STORE).arrive(5))
+    engine.submit(cm.Nop(qsel=cm.Q_STORE).arrive(5))
+    engine.submit(cm.BarrierInit(bar=6, arrivals=0))
+    engine.run()
+    assert [(r.status, r.err) for r in engine.retirements[cm.Q_MMA]] == [
+        ("fault", cm.ERR_BAR_UNINIT), ("cancel", cm.ERR_CANCELLED)]
+    assert [(r.status, r.err) for r in engine.retirements[cm.Q_STORE]] == [
+        ("done", 0), ("done", 0), ("fault", cm.ERR_BAR_COUNT)]
+    assert sorted((e.queue, e.seq, e.err, e.detail) for e in engine.error_log) == [
+        (cm.Q_LOAD, 0, cm.ERR_BAR_INIT, 6), (cm.Q_MMA, 0, cm.ERR_BAR_UNINIT, 3),
+        (cm.Q_STORE, 2, cm.ERR_BAR_COUNT, 5)]
+    assert engine.halted == [True, True, True]
+    engine.submit(cm.Nop(qsel=cm.Q_MMA))
+    assert engine.retirements[cm.Q_MMA][-1].status == "cancel"
+    engine.clear_halt(cm.Q_MMA)
+    engine.submit(cm.Nop(qsel=cm.Q_MMA))
+    engine.run()
+    assert engine.retirements[cm.Q_MMA][-1].status == "done"
+
+
+def test_wait_and_watchdog():
+    engine = Engine()
+    engine.submit(cm.BarrierInit(bar=2, arrivals=1))
+    engine.submit(cm.Nop(qsel=cm.Q_MMA).wait(2, 0))
+    engine.submit(cm.Nop(qsel=cm.Q_MMA))
+    engine.submit(cm.Nop(qsel=cm.Q_STORE).wait(7, 0))
+    engine.run()
+    assert engine.blocked() == [cm.Q_MMA, cm.Q_STORE]
+    engine.submit(cm.Nop().arrive(2))
+    engine.run()
+    assert engine.blocked() == [cm.Q_STORE]
+    engine.settle()
+    assert [(e.queue, e.err, e.detail) for e in engine.error_log] == [
+        (cm.Q_STORE, cm.ERR_WATCHDOG, 7)]
+    assert engine.retired_counts() == engine.accepted
+
+
+def test_decode_errors():
+    engine = Engine(en_sparse=False)
+    engine.submit(cm.Tensor(index=0, esize=3, extent=[16, 1, 1, 1]))
+    engine.submit(cm.Load(tensor=0, size=[16, 1, 1, 1]))
+    cases = [
+        (cm.Tensor(index=1, esize=cm.ESZ_2, extent=[12, 4, 1, 1], qsel=cm.Q_STORE),
+         cm.Store(tensor=1, size=[8, 1, 1, 1]), cm.ERR_ALIGN),
+        (cm.Tensor(index=1, esize=cm.ESZ_2, extent=[16, 4, 1, 1], qsel=cm.Q_STORE),
+         cm.Store(tensor=1, size=[8, 0, 1, 1]), cm.ERR_BOX),
+        (cm.Tensor(index=1, esize=cm.ESZ_2, extent=[16, 4, 1, 1], qsel=cm.Q_STORE),
+         cm.Store(tensor=1, size=[8, 2, 1, 1], tmem=cm.TmemDesc(16383, 1, 0)), cm.ERR_TMEM_RANGE),
+        (cm.Tensor(index=1, esize=cm.ESZ_2, extent=[16, 4, 1, 1], qsel=cm.Q_STORE),
+         cm.StoreAcc(tensor=1), cm.ERR_FORMAT),
+        (cm.Tensor(index=1, esize=cm.ESZ_4, extent=[16, 4, 1, 1], qsel=cm.Q_STORE),
+         cm.StoreAcc(tensor=1, col_block=31, n=16), cm.ERR_SHAPE),
+    ]
+    expected = []
+    for tensor, command, err in cases:
+        engine.clear_halt(cm.Q_STORE)
+        engine.submit(tensor)
+        engine.submit(command)
+        engine.run()
+        expected.append(err)
+    mma_cases = [
+        (cm.Mma(a_fmt=cm.FMT_FP16, b_fmt=cm.FMT_BF16), cm.ERR_FORMAT),
+        (cm.Mma(a_fmt=cm.FMT_RSVD, b_fmt=cm.FMT_RSVD), cm.ERR_FORMAT),
+        (cm.Mma(k=24), cm.ERR_SHAPE),
+        (cm.Mma(k=0), cm.ERR_SHAPE),
+        (cm.Mma(n=16, col_block=31), cm.ERR_SHAPE),
+        (cm.Mma(k=32, sparse=True, a=cm.TmemDesc(0, 2, 1), b=cm.TmemDesc(0, 2, 1)),
+         cm.ERR_FEATURE),
+        (cm.Mma(k=16, a=cm.TmemDesc(16380, 2, 1), b=cm.TmemDesc(0, 2, 1)), cm.ERR_TMEM_RANGE),
+        (cm.Mma(k=16, a=cm.TmemDesc(0, 2, 1), b=cm.TmemDesc(0, 3, 1)), cm.ERR_ALIGN),
+        (cm.Mma(k=32, a=cm.TmemDesc(0, 2, 1), b=cm.TmemDesc(0, 2, 1)), cm.ERR_ALIGN),
+    ]
+    for command, err in mma_cases:
+        engine.clear_halt(cm.Q_MMA)
+        engine.submit(command)
+        engine.run()
+        expected.append(err)
+    engine.submit(cm.RawCommand(raw_opcode=12, qsel=cm.Q_RSVD))
+    engine.run()
+    got = [e.err for e in engine.error_log]
+    assert got[0] == cm.ERR_FORMAT
+    assert got[1:len(expected) + 1] == expected[:15]
+    assert engine.error_overflow == len(expected) + 2 - 16
+
+
+def test_store_acc_element_aligned_start_is_legal():
+    engine = Engine()
+    engine.acc[0, :, 40:48] = np.arange(64 * 8, dtype=np.uint32).reshape(64, 8)
+    engine.acc_defined[0, :, 40:48] = True
+    engine.submit(cm.Tensor(index=3, esize=cm.ESZ_4, base=0x8000, extent=[20, 60, 1, 1],
+                            stride=[96, 96 * 60, 96 * 60], qsel=cm.Q_STORE))
+    engine.submit(cm.StoreAcc(tensor=3, start=[3, -2, 0, 0], tile=0, col_block=5, n=8))
+    engine.run()
+    assert engine.error_log == []
+    row = engine.memory.read(0x8000, 96).view(np.uint32)
+    assert np.array_equal(row[3:11], np.arange(16, 24, dtype=np.uint32))
+    assert engine.footprints[(cm.Q_STORE, 1)][0] == (0x8000 + 12, 0x8000 + 44)
+
+
+def test_load_axi_error_faults_and_undefines():
+    faults = AxiFaults(reads=[(0x1040, 0x1050, 2)])
+    memory = GlobalMemory()
+    engine = Engine(memory, faults=faults)
+    codes = fp16(np.ones((64, 32)))
+    stage(engine, memory, codes, 0x1000, 0, 0)
+    stage(engine, memory, codes, 0x9000, 512, 1)
+    engine.run()
+    assert [(e.err, e.detail) for e in engine.error_log] == [(cm.ERR_AXI_SLVERR, 0x1040)]
+    assert [r.status for r in engine.retirements[0]] == ["done", "fault", "cancel", "cancel"]
+    with pytest.raises(ModelError):
+        engine.tmem.read(512, 4, cm.SWZ_4)
+
+
+# MMA
+def run_mma(k, n, fmt=cm.FMT_FP16, chained=1, fast=True, seed=0, integer=False):
+    rng = np.random.default_rng(seed)
+    dtype = np.float16 if fmt == cm.FMT_FP16 else ml_dtypes.bfloat16
+    if integer:
+        a = rng.integers(-4, 5, (64, k)).astype(np.float64)
+        b = rng.integers(-4, 5, (n, k)).astype(np.float64)
+    else:
+        a = rng.standard_normal((64, k)) * np.exp2(rng.integers(-4, 4, (64, k)))
+        b = rng.standard_normal((n, k)) * np.exp2(rng.integers(-4, 4, (n, k)))
+    a_codes = a.astype(dtype).view(np.uint16)
+    b_codes = b.astype(dtype).view(np.uint16)
+    memory = GlobalMemory()
+    engine = Engine(memory, fast=fast)
+    a_desc = stage(engine, memory, a_codes, 0x10000, 0, 0)
+    b_desc = stage(engine, memory, b_codes, 0x40000, 64 * a_desc.stride, 1)
+    for index in range(chained):
+        engine.submit(cm.Mma(a_fmt=fmt, b_fmt=fmt, k=k, n=n, col_block=2, tile=1,
+                             c_zero=index == 0, a=a_desc, b=b_desc))
+    store_acc(engine, 0x80000, 1, 2, n)
+    engine.run()
+    assert engine.error_log == []
+    out = read_matrix(memory, 0x80000, 64, n)
+    return out, a_codes.view(dtype).astype(np.float64), b_codes.view(dtype).astype(np.float64)
+
+
+@pytest.mark.parametrize("fmt", [cm.FMT_FP16, cm.FMT_BF16])
+def test_mma_exact_against_float64_matmul(fmt):
+    out, a, b = run_mma(128, 24, fmt, chained=2, integer=True)
+    assert np.array_equal(out.astype(np.float64), 2 * (a @ b.T))
+
+
+def test_mma_close_to_float64_matmul():
+    out, a, b = run_mma(64, 16, seed=3)
+    reference = a @ b.T
+    assert np.allclose(out, reference, rtol=2e-6, atol=1e-6 * np.abs(reference).max())
+
+
+def test_mma_vector_path_matches_fused_step():
+    fast, _, _ = run_mma(32, 8, seed=5)
+    slow, _, _ = run_mma(32, 8, seed=5, fast=False)
+    assert np.array_equal(fast.view(np.uint32), slow.view(np.uint32))
+
+
+def special_heavy_codes(rng, fmt, shape):
+    """Codes over a wide exponent spread with zeros, subnormals, infinities and NaNs mixed in."""
+    if fmt in ("fp16", "bf16"):
+        bits = 16
+        exp_bits = 5 if fmt == "fp16" else 8
+        frac_bits = bits - 1 - exp_bits
+        top = (1 << exp_bits) - 1
+        exponent = rng.integers(0, top + 1, shape)
+        exponent = np.where(rng.random(shape) < 0.8, rng.integers(top // 2 - 6, top // 2 + 7,
+                                                                  shape), exponent)
+        frac = rng.integers(0, 1 << frac_bits, shape)
+        sign = rng.integers(0, 2, shape)
+        codes = (sign << (bits - 1)) | (exponent << frac_bits) | frac
+        codes = np.where(rng.random(shape) < 0.05, sign << (bits - 1), codes)
+        return codes.astype(np.int64)
+    return rng.integers(0, 256, shape).astype(np.int64)
+
+
+@pytest.mark.parametrize("a_fmt,b_fmt", [("fp16", "fp16"), ("bf16", "bf16"), ("e4m3", "e4m3"),
+                                         ("e5m2", "e5m2"), ("e4m3", "e5m2"), ("int8", "int8")])
+def test_fused_block_matches_fused_step(a_fmt, b_fmt):
+    rng = np.random.default_rng(7)
+    products = 16 if a_fmt in ("fp16", "bf16") else 32
+    mismatches = []
+    for trial in range(6):
+        a = special_heavy_codes(rng, a_fmt, (8, products))
+        b = special_heavy_codes(rng, b_fmt, (8, products))
+        c = rng.integers(0, 1 << 32, (8, 8)).astype(np.uint32)
+        if trial % 2:
+            exponent = rng.integers(100, 156, (8, 8)).astype(np.uint32)
+            c = (c & 0x807FFFFF) | (exponent << 23)
+        if trial == 5:
+            c[:] = np.uint32(0x80000000)
+            a[:4] = np.int64(1 << (15 if a_fmt in ("fp16", "bf16") else 7))
+        out = fused_block(a_fmt, b_fmt, a, b, c)
+        for row in range(8):
+            for col in range(8):
+                want = fused_step(a_fmt, b_fmt, [int(x) for x in a[row]],
+                                  [int(x) for x in b[col]], int(c[row, col]))
+                if want != int(out[row, col]):
+                    mismatches.append((trial, row, col, hex(want), hex(int(out[row, col]))))
+    assert mismatches == []
+
+
+def test_mma_reads_undefined_accumulator():
+    memory = GlobalMemory()
+    engine = Engine(memory)
+    codes = fp16(np.ones((64, 16)))
+    a_desc = stage(engine, memory, codes, 0x1000, 0, 0)
+    engine.submit(cm.Mma(k=16, n=8, c_zero=False, a=a_desc, b=a_desc))
+    with pytest.raises(ModelError):
+        engine.run()

@@ -1,0 +1,92 @@
+// Operand unpack and dot array with the step structs flattened into plain ports.
+module ywm_dot_tb
+  import ywm_pkg::*;
+#(
+    parameter int unsigned Rows = BlockRows,
+    parameter int unsigned Cols = BlockCols
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // STEP
+    input logic                            step_valid_i,
+    input logic [                     2:0] a_fmt_i,
+    input logic [                     2:0] b_fmt_i,
+    input logic                            sparse_i,
+    input logic [  BlockRows*StepBits-1:0] a_i,
+    input logic [  BlockRows*MetaBits-1:0] meta_i,
+    input logic [ BlockRows*ScaleBits-1:0] scale_a_i,
+    input logic [BlockCols*2*StepBits-1:0] b_i,
+    input logic [ BlockCols*ScaleBits-1:0] scale_b_i,
+    input logic [   $bits(step_tag_t)-1:0] tag_i,
+
+    // ACCUMULATOR IN
+    input logic                               c_valid_i,
+    input logic                               c_zero_i,
+    input logic [BlockWords*AccWordWidth-1:0] c_data_i,
+
+    // RESULT
+    output logic                               d_valid_o,
+    output logic                               d_err_o,
+    output logic [      $bits(step_tag_t)-1:0] d_tag_o,
+    output logic [BlockWords*AccWordWidth-1:0] d_data_o,
+
+    // TIMING CONSTANTS
+    output logic [7:0] c_latency_o,
+    output logic [7:0] step_latency_o,
+    output logic [7:0] rows_o,
+    output logic [7:0] cols_o
+);
+
+  step_t step;
+  step_c_t step_c;
+  step_d_t step_d;
+  ywm_num_pkg::opc_out_t opc_out;
+
+  // STEP STRUCT
+  assign step.valid   = step_valid_i;
+  assign step.a_fmt   = fmt_e'(a_fmt_i);
+  assign step.b_fmt   = fmt_e'(b_fmt_i);
+  assign step.sparse  = sparse_i;
+  assign step.a       = a_i;
+  assign step.meta    = meta_i;
+  assign step.scale_a = scale_a_i;
+  assign step.b       = b_i;
+  assign step.scale_b = scale_b_i;
+  assign step.tag     = step_tag_t'(tag_i);
+
+  assign step_c.valid = c_valid_i;
+  assign step_c.zero  = c_zero_i;
+  assign step_c.data  = c_data_i;
+
+  // UNITS
+  ywm_opc u_opc (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .step_i(step),
+      .opc_o (opc_out)
+  );
+
+  ywm_dot_array #(
+      .Rows(Rows),
+      .Cols(Cols)
+  ) u_dot_array (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .opc_i (opc_out),
+      .c_i   (step_c),
+      .d_o   (step_d)
+  );
+
+  // RESULT PORTS
+  assign d_valid_o      = step_d.valid;
+  assign d_err_o        = step_d.err;
+  assign d_tag_o        = step_d.tag;
+  assign d_data_o       = step_d.data;
+
+  assign c_latency_o    = 8'(ywm_num_pkg::CLatency);
+  assign step_latency_o = 8'(ywm_num_pkg::StepLatency);
+  assign rows_o         = 8'(Rows);
+  assign cols_o         = 8'(Cols);
+
+endmodule
