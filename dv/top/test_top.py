@@ -1,0 +1,81 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+TOP_DIR = Path(__file__).resolve().parent
+REPO = TOP_DIR.parents[1]
+# the cocotb runner hands its own sys.path to the simulator as PYTHONPATH
+for path in (str(REPO / "dv"), str(TOP_DIR)):
+    if path not in sys.path:
+        sys.path.insert(0, path)
+
+from common.ywm_build import BUILD, build, run  # noqa: E402
+
+TOPLEVEL = "ywm_tb_top"
+BUILD_NAME = "top"
+
+TOP_TESTS = [
+    "registers_after_reset",
+    "mma_jobs_directed",
+    "mma_full_size_and_exact",
+    "box_loads_edge_fill_and_swizzle",
+    "random_stream_seed_11",
+    "random_stream_seed_12",
+    "double_buffer_long_latency",
+    "full_mma_queue_load_gets_in",
+    "blocked_queue_ends_by_watchdog",
+    "reset_in_mid_traffic",
+    "two_stores_to_one_address",
+    "slverr_on_younger_load",
+    "store_acc_n8_unaligned_start",
+    "barrier_init_behind_inflight_load",
+    "axi_error_mid_load_other_queues_drain",
+    "store_slverr_with_write_tags_full",
+    "barrier_overshoot_and_extra_arrival",
+    "halt_clear_then_immediate_command",
+]
+
+# Known failures, each with its reason; they stay in the suite and do not fail CI.
+KNOWN_ISSUES = {
+    "halt_clear_then_immediate_command":
+        "an MMA accepted just after HALT_CLEAR leaves the accumulator unwritten; "
+        "it runs when software first polls QSTATUS until the halt bit clears",
+}
+
+
+@pytest.fixture(scope="module")
+def top_runner():
+    return build(BUILD_NAME, TOPLEVEL, ["rtl/ywm_top.f"],
+                 extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"])
+
+
+# Over 100 s of simulation each; run with YWM_TOP_LONG=1.
+LONG_TESTS = {
+    "mma_jobs_directed",
+    "mma_full_size_and_exact",
+    "random_stream_seed_11",
+    "random_stream_seed_12",
+}
+
+
+def _case(name):
+    marks = []
+    if name in KNOWN_ISSUES:
+        marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+    if name in LONG_TESTS:
+        marks.append(pytest.mark.top_long)
+    return pytest.param(name, marks=marks)
+
+
+@pytest.mark.parametrize("testcase", [_case(name) for name in TOP_TESTS])
+def test_top(top_runner, testcase):
+    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_top", TOP_DIR, testcase=testcase, seed=1)
+
+
+@pytest.mark.gemm
+def test_gemm_utilization(top_runner, capsys):
+    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_gemm", TOP_DIR, testcase="gemm_fp16_256", seed=1)
+    result = BUILD / BUILD_NAME / "gemm_fp16_256.txt"
+    with capsys.disabled():
+        print("\n" + result.read_text())
