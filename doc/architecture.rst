@@ -1,0 +1,374 @@
+Architecture
+============
+
+yellowwood-mma computes D = A·B + C on 64-row accumulator tiles with an
+8 × 8 array of fused dot units. Each unit owns one output element of an
+8 × 8 block and sums one K-slice of products with its accumulator per
+cycle. Operands come from a 256 KiB swizzled tile memory (tmem) that a
+four-dimensional tile DMA fills from AXI memory, and results stay in
+128 KiB of accumulator memory (acc) until the epilogue streams them back
+out. Three in-order command queues (load, MMA, store) drive the engines,
+and 32 transaction barriers are the only link between them.
+
+The data path follows the fused multi-term dot product of "NVIDIA Tensor
+Core" (section "dot4 unit"): products and C are aligned to the largest
+exponent in fixed point and summed. We keep a 48-bit window with guard and
+sticky bits and round once to nearest even per step, where the reference
+truncates and rounds toward zero. The swizzled staging and double-buffered
+tile copies follow the Tensor Core overview (sections 4 and 6). Numerics
+gives the arithmetic to the bit, and Interface gives everything seen at the
+ports.
+
+Block diagram
+-------------
+
+::
+
+         command port (256-bit)                        APB4
+                  |                                     |
+     +------------v-------------------------------------v--+     +-----+
+     |                        cmd                          |<--->| bar |
+     |   queues, dispatch, retire, registers, error log    |     +-----+
+     +------+-------------------+-----------------------+--+
+            | LOAD              | MMA                   | STORE, STORE_ACC
+     +------v------+     +------v------+         +------v------+
+     |  tdma load  |     |     seq     |         | tdma store  |
+     +--^-------+--+     +--+-------+--+         +--^---^---+--+
+        |       |           |       |               |   |   |
+        |  write|       read|       |steps      read|   |   |
+        |    +--v-----------v--+    |               |   |   |
+        |    |      tmem       |----+---------------+   |   |
+        |    +--------+--------+    |                   |   |
+        |             |             |                   |   |
+        |             |       +-----v-----+             |   |
+        |             |       | opc, dot  |<--+ C       |   |
+        |             |       +-----+-----+   |         |   |
+        |             |             | D       |         |   |
+        |             |       +-----v---------+-+       |   |
+        |             |       |       acc       |       |   |
+        |             |       +--------+--------+       |   |
+        |     scale,  |                | row segments   |   |
+        |       bias  |          +-----v-----+  beats   |   |
+        |             +--------->|    epi    |----------+   |
+        |                        +-----------+              |
+        | AR, R                                  AW, W, B   |
+     +--v---------------------------------------------------v--+
+     |                  AXI4 manager (512-bit)                 |
+     +---------------------------------------------------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 62 28
+
+   * - Unit
+     - Job
+     - Storage
+   * - cmd
+     - Command port, three 32-entry queues, decode and validation at
+       dispatch, barrier waits, hand-off to the engines, in-order
+       retirement, fault handling, APB registers, error log, one watchdog per
+       queue, interrupt
+     - Queue entries, two tensor tables of 8, registers
+   * - bar
+     - 32 barriers, arrivals in fixed queue order, phase vector for waits,
+       barrier errors answered in the retire cycle
+     - Flops
+   * - tdma
+     - Load engine (AXI reads to tmem), store engine (tmem or epilogue beats
+       to AXI writes), 4-D box walker, burst tags, zero fill, AXI error
+       handling
+     - 32 read tags, 16 write tags, R-beat buffer
+   * - tmem
+     - 64 single-port banks of 256 × 128 bits, per-bank arbitration of the
+       operand, DMA write, DMA read and epilogue ports with bounded stall
+     - 64 RAM macros
+   * - seq
+     - Expands an MMA into array steps, double-buffers operands, schedules
+       acc reads and writes, forwards results between dependent steps,
+       looks ahead to the next MMA
+     - Operand buffers
+   * - opc
+     - Unpacks A and B to sign, exponent, significand and class, rounds
+       FP32 to TF32, applies E8M0 block scales, selects B by 2:4 metadata
+     - Pipeline registers
+   * - dot
+     - 8 × 8 fused dot units, fixed latency, never stalls
+     - Pipeline registers
+   * - acc
+     - Two 64 × 256 × 32-bit tiles, MMA block read and write, epilogue row
+       segment read
+     - 128 RAM macros
+   * - epi
+     - Scale and bias per column, ReLU, conversion, absolute maximum
+     - Scale and bias buffer
+   * - top
+     - Integration, reset synchronizer, build options
+     -
+
+Peak rates come from one array step per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 20 26
+
+   * - A and B format
+     - Products per unit per step
+     - MACs per cycle
+     - Accumulator
+   * - FP16, BF16
+     - 16
+     - 1,024
+     - FP32
+   * - TF32 (FP32 in tmem)
+     - 8
+     - 512
+     - FP32
+   * - E4M3, E5M2 (mixable)
+     - 32
+     - 2,048
+     - FP32
+   * - INT8
+     - 32
+     - 2,048
+     - INT32
+   * - FP4 (E2M1, E8M0 scale per 32)
+     - 64
+     - 4,096
+     - FP32
+
+With 2:4 sparsity on A a step covers twice the K-slice for the same number
+of products.
+
+What is built
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Built now
+     - Not built yet
+   * - Command queues, barriers, registers, error log, watchdogs, interrupt
+     - TF32 operand path
+   * - Load and store DMA with zero fill and AXI error handling
+     - E4M3, E5M2 and INT8 operand paths
+   * - tmem and acc with their arbitration
+     - FP4 with E8M0 block scales
+   * - FP16 and BF16 compute path, seq with forwarding
+     - 2:4 sparsity
+   * - STORE_ACC in raw mode, with the absolute maximum
+     - Epilogue arithmetic (scale, bias, ReLU, conversion)
+
+Commands of the formats not built yet are decoded and validated, so the
+command interface is complete, but their results are not specified until
+each path lands.
+
+Pipelines
+---------
+
+Command
+~~~~~~~
+
+A command is accepted into the queue that its opcode (or ``qsel``) names.
+At the dispatch pointer it waits for its barrier, is validated with the
+tensor table read at that point, and is handed to its engine with its slot
+number. Engines report done with the slot, an error code, a failing
+address and a byte count. cmd retires the oldest command once its done is
+in and sends its arrival to bar in the same cycle. bar answers at once, so a
+barrier error faults the retiring command before the retire pointer moves.
+TENSOR, NOP and BARRIER_INIT complete at dispatch. A BARRIER_INIT waits at
+dispatch until everything older in its queue has retired.
+
+Load
+~~~~
+
+The box walker enumerates box rows in order and splits each row into the
+part inside the tensor, which becomes AR bursts, and the parts outside,
+which become zero-fill chunk writes. Each burst takes a free read tag that
+records its command slot and tmem placement, and the tag is its ARID. R
+beats arrive in any order across tags and are written straight into tmem
+through the 4-lane DMA write port, one beat (four chunks) per cycle. A
+small beat buffer absorbs tmem stalls, and RREADY drops only when it is
+full. A LOAD is done when all its bursts and fills have landed. Several
+LOADs can be in flight, and a LOAD whose tmem range overlaps an earlier one
+still in flight is held back until that one is done.
+
+Store
+~~~~~
+
+The store walker enumerates the box the same way. A STORE reads its source
+chunks through the 4-lane DMA read port. A STORE_ACC first sends the
+epilogue its parameters and the in-bounds row and column ranges, then
+consumes epilogue beats (one row at a time, up to 64 bytes per beat, then
+the absolute-maximum word). Each burst takes one of 16 write tags, used as
+AWID. An AW that overlaps an outstanding write burst waits for that burst's
+B response. A command is done when all its B responses are in.
+
+MMA step
+~~~~~~~~
+
+seq walks an MMA as passes, one per K-slice. Within a pass it issues one
+step per cycle over the 8 × N/8 blocks of the region, column block outer
+and row block inner. The pass's A slice (64 rows, 2 KiB) sits in an operand
+register, and each B block (8 rows of B) serves 8 consecutive steps. While a
+pass issues, the next pass's A slice and B blocks are fetched into the
+second buffer, and the next MMA's first operands are fetched during the
+last pass of the current one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Stage
+   * - −1
+     - seq operand register, step issued
+   * - 0
+     - opc unpack, exponent sums, sparse select (``OpcLatency`` = 1), acc read of C accepted
+   * - 1
+     - dot stage 1, significand products beside the product-exponent maximum tree
+   * - 2
+     - dot stage 2, compare with C's exponent (C arrives at ``CLatency`` = 2), shift amounts
+   * - 3
+     - dot stage 3, alignment into the window, truncation, negation, FP4 block sums
+   * - 4
+     - dot stage 4, compression to two rows
+   * - 5
+     - dot stage 5, carry-propagate add and leading-zero count
+   * - 6
+     - dot stage 6, normalize, round, pack, specials
+   * - 7
+     - result leaves the array (``StepLatency`` = 7) and is written to acc
+
+Cycles are counted from the step at the opc input. The latencies are the
+``ywm_num_pkg`` constants, and a stage added for timing moves them. The exponent maximum
+over 33 terms is computed beside the multipliers, because one stage holding
+the whole tree and the shift subtractions would need about 5 ns against the
+3.125 ns clock. The array has no backpressure. seq inserts bubbles and
+nothing stalls inside.
+
+Every step reads C for its block and writes D back. A block recurs one pass
+later, N cycles after its last step, and never sooner than 8 cycles, also
+across chained MMAs. When the C read of a step would come before the
+producing write has landed, seq forwards the result into the C input, and
+it holds issue only when even forwarding cannot meet the step. Chained
+N = 8 MMAs run with forwarding and without a bubble.
+
+Epilogue
+~~~~~~~~
+
+The epilogue reads the region in output-row order, one 32-word row segment
+per cycle, and processes 32 values per cycle, which fills a 64-byte beat for
+16-bit outputs. Its arithmetic (FP32 scale and bias with one rounding, ReLU,
+conversion) loads the N-entry scale and bias vectors from tmem first. Only
+raw mode is built today. The absolute maximum is tracked over the in-bounds
+values and sent as one extra beat after the tile.
+
+Memories
+--------
+
+Tile memory
+~~~~~~~~~~~
+
+tmem is 64 single-port banks, each a ``fakeram_256x128`` macro behind the
+``ywm_ram_1p`` wrapper. A chunk (16 bytes) sits in bank
+``swizzle_bank(c, mode)`` at bank row c[13:6], so a 1 KiB line spans all
+banks and a full operand read moves 1 KiB per cycle. The requesters apply
+the swizzle and tmem sees bank-resolved requests. Read data returns
+``TmemReadLatency`` = 2 cycles after the grant.
+
+Arbitration is per bank. The operand port asks for up to 64 banks at once
+and is granted all of them or none. The three 4-lane ports (DMA write, DMA
+read, epilogue read) are granted lane by lane. The operand port goes first
+unless a 4-lane request has aged 4 cycles, and among the 4-lane ports aged
+lanes go first, then DMA write, DMA read and epilogue read. Interface gives
+the stall bound.
+
+Accumulator memory
+~~~~~~~~~~~~~~~~~~
+
+acc is 128 banks, each a ``fakeregfile_128x64`` 1R1W macro behind the
+``ywm_ram_1r1w`` wrapper, holding two 32-bit words per entry. With
+p = column/2, word (tile, r, column) is placed at
+
+* bank {tile, p[5], r[2:0] XOR p[4:2], p[1:0]},
+* entry {r[5:0], p[6]},
+* word column[0] of the entry.
+
+The XOR skews the bank by row so that an 8 × 8 block (32 banks) and a
+32-word row segment (16 banks) are each one conflict-free read. The MMA
+reads and writes one block per cycle, and the epilogue reads one row
+segment per cycle. Reads of the two tiles never meet. When the MMA and the
+epilogue read the same tile, they alternate and seq holds issue on the
+cycles it loses. Read data returns ``AccReadLatency`` = 2 cycles after the
+request is accepted, and a read of a word written in the same cycle returns
+the old value.
+
+Ordering
+--------
+
+* Each queue runs in order, and commands retire in queue order exactly
+  once.
+* Waits and the watchdog act at the dispatch pointer, and starting includes
+  prefetch, so nothing is read or fetched for a command before its wait is
+  met.
+* A command arrives on its barrier in its retire cycle, after all its writes
+  have landed.
+* Between queues, barriers are the only order.
+* Inside the engines, a LOAD waits for an overlapping earlier LOAD, an AW
+  waits for an overlapping outstanding burst, and seq never reads an acc
+  block before an earlier MMA's write to it has landed or been forwarded.
+
+Interface lists the outcome of every other case where two requests meet.
+
+Reset
+-----
+
+There is one clock and one reset. ``rst_ni`` is asserted asynchronously and
+released through ``ywm_rst_sync`` (two flops), and it is also ARESETn of
+the AXI partner, because a manager reset alone would leave bursts half done
+at the subordinate.
+
+Build options
+-------------
+
+The top parameters ``EnSparse``, ``EnFp4`` and ``EnFp8Out`` remove sparsity,
+FP4 with block scales and FP8 epilogue output. The default build and each
+reduced build are shipped, linted and tested. ``Rows`` and ``Cols`` size the
+dot array. The top supports 8 × 8 only, while ``ywm_dot_array`` itself also
+builds the 2 × 2 array that make pnr lays out. make synth synthesizes and
+times the full size.
+
+Budgets
+-------
+
+These are the figures the architecture was sized with. Measured results are
+reported by the make target that measured them.
+
+* Array time. A 64 × 256 output tile with K = 256 takes 4,096 cycles in
+  FP16 and 2,048 in FP8.
+* Load bandwidth. Reloading B for every 64 × 256 FP16 tile needs 40 bytes
+  per cycle against the 64 that one beat per cycle gives. At 160 cycles of
+  memory latency, about 10 KiB must be in flight. 32 bursts of 1 KiB give
+  32 KiB, 256-byte rows give 8 KiB (51 bytes per cycle), and 64-byte rows
+  only 13 bytes per cycle, so a GEMM schedule must not load short rows.
+* Operand bandwidth. tmem delivers 1,024 bytes per cycle. Dense FP16 needs
+  at most 288, sparse FP8 384 and sparse FP4 with scales 484 (at N = 8).
+* Store time. A 64 × 256 tile is 1,024 beats in FP32, 512 in FP16 and 256
+  in FP8 (512 cycles, because the epilogue converts 32 values per cycle).
+  Each is shorter than the next tile's MMAs, so only the last store shows.
+* GEMM of 256 × 256 × 256 from plain row-major operands. B is loaded once
+  and stays in tmem (128 KiB FP16, 64 KiB FP8) and A tiles are
+  double-buffered. The first output tile is issued as N = 64 MMAs over the
+  full K, so the array starts after A's tile and 64 rows of B have landed
+  (about 1,200 cycles FP16, 670 FP8). The tail is the last 16-bit
+  STORE_ACC (about 700 cycles), half hidden by splitting the last tile's
+  MMAs into column halves. That gives about 90% of peak for FP16 and 86%
+  for FP8 against targets of 85% and 80%.
+* Chained K = 16 MMAs. The next MMA's first slice (2.3 KiB) must be
+  fetched within the current MMA's N cycles, which is 288 bytes per cycle at
+  N = 8, and cmd must decode one MMA every 8 cycles. The target is at most
+  one idle array cycle between chained MMAs.

@@ -1,0 +1,11 @@
+yellowwood-mma
+==============
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   architecture
+   numerics
+   verification
+   design_review

@@ -1,0 +1,1738 @@
+Interface
+=========
+
+yellowwood-mma is the matrix unit of a compute tile. A vector core hands it
+256-bit commands, software watches and configures it through an APB4 target,
+and it moves tiles between global memory and its 256 KiB tile memory (tmem)
+through a 512-bit AXI4 manager. Results are accumulated in 128 KiB of
+accumulator memory (acc) and leave through the same AXI port. This note
+specifies what is seen at those ports and registers. The arithmetic of a
+fused step and of the epilogue is specified in Numerics.
+
+The block has one clock (``clk_i``) and one reset domain. Every input is
+sampled and every output changes on the rising edge of ``clk_i``.
+
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 320 MHz target
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low, shared with the AXI partner as ARESETn
+   * - ``cmd_valid_i``
+     - in
+     - 1
+     - Command valid
+   * - ``cmd_ready_o``
+     - out
+     - 1
+     - Command ready, low while the queue named by ``cmd_data_i`` is full
+   * - ``cmd_data_i``
+     - in
+     - 256
+     - Command (header in bits 31:0)
+   * - ``cmd_free_load_o``
+     - out
+     - 6
+     - Free entries of the load queue (0 to 32)
+   * - ``cmd_free_mma_o``
+     - out
+     - 6
+     - Free entries of the MMA queue (0 to 32)
+   * - ``cmd_free_store_o``
+     - out
+     - 6
+     - Free entries of the store queue (0 to 32)
+   * - ``psel_i``
+     - in
+     - 1
+     - APB select
+   * - ``penable_i``
+     - in
+     - 1
+     - APB enable
+   * - ``pwrite_i``
+     - in
+     - 1
+     - APB write
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB byte address
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB write strobes, ignored (every write is a full word)
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``pready_o``
+     - out
+     - 1
+     - APB ready, high from the end of reset
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB read data
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB error, asserted for an unmapped address
+   * - ``m_axi_awid_o``
+     - out
+     - 5
+     - Write tag (0 to 15)
+   * - ``m_axi_awaddr_o``
+     - out
+     - 40
+     - Write address
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+     - Beats minus one (0 to 15)
+   * - ``m_axi_awsize_o``
+     - out
+     - 3
+     - 6 (64-byte beats) or 4 (16-byte beats)
+   * - ``m_axi_awburst_o``
+     - out
+     - 2
+     - Always INCR (``2'b01``)
+   * - ``m_axi_awlock_o``
+     - out
+     - 1
+     - Always 0
+   * - ``m_axi_awcache_o``
+     - out
+     - 4
+     - Always ``4'b0011`` (normal, non-cacheable, bufferable)
+   * - ``m_axi_awprot_o``
+     - out
+     - 3
+     - Always 0
+   * - ``m_axi_awqos_o``
+     - out
+     - 4
+     - Always 0
+   * - ``m_axi_awvalid_o``
+     - out
+     - 1
+     - Write address valid
+   * - ``m_axi_awready_i``
+     - in
+     - 1
+     - Write address ready
+   * - ``m_axi_wdata_o``
+     - out
+     - 512
+     - Write data
+   * - ``m_axi_wstrb_o``
+     - out
+     - 64
+     - Write strobes
+   * - ``m_axi_wlast_o``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_wvalid_o``
+     - out
+     - 1
+     - Write data valid
+   * - ``m_axi_wready_i``
+     - in
+     - 1
+     - Write data ready
+   * - ``m_axi_bid_i``
+     - in
+     - 5
+     - Response tag
+   * - ``m_axi_bresp_i``
+     - in
+     - 2
+     - Write response
+   * - ``m_axi_bvalid_i``
+     - in
+     - 1
+     - Write response valid
+   * - ``m_axi_bready_o``
+     - out
+     - 1
+     - Write response ready
+   * - ``m_axi_arid_o``
+     - out
+     - 5
+     - Read tag (0 to 31)
+   * - ``m_axi_araddr_o``
+     - out
+     - 40
+     - Read address
+   * - ``m_axi_arlen_o``
+     - out
+     - 8
+     - Beats minus one (0 to 15)
+   * - ``m_axi_arsize_o``
+     - out
+     - 3
+     - 6 (64-byte beats) or 4 (16-byte beats)
+   * - ``m_axi_arburst_o``
+     - out
+     - 2
+     - Always INCR (``2'b01``)
+   * - ``m_axi_arlock_o``
+     - out
+     - 1
+     - Always 0
+   * - ``m_axi_arcache_o``
+     - out
+     - 4
+     - Always ``4'b0011`` (normal, non-cacheable, bufferable)
+   * - ``m_axi_arprot_o``
+     - out
+     - 3
+     - Always 0
+   * - ``m_axi_arqos_o``
+     - out
+     - 4
+     - Always 0
+   * - ``m_axi_arvalid_o``
+     - out
+     - 1
+     - Read address valid
+   * - ``m_axi_arready_i``
+     - in
+     - 1
+     - Read address ready
+   * - ``m_axi_rid_i``
+     - in
+     - 5
+     - Read data tag
+   * - ``m_axi_rdata_i``
+     - in
+     - 512
+     - Read data
+   * - ``m_axi_rresp_i``
+     - in
+     - 2
+     - Read response
+   * - ``m_axi_rlast_i``
+     - in
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_rvalid_i``
+     - in
+     - 1
+     - Read data valid
+   * - ``m_axi_rready_o``
+     - out
+     - 1
+     - Read data ready
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+Parameters
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Rows``
+     - 8
+     - Dot array rows. The top supports 8 only.
+   * - ``Cols``
+     - 8
+     - Dot array columns. The top supports 8 only.
+   * - ``EnSparse``
+     - 1
+     - 2:4 sparsity on A
+   * - ``EnFp4``
+     - 1
+     - FP4 operands with E8M0 block scales
+   * - ``EnFp8Out``
+     - 1
+     - E4M3 and E5M2 epilogue output
+
+We ship four builds: the default, and one with each of ``EnSparse``,
+``EnFp4`` and ``EnFp8Out`` set to 0. A command that needs a feature left out
+of the build is a decode error (``ERR_FEATURE``). The BUILD register reports
+the parameters.
+
+
+Reset
+-----
+
+``rst_ni`` is asserted asynchronously. While it is low, ``cmd_ready_o``,
+``pready_o``, ``irq_o`` and every AXI valid (``m_axi_awvalid_o``,
+``m_axi_wvalid_o``, ``m_axi_arvalid_o``) are low, and the free-entry counts
+read 32. The release is synchronized inside the block by a two-flop
+synchronizer. The first command and the first APB access are accepted at the
+third rising edge of ``clk_i`` that samples ``rst_ni`` high. Nothing is
+accepted and no AXI valid is asserted before that edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rising edge sampling ``rst_ni`` high
+     - State
+   * - 1st
+     - Still in reset
+   * - 2nd
+     - Internal reset released after this edge, ``cmd_ready_o`` and ``pready_o`` may rise
+   * - 3rd
+     - First command and first APB access phase can complete
+
+Reset returns every queue, pointer, counter, barrier, tensor table entry,
+register and the error log to its reset value. Tensor table entries reset to
+all zero. Tile memory and accumulator memory are not cleared, and a write
+that is in flight when reset is asserted may or may not land.
+
+Because the block has a single reset domain, resetting it alone means
+asserting ``rst_ni``, and that is also ARESETn of the AXI interconnect and
+subordinate. The subordinate must therefore drop every outstanding burst at
+the same time. Resetting the engine without its AXI partner is not
+supported, because beats of bursts issued before the reset would otherwise
+be matched to new bursts with the same ID.
+
+
+Command port
+------------
+
+A command is accepted on a rising edge where ``cmd_valid_i`` and
+``cmd_ready_o`` are both high. Once the producer raises ``cmd_valid_i`` it
+holds it, with ``cmd_data_i`` stable, until the command is accepted.
+``cmd_ready_o`` is a combinational function of ``cmd_data_i``: it is low
+exactly while the queue that the command names is full. The producer must
+not make ``cmd_valid_i`` depend on ``cmd_ready_o``.
+
+Each queue holds 32 commands. ``cmd_free_*_o`` gives the number of entries
+not holding an accepted, unretired command. It drops by one after the edge
+that accepts a command into that queue and rises by one after each
+retirement. The producer sends a command only to a queue whose free count
+is non-zero, so a full queue never blocks a command meant for another
+queue. A stream that ignores this can stall the port (a full MMA queue of
+waiting MMAs in front of the LOAD they wait for), and that stall then ends
+only through the watchdog.
+
+Queues
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - ``qsel``
+     - Queue
+     - Commands
+   * - 0
+     - load
+     - LOAD, TENSOR (load table), NOP, BARRIER_INIT
+   * - 1
+     - MMA
+     - MMA, NOP, BARRIER_INIT
+   * - 2
+     - store
+     - STORE, STORE_ACC, TENSOR (store table), NOP, BARRIER_INIT
+   * - 3
+     - reserved
+     - Routed to the load queue and faulted there
+
+LOAD, MMA, STORE and STORE_ACC go to their queue whatever ``qsel`` holds.
+NOP, TENSOR and BARRIER_INIT go to the queue named by ``qsel``. A command
+with ``qsel`` = 3, or with a reserved opcode, enters the queue named by
+``qsel`` (the load queue for 3) and faults there. A TENSOR sent to the MMA
+queue faults with ``ERR_QUEUE``.
+
+Each queue runs strictly in order. The queues share nothing but the command
+port and are ordered against each other only by barriers, so a LOAD queued
+behind a waiting MMA still completes.
+
+
+Command encoding
+----------------
+
+A command is 256 bits. Bits 31:0 hold the header, and bits 255:32 the
+payload, laid out per opcode. In the tables below every position is a
+command bit. Word *w* of the command (as software writes it, eight 32-bit
+words) holds bits 32\ *w* + 31 to 32\ *w*. Reserved bits are ignored by the
+engine and should be written as zero. Signed fields are two's complement.
+
+Opcodes
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 16 50
+
+   * - Code
+     - Opcode
+     - Queue
+     - Job
+   * - 0
+     - NOP
+     - ``qsel``
+     - Wait, arrive and interrupt only
+   * - 1
+     - LOAD
+     - load
+     - Global tensor box to tmem
+   * - 2
+     - TENSOR
+     - ``qsel``
+     - Write a tensor table entry
+   * - 3
+     - MMA
+     - MMA
+     - D = A·B + C into an acc region
+   * - 4
+     - STORE
+     - store
+     - tmem box to a global tensor box
+   * - 5
+     - STORE_ACC
+     - store
+     - acc region through the epilogue to a global tensor box
+   * - 6
+     - BARRIER_INIT
+     - ``qsel``
+     - Set a barrier's arrival count and expected bytes
+   * - 7 to 15
+     - reserved
+     - ``qsel``
+     - Faults with ``ERR_OPCODE``
+
+Header
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``opcode``
+     - Opcode
+   * - 5:4
+     - ``qsel``
+     - Queue of NOP, TENSOR and BARRIER_INIT
+   * - 6
+     - ``irq``
+     - Set IRQ_STATUS retire bit of the queue when the command retires
+   * - 7
+     - ``wait_en``
+     - Wait on a barrier before starting
+   * - 12:8
+     - ``wait_bar``
+     - Barrier waited on
+   * - 13
+     - ``wait_parity``
+     - Parity of the phase waited for
+   * - 14
+     - ``arrive_en``
+     - Arrive on a barrier at retirement
+   * - 19:15
+     - ``arrive_bar``
+     - Barrier arrived on
+   * - 31:20
+     - reserved
+     -
+
+Every command, of any opcode, may carry a wait, an arrival and the
+interrupt flag. Their meaning is given under Barriers and Interrupt.
+
+TENSOR payload
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 34:32
+     - ``index``
+     - Table entry written (0 to 7)
+   * - 36:35
+     - ``esize``
+     - Element size code
+   * - 39:37
+     - reserved
+     -
+   * - 75:40
+     - ``base``
+     - Global base address in 16-byte units
+   * - 95:76
+     - ``extent[0]``
+     - Extent of dimension 0 in elements
+   * - 115:96
+     - ``extent[1]``
+     - Extent of dimension 1
+   * - 135:116
+     - ``extent[2]``
+     - Extent of dimension 2
+   * - 155:136
+     - ``extent[3]``
+     - Extent of dimension 3
+   * - 187:156
+     - ``stride[1]``
+     - Stride of dimension 1 in 16-byte units
+   * - 219:188
+     - ``stride[2]``
+     - Stride of dimension 2 in 16-byte units
+   * - 251:220
+     - ``stride[3]``
+     - Stride of dimension 3 in 16-byte units
+   * - 255:252
+     - reserved
+     -
+
+LOAD and STORE payload
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 34:32
+     - ``tensor``
+     - Table entry of the queue's own table
+   * - 55:35
+     - ``box_start[0]``
+     - Box start, dimension 0, signed
+   * - 76:56
+     - ``box_start[1]``
+     - Box start, dimension 1, signed
+   * - 97:77
+     - ``box_start[2]``
+     - Box start, dimension 2, signed
+   * - 118:98
+     - ``box_start[3]``
+     - Box start, dimension 3, signed
+   * - 130:119
+     - ``box_size[0]``
+     - Box size, dimension 0, elements
+   * - 142:131
+     - ``box_size[1]``
+     - Box size, dimension 1
+   * - 154:143
+     - ``box_size[2]``
+     - Box size, dimension 2
+   * - 166:155
+     - ``box_size[3]``
+     - Box size, dimension 3
+   * - 180:167
+     - ``tmem.base``
+     - tmem chunk address of box row 0
+   * - 194:181
+     - ``tmem.stride``
+     - Chunks between box rows in tmem
+   * - 197:195
+     - ``tmem.swizzle``
+     - Swizzle mode
+   * - 255:198
+     - reserved
+     -
+
+MMA payload
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 34:32
+     - ``a_fmt``
+     - Format of A
+   * - 37:35
+     - ``b_fmt``
+     - Format of B
+   * - 53:38
+     - ``k``
+     - K in elements
+   * - 58:54
+     - ``n_blocks_m1``
+     - N/8 − 1, so N = 8·(``n_blocks_m1`` + 1)
+   * - 63:59
+     - ``col_block``
+     - First acc column / 8
+   * - 64
+     - ``tile``
+     - Accumulator tile (0 or 1)
+   * - 65
+     - ``c_zero``
+     - C is zero instead of the acc region
+   * - 66
+     - ``sparse``
+     - A is 2:4 sparse
+   * - 80:67
+     - ``a.base``
+     - A descriptor, chunk address of row 0
+   * - 94:81
+     - ``a.stride``
+     - A descriptor, chunks between rows
+   * - 97:95
+     - ``a.swizzle``
+     - A descriptor, swizzle mode
+   * - 111:98
+     - ``b.base``
+     - B descriptor, chunk address of row 0
+   * - 125:112
+     - ``b.stride``
+     - B descriptor, chunks between rows
+   * - 128:126
+     - ``b.swizzle``
+     - B descriptor, swizzle mode
+   * - 142:129
+     - ``meta.base``
+     - Sparsity metadata descriptor
+   * - 156:143
+     - ``meta.stride``
+     -
+   * - 159:157
+     - ``meta.swizzle``
+     -
+   * - 173:160
+     - ``scale_a.base``
+     - E8M0 scales of A rows
+   * - 187:174
+     - ``scale_a.stride``
+     -
+   * - 190:188
+     - ``scale_a.swizzle``
+     -
+   * - 204:191
+     - ``scale_b.base``
+     - E8M0 scales of B rows
+   * - 218:205
+     - ``scale_b.stride``
+     -
+   * - 221:219
+     - ``scale_b.swizzle``
+     -
+   * - 255:222
+     - reserved
+     -
+
+STORE_ACC payload
+~~~~~~~~~~~~~~~~~
+
+Note that ``col_block`` and ``n_blocks_m1`` are in the opposite order to the
+MMA payload.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 34:32
+     - ``tensor``
+     - Store table entry of the output tensor
+   * - 55:35
+     - ``box_start[0]``
+     - Output column 0 coordinate in dimension 0, signed
+   * - 76:56
+     - ``box_start[1]``
+     - Output row 0 coordinate in dimension 1, signed
+   * - 97:77
+     - ``box_start[2]``
+     - Coordinate in dimension 2, signed
+   * - 118:98
+     - ``box_start[3]``
+     - Coordinate in dimension 3, signed
+   * - 119
+     - ``tile``
+     - Accumulator tile read
+   * - 124:120
+     - ``col_block``
+     - First acc column / 8
+   * - 129:125
+     - ``n_blocks_m1``
+     - N/8 − 1
+   * - 132:130
+     - ``out_fmt``
+     - Output format
+   * - 133
+     - ``relu``
+     - Apply ReLU
+   * - 134
+     - ``scale_en``
+     - Multiply by the per-column scale
+   * - 135
+     - ``bias_en``
+     - Add the per-column bias
+   * - 149:136
+     - ``scale_base``
+     - tmem chunk address of the scale vector
+   * - 163:150
+     - ``bias_base``
+     - tmem chunk address of the bias vector
+   * - 164
+     - ``amax_en``
+     - Write the absolute maximum
+   * - 167:165
+     - ``amax_tensor``
+     - Store table entry of the absolute maximum
+   * - 188:168
+     - ``amax_start[0]``
+     - Absolute maximum coordinate, dimension 0, signed
+   * - 209:189
+     - ``amax_start[1]``
+     - Dimension 1, signed
+   * - 230:210
+     - ``amax_start[2]``
+     - Dimension 2, signed
+   * - 251:231
+     - ``amax_start[3]``
+     - Dimension 3, signed
+   * - 255:252
+     - reserved
+     -
+
+BARRIER_INIT payload
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 36:32
+     - ``bar``
+     - Barrier index
+   * - 52:37
+     - ``arrivals``
+     - Arrivals per phase (1 to 65535)
+   * - 84:53
+     - ``bytes``
+     - Expected bytes per phase
+   * - 255:85
+     - reserved
+     -
+
+NOP has no payload. Bits 255:32 are reserved.
+
+Field codes
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 22 22 24
+
+   * - Code
+     - ``esize``
+     - ``a_fmt``, ``b_fmt``
+     - ``out_fmt``
+     - ``swizzle``
+   * - 0
+     - 1 byte
+     - FP16
+     - raw
+     - none
+   * - 1
+     - 2 bytes
+     - BF16
+     - FP32
+     - SWZ_2
+   * - 2
+     - 4 bytes
+     - TF32 (FP32 in tmem)
+     - FP16
+     - SWZ_4
+   * - 3
+     - reserved
+     - E4M3
+     - BF16
+     - SWZ_8
+   * - 4
+     -
+     - E5M2
+     - E4M3
+     - SWZ_16
+   * - 5
+     -
+     - INT8
+     - E5M2
+     - SWZ_32
+   * - 6
+     -
+     - FP4 (E2M1)
+     - reserved
+     - SWZ_64
+   * - 7
+     -
+     - reserved
+     - reserved
+     - reserved (as none)
+
+A reserved swizzle code maps like mode none.
+
+
+Tensors and boxes
+-----------------
+
+Tensor descriptors
+~~~~~~~~~~~~~~~~~~
+
+The load queue and the store queue each have a table of eight tensor
+descriptors, written by TENSOR commands of that queue. A TENSOR writes its
+entry when it reaches dispatch and completes at once. Because the tables are
+written in queue order, a LOAD or STORE always sees the entry as the last
+earlier TENSOR of its queue left it, and no later TENSOR can change it under
+a running command. Entries reset to all zero (element size 1, every extent
+0).
+
+For a tensor with element size *e* bytes, the element at coordinates
+(c0, c1, c2, c3) is at byte address
+
+    base·16 + c0·e + 16·(c1·stride[1] + c2·stride[2] + c3·stride[3])
+
+taken modulo 2\ :sup:`40`. Dimension 0 is contiguous. The element is in
+bounds when 0 ≤ c\ :sub:`d` < extent[d] for every dimension *d*. Software
+must keep every in-bounds element below 2\ :sup:`40`.
+
+Boxes
+~~~~~
+
+A LOAD or STORE names a table entry and a box. The box covers coordinates
+box_start[d] + i\ :sub:`d` for 0 ≤ i\ :sub:`d` < box_size[d]. Box starts
+are signed, so a box may hang over any side of the tensor. A box row is the
+run of box_size[0] elements at fixed (i1, i2, i3), and box rows are numbered
+
+    i = i1 + box_size[1]·(i2 + box_size[2]·i3)
+
+A LOAD fills out-of-bounds elements with zero bytes. A STORE writes no
+out-of-bounds element. The following rules keep LOAD and STORE traffic on
+16-byte chunks. They do not apply to STORE_ACC.
+
+* extent[0]·e, box_size[0]·e and box_start[0]·e are multiples of 16 bytes.
+* The tensor base and strides are in 16-byte units by encoding.
+
+Placement in tile memory
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+tmem is addressed by 16-byte chunk (chunk address *c* = byte address / 16,
+0 to 16383). A box row holds row_chunks = box_size[0]·e/16 chunks. Box row
+*i* starts at chunk tmem.base + i·tmem.stride, and its bytes follow in
+chunk order, so the element with index i0 in the row is at byte offset
+i0·e. Bytes within a chunk, and elements within bytes, are little endian.
+A STORE reads its box rows from the same places. Chunks between box rows
+are not touched. The last chunk must be inside tmem:
+
+    tmem.base + (rows − 1)·tmem.stride + row_chunks ≤ 16384
+
+where rows = box_size[1]·box_size[2]·box_size[3]. If tmem.stride is smaller
+than row_chunks, the rows overlap and an overlapped chunk ends with the data
+of either row.
+
+Swizzle
+~~~~~~~
+
+tmem has 64 single-port banks of 256 rows of 16 bytes. Chunk *c* is held in
+bank ``swizzle_bank(c, mode)`` at bank row c[13:6]. A 1 KiB line (c[13:6])
+spans all 64 banks. The mode XORs the low bits of the chunk index within the
+line with the low bits of the line index:
+
+    bank = c[5:0] XOR (c[11:6] AND mask)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Mode
+     - ``mask``
+     - Line index bits used
+   * - none
+     - ``6'b000000``
+     - none
+   * - SWZ_2
+     - ``6'b000001``
+     - c[6]
+   * - SWZ_4
+     - ``6'b000011``
+     - c[7:6]
+   * - SWZ_8
+     - ``6'b000111``
+     - c[8:6]
+   * - SWZ_16
+     - ``6'b001111``
+     - c[9:6]
+   * - SWZ_32
+     - ``6'b011111``
+     - c[10:6]
+   * - SWZ_64
+     - ``6'b111111``
+     - c[11:6]
+
+The mode only permutes banks within a line, so it changes where data sits
+but never which chunk address it has. A tile must be read with the mode it
+was written with. Within one line, chunks written with different modes can
+land on the same bank slot, so one 1 KiB line should be used with one mode
+only.
+
+
+Matrix multiply
+---------------
+
+An MMA computes D = A·B + C on the 64 × N region of acc tile ``tile`` whose
+first column is col_block·8, with N = 8·(n_blocks_m1 + 1). For output row
+*r* (0 to 63) and column *j* (0 to N − 1)
+
+    D[r][j] = C[r][j] + Σ\ :sub:`k` A[r][k]·B[j][k]
+
+C is the region's current content, or +0 (0x00000000 in every word) when
+``c_zero`` is set. The sum is
+formed as a chain of fused steps over consecutive K-slices in increasing
+order of k. The first step adds C, and each later step adds the previous
+step's FP32 (or INT32) result. The K-slice is 16 elements for FP16 and BF16,
+8 for TF32, 32 for E4M3, E5M2 and INT8 and 64 for FP4, and twice that with
+sparsity. The arithmetic of a step is specified in Numerics. The result
+overwrites the region. Columns of the tile outside the region are not
+touched.
+
+Operand layout
+~~~~~~~~~~~~~~
+
+A and B are K-major in tmem. Row *r* of A (0 to 63) starts at chunk
+a.base + r·a.stride and holds the K elements of output row *r*. Row *j* of
+B (0 to N − 1) starts at chunk b.base + j·b.stride and holds the K elements
+of output column *j*. Elements are contiguous from element 0, little
+endian, with TF32 held as FP32 words and two FP4 elements per byte (the
+even element in bits 3:0). A row holds row_chunks = K·w/128 chunks for
+element width *w* bits, half that for a sparse A. Each descriptor must
+satisfy
+
+    base + (rows − 1)·stride + row_chunks ≤ 16384
+
+with 64 rows for A and N rows for B.
+
+The sparsity metadata and block-scale descriptors are defined when
+sparsity and FP4 are built.
+
+Conflict-free operand reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The array reads one chunk from each of the 64 rows of A in a single tmem
+access, so the 64 chunks must sit in 64 different banks. An A or B
+descriptor is accepted when row_chunks ≤ S for its stride *S* (in chunks)
+and one of these holds:
+
+* S = 2\ :sup:`j` with 1 ≤ j ≤ 6, base a multiple of S, and the mode of S
+  chunks (SWZ_2 for S = 2 up to SWZ_64 for S = 64).
+* S is a multiple of 64 with S/64 odd, and the mode is SWZ_64.
+
+Every other descriptor is rejected with
+``ERR_ALIGN``, even where it happens to be conflict-free (S = 8 with
+SWZ_16, for example). Rows are always a multiple of 32 bytes, so S = 1
+never holds a row.
+
+As an example, take an FP16 A with K = 64. Each row is 128 bytes, which is
+8 chunks, so the stride is 8 chunks and the mode SWZ_8. The LOAD that
+writes A uses the same tmem descriptor (base 0, stride 8, mode SWZ_8)
+with box_size[0] = 64 elements and 64 box rows. Rows 0 to 7 fill line 0,
+and chunk *k* of row *r* lands in bank 8·(r mod 8) + (k XOR (r/8 mod 8)).
+For chunk column 0, rows 0 to 7 use banks 0, 8, …, 56, rows 8 to 15 use
+banks 1, 9, …, 57, and so on, so the 64 rows use 64 different banks for
+every *k*. With mode none, rows *r* and *r* + 8 would share a bank, so the
+64 rows would use only 8 banks and each read would take 8 accesses.
+
+Accumulator
+~~~~~~~~~~~
+
+acc holds two tiles of 64 × 256 32-bit words. MMAs write FP32 words, or
+INT32 words for INT8. Accumulator memory is not cleared by reset, so the
+first MMA into a region normally sets ``c_zero``.
+
+
+Store from the accumulator
+--------------------------
+
+A STORE_ACC reads the 64 × N region of acc tile ``tile`` starting at column
+col_block·8 and writes it through the epilogue to the tensor in store table
+entry ``tensor``. The command fixes the box at ``box_start``. Dimension 0
+has N elements (region columns), dimension 1 has 64 (region rows), and
+dimensions 2 and 3 have size 1. Region element (r, j)
+goes to coordinates (box_start[0] + j, box_start[1] + r, box_start[2],
+box_start[3]). Out-of-bounds elements are not written.
+
+STORE_ACC has no 16-byte rules. The box may start at any element and the
+tensor extent may be any number of elements. Write strobes select exactly
+the in-bounds bytes, and bursts may therefore carry partial beats.
+
+The table entry's element size must match the output format. It is 4 bytes
+for raw and FP32, 2 for FP16 and BF16, and 1 for E4M3 and E5M2.
+
+Raw mode (``out_fmt`` 0) writes each acc word unchanged, FP32 and INT32
+alike. The arithmetic modes apply a per-column FP32 scale and bias, then
+ReLU, then conversion to the output format. Their scale and bias vectors
+hold N FP32 values (entry *j* for region column *j*) at chunks
+``scale_base`` and ``bias_base``, contiguous and unswizzled. The arithmetic
+is specified in Numerics.
+
+The arithmetic modes are not built yet. The current build implements raw
+mode with ``relu``, ``scale_en`` and ``bias_en`` clear. A STORE_ACC with
+another output format or with any of those bits set must not be sent to it,
+and its output is not specified until those modes are built.
+
+Absolute maximum
+~~~~~~~~~~~~~~~~
+
+With ``amax_en`` set, the STORE_ACC also writes the largest magnitude of
+the tile as one FP32 word after the tile. The word goes to the element at
+``amax_start`` of store table entry ``amax_tensor``, which must have element
+size 4. It is a one-element box and is written only if that element is in
+bounds. Only values of the region whose output element is inside the store
+tensor's bounds enter the maximum. The result is NaN if any such value is
+NaN and +0 if no element is in bounds. Numerics gives the value that enters
+the maximum in each mode.
+
+
+Barriers
+--------
+
+There are 32 barriers. Each holds a phase bit, an initialized bit, the
+arrivals left, the bytes left and the two reload values. After reset every
+barrier is uninitialized with all fields zero.
+
+BARRIER_INIT
+~~~~~~~~~~~~
+
+A BARRIER_INIT starts only after every earlier command of its own queue has
+retired. It then sets phase = 0, initialized = 1, and both the remaining
+counts and the reload values to its ``arrivals`` and ``bytes``, and
+completes. This takes effect before its queue's dispatch pointer moves on,
+so the next command of the queue sees the new state. An INIT with
+``arrivals`` = 0 is a decode error (``ERR_BAR_INIT``). An INIT of a barrier
+that is in use restarts it and loses the arrivals already counted.
+
+Arrivals
+~~~~~~~~
+
+A command with ``arrive_en`` set arrives on ``arrive_bar`` in the cycle it
+retires, after all its writes have landed. It brings a byte count, which is
+the whole box in bytes for a LOAD (box_size[0]·box_size[1]·box_size[2]·
+box_size[3]·e, zero fill included) and 0 for every other command. The
+arrival is checked in this order, and the first rule that applies decides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Barrier state
+     - Result
+   * - Not initialized
+     - ``ERR_BAR_UNINIT``
+   * - Arrivals left is 0
+     - ``ERR_BAR_COUNT``
+   * - Bytes brought exceed bytes left
+     - ``ERR_BAR_BYTES``
+   * - Otherwise
+     - Arrivals left decreases by one and bytes left by the bytes brought.
+       If both are then zero, the phase bit flips and both counts reload.
+
+A failing arrival is not applied, and the arriving command retires as
+faulted. Note that a phase whose arrival count runs out while bytes are
+still expected cannot complete, and the next arrival on it fails with
+``ERR_BAR_COUNT``.
+
+Arrivals from the three queues can land in one cycle. They are applied in
+the order load, MMA, store, each against the state left by the one before,
+and each gets its own result. A BARRIER_INIT in the same cycle is applied
+before the arrivals. At most one BARRIER_INIT is applied per cycle. Two
+queues that both have an INIT ready are served one after the other in an
+order that is free, so software must not initialize one barrier from two
+queues without ordering them.
+
+Waits
+~~~~~
+
+A command with ``wait_en`` set does not start until barrier ``wait_bar`` is
+initialized and its phase bit differs from ``wait_parity``. The phase bit
+is 0 after BARRIER_INIT and completing phase 0 flips it to 1, so a wait with
+parity 0 is met once the first phase has completed, and a wait with parity
+1 right after an INIT is met at once. A wait on a barrier that is never
+initialized is never met, and the watchdog ends it.
+
+
+Execution and retirement
+------------------------
+
+Each queue has three pointers into its 32 entries: the write pointer (next
+entry filled), the dispatch pointer (oldest command not yet started) and
+the retire pointer (oldest command not yet retired). The dispatch and
+retire pointers and the occupancy are visible in the POINTERS registers.
+
+At the dispatch pointer a command goes through three steps.
+
+#. It is validated against the rules below, and the tensor table is read
+   at this point. A command that fails does not wait and faults at once.
+#. If ``wait_en`` is set, it waits for its barrier, and the watchdog counts
+   while it waits. A BARRIER_INIT also waits until every older command of
+   its queue has retired.
+#. It starts. LOAD, MMA, STORE and STORE_ACC are handed to their engine,
+   while TENSOR, NOP and BARRIER_INIT take effect and complete at once.
+
+Starting includes every prefetch. The MMA engine fetches no operand of an
+MMA, and the load engine issues no read burst of a LOAD, before that
+command's wait is met. Within a queue, execution of started commands
+overlaps. The load engine walks the next LOAD while earlier bursts are out,
+and the MMA engine fetches the next MMA's operands while the current one
+issues.
+
+Commands retire strictly in queue order, each exactly once, as completed,
+faulted or cancelled. A command retires once its engine reports it done
+and every older command of its queue has retired. Its arrival is applied
+in the retire cycle. RETIRED counts every retirement.
+
+Watchdog
+~~~~~~~~
+
+Each queue counts the cycles that its dispatch head waits on its barrier.
+The count restarts when a new command becomes the head. When it reaches
+that queue's WDOG_LIMIT, the head faults with ``ERR_WATCHDOG``. The head
+retires as faulted no earlier than WDOG_LIMIT cycles and no later than
+WDOG_LIMIT + 4 cycles after it became the head with its wait unmet, unless
+an older command of the queue is still running. Only barrier waits are
+counted.
+
+
+Validation
+----------
+
+Commands are validated at dispatch. A command that breaks a rule faults
+with the code in the table and retires as faulted in its turn, without
+doing anything. A command that breaks more than one rule is logged with one
+of their codes, and which one is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 60 22
+
+   * - Command
+     - Rule broken
+     - Code
+   * - any
+     - Reserved opcode
+     - ``ERR_OPCODE``
+   * - NOP, TENSOR, BARRIER_INIT
+     - ``qsel`` = 3
+     - ``ERR_QUEUE``
+   * - TENSOR
+     - ``qsel`` names the MMA queue
+     - ``ERR_QUEUE``
+   * - LOAD, STORE
+     - Table entry has element size code 3
+     - ``ERR_FORMAT``
+   * - LOAD, STORE
+     - extent[0]·e, box_size[0]·e or box_start[0]·e not a multiple of 16
+     - ``ERR_ALIGN``
+   * - LOAD, STORE
+     - Any box_size is 0
+     - ``ERR_BOX``
+   * - LOAD, STORE
+     - Box rows reach past the end of tmem
+     - ``ERR_TMEM_RANGE``
+   * - MMA
+     - Reserved format, or formats that differ other than E4M3 with E5M2
+     - ``ERR_FORMAT``
+   * - MMA
+     - K = 0, or K not a multiple of the K-slice (doubled when sparse)
+     - ``ERR_SHAPE``
+   * - MMA
+     - col_block·8 + N > 256
+     - ``ERR_SHAPE``
+   * - MMA
+     - ``sparse`` in a build without sparsity, or FP4 in a build without FP4
+     - ``ERR_FEATURE``
+   * - MMA
+     - A or B rows reach past the end of tmem
+     - ``ERR_TMEM_RANGE``
+   * - MMA
+     - A or B descriptor outside the conflict-free rule
+     - ``ERR_ALIGN``
+   * - STORE_ACC
+     - Reserved output format
+     - ``ERR_FORMAT``
+   * - STORE_ACC
+     - Table entry element size differs from the output element size
+     - ``ERR_FORMAT``
+   * - STORE_ACC
+     - ``amax_en`` set and the amax entry's element size is not 4
+     - ``ERR_FORMAT``
+   * - STORE_ACC
+     - col_block·8 + N > 256
+     - ``ERR_SHAPE``
+   * - STORE_ACC
+     - E4M3 or E5M2 output in a build without FP8 output
+     - ``ERR_FEATURE``
+   * - BARRIER_INIT
+     - ``arrivals`` = 0
+     - ``ERR_BAR_INIT``
+
+The MMA formats other than FP16 and BF16 are decoded and validated, but the
+array does not compute them yet. Their results are not specified by the
+current build.
+
+
+Error codes
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Code
+     - Name
+     - Raised by
+   * - 0
+     - ``ERR_NONE``
+     - No error
+   * - 1
+     - ``ERR_OPCODE``
+     - Reserved opcode
+   * - 2
+     - ``ERR_QUEUE``
+     - Reserved or wrong queue
+   * - 3
+     - ``ERR_ALIGN``
+     - 16-byte rule or conflict-free rule
+   * - 4
+     - ``ERR_TMEM_RANGE``
+     - Descriptor past the end of tmem
+   * - 5
+     - ``ERR_FORMAT``
+     - Element size, operand or output format
+   * - 6
+     - ``ERR_SHAPE``
+     - K or column range
+   * - 7
+     - ``ERR_FEATURE``
+     - Feature left out of the build
+   * - 8
+     - ``ERR_BOX``
+     - Zero box size
+   * - 9
+     - ``ERR_BAR_INIT``
+     - BARRIER_INIT with zero arrivals
+   * - 10
+     - ``ERR_AXI_SLVERR``
+     - SLVERR on an R beat or B response
+   * - 11
+     - ``ERR_AXI_DECERR``
+     - DECERR on an R beat or B response
+   * - 12
+     - ``ERR_SPARSE_IDX``
+     - Equal 2:4 indices in a group (with sparsity)
+   * - 13
+     - ``ERR_BAR_UNINIT``
+     - Arrival on an uninitialized barrier
+   * - 14
+     - ``ERR_BAR_COUNT``
+     - Arrival with no arrivals left
+   * - 15
+     - ``ERR_BAR_BYTES``
+     - Arrival bringing more bytes than are left
+   * - 16
+     - ``ERR_WATCHDOG``
+     - Head waited WDOG_LIMIT cycles on its barrier
+   * - 17
+     - ``ERR_CANCELLED``
+     - Internal completion code of an aborted command, never logged
+
+
+AXI traffic
+-----------
+
+Bursts
+~~~~~~
+
+Every burst is INCR with 64-byte beats (size 6) or 16-byte beats (size 4),
+at most 16 beats, and never crosses a 4 KiB boundary. The bytes a burst
+addresses are those AXI assigns to it: from AxADDR to the end of the
+(len + 1)·2\ :sup:`size`-byte range that starts at AxADDR rounded down to
+the beat size.
+
+* A LOAD reads only in-bounds bytes of its box, each exactly once. The part
+  of a box row inside the tensor is read in 64-byte-beat bursts, and a row
+  whose in-bounds end is not 64-byte aligned ends with a burst of 16-byte
+  beats. Consecutive box rows that are contiguous in memory may share a
+  burst. The out-of-bounds part of a box is zero filled in tmem without any
+  read.
+* A STORE writes the in-bounds bytes of its box, each exactly once, with
+  WSTRB set for exactly those bytes. It uses the same burst rules as a
+  LOAD, so it addresses no byte outside them.
+* A STORE_ACC writes with WSTRB set for exactly the in-bounds bytes of its
+  box (and of its absolute-maximum element). A STORE_ACC burst may address
+  bytes outside the box only with their strobes low and only within a
+  64-byte block that also holds in-bounds bytes of the box.
+
+Tags
+~~~~
+
+A read burst takes one of 32 read tags, sent as ARID (0 to 31). A write
+burst takes one of 16 write tags, sent as AWID (0 to 15, bit 4 always 0). A
+tag is not reused until its burst has finished (RLAST beat or B response),
+so the IDs of outstanding bursts are distinct and up to 32 reads and 16
+writes can be outstanding. R beats of different bursts may interleave and
+responses may return in any order. W beats follow AW order. ``m_axi_rready_o``
+drops only when the engine's R-beat buffer is full.
+
+Store ordering
+~~~~~~~~~~~~~~
+
+An AW whose byte range overlaps that of any outstanding write burst is held
+until that burst's B response has arrived. AWs are issued in order, so the
+bursts behind it wait too. Where two stores overlap in global memory, the
+later one's data stands.
+
+AXI errors
+~~~~~~~~~~
+
+SLVERR or DECERR on an R beat faults the LOAD that owns the burst, and on a
+B response the STORE or STORE_ACC. The code is ``ERR_AXI_SLVERR`` or
+``ERR_AXI_DECERR`` after the first error response seen for the command. The
+log detail is the address of the failing beat for an R error (ARADDR plus
+the beat size times the beat index) and the AWADDR of the burst for a B
+error.
+
+After a read error the load engine issues no new AR for the load queue.
+Beats of the faulting LOAD and of younger LOADs are accepted and dropped,
+without using the beat buffer and without writing tmem. Beats of older
+LOADs keep the normal RREADY backpressure and are written, so older LOADs
+complete in full. If an older LOAD then gets an error of its own, it
+becomes the faulting command, and the younger one retires as cancelled.
+``m_axi_rready_o`` stays high for dropped beats until every outstanding
+burst of the faulting and younger LOADs has drained.
+
+After a write error the store engine issues no new AW. A write burst
+already on AW finishes its remaining W beats with WSTRB zero, because AXI
+gives no way to drop them. Bytes written before that, by the faulting STORE
+or by younger ones, stand. ``m_axi_bready_o`` stays high until every
+outstanding B response has returned. As with loads, an older store that
+then gets an error response of its own becomes the faulting command.
+
+The two engines are independent. A load error does not stop the store
+engine, and a store error does not stop the load engine.
+
+
+Faults
+------
+
+A fault is a decode error, an AXI error, a 2:4 index error, a barrier error
+or a watchdog expiry. It stops only its own queue:
+
+#. The faulting command retires as faulted when every older command of its
+   queue has retired. It sends no arrival.
+#. The queue halts in that retire cycle. Commands behind it that have not
+   been started retire as cancelled. Started ones are aborted, their writes
+   are suppressed, and they retire as cancelled once their engine reports
+   them done. Cancelled commands send no arrival.
+#. The error log records the faulting command, and the error bit of
+   IRQ_STATUS is set.
+#. While the queue is halted, its new commands are accepted and retired as
+   cancelled without effect. A cancelled TENSOR writes no table entry and
+   a cancelled BARRIER_INIT initializes nothing.
+#. The other queues carry on. A wait of theirs that depended on the halted
+   queue ends through their own watchdog.
+
+Software ends the halt by writing HALT_CLEAR bit *q*. The halt ends once
+that write has been made and every started command of the queue has
+reported done. A write to the bit of a queue that is not halted has no
+effect. Commands accepted before the halt ends are cancelled, and the first
+command accepted after it runs normally. To know which commands ran,
+software stops sending to the queue, waits until it is empty, writes
+HALT_CLEAR and waits for the halted bit of QSTATUS to clear before sending
+again.
+
+What stands after a fault
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Queue
+     - Complete and correct
+     - Left partly written
+   * - load
+     - Every older LOAD. tmem outside the faulting and younger LOADs' ranges.
+     - tmem ranges of the faulting LOAD and of younger started LOADs. Each
+       chunk holds its old value or the loaded one.
+   * - MMA
+     - Every older MMA. acc outside the faulting and younger MMAs' regions.
+     - acc regions of the faulting MMA and of younger started MMAs. Their
+       content is not specified.
+   * - store
+     - Every older STORE and STORE_ACC. Memory outside the faulting and
+       younger commands' boxes.
+     - Boxes of the faulting command and of younger started ones. Each byte
+       holds its old value or the stored one.
+
+A decode error or watchdog fault writes nothing, because the command never
+started. A barrier error is found at retirement, after all the command's
+own writes have landed, so those writes stand, while younger started
+commands of that queue are aborted as above.
+
+
+Interrupt
+---------
+
+``irq_o`` is high while any bit of IRQ_STATUS is set together with the same
+bit of IRQ_ENABLE. The bits of IRQ_STATUS are set as follows.
+
+* Bit 0 is set when a fault is recorded, also when the log is full.
+* Bit 1 + *q* is set when a command of queue *q* with ``irq`` set retires
+  as completed or faulted. A cancelled command does not set it.
+* Bit 4 + *q* is set when the occupancy of queue *q* falls to zero.
+
+Writing 1 to a bit of IRQ_STATUS clears it. An event in the same cycle as
+the clear wins, so no event is lost. A write to IRQ_ENABLE or IRQ_STATUS
+shows at ``irq_o`` from the cycle after the access.
+
+
+Registers
+---------
+
+The APB4 target has no wait states, so ``pready_o`` is high in every access
+phase after reset. A read or write of an address not in the map completes
+with ``pslverr_o`` high, returns 0 and changes nothing. A write to a
+read-only register is ignored without error, and a write-only register
+reads 0. ``pstrb_i`` and ``pprot_i`` are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 16 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x5957_4D41
+     - Block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     - Interface version
+   * - 0x008
+     - BUILD
+     - RO
+     - 0x0000_8807
+     - Build parameters (default build)
+   * - 0x010
+     - QSTATUS
+     - RO
+     - 0x0002_0202
+     - Queue state, 8 bits per queue
+   * - 0x014
+     - FREE
+     - RO
+     - 0x0020_2020
+     - Free entries per queue
+   * - 0x020 + 4\ *q*
+     - RETIRED\ *q*
+     - RO
+     - 0
+     - Retirements of queue *q* (wraps at 2\ :sup:`32`)
+   * - 0x030 + 4\ *q*
+     - POINTERS\ *q*
+     - RO
+     - 0
+     - Dispatch and retire pointers, occupancy
+   * - 0x040 + 4\ *q*
+     - WDOG_LIMIT\ *q*
+     - RW
+     - 0x0010_0000
+     - Watchdog limit in cycles (a write of 0 is ignored)
+   * - 0x050
+     - HALT_CLEAR
+     - WO
+     -
+     - Bit *q* ends the halt of queue *q*
+   * - 0x054
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Interrupt enables, bits 6:0
+   * - 0x058
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - Interrupt status, bits 6:0
+   * - 0x060
+     - ERR_STATUS
+     - RO
+     - 0
+     - Error log fill and overflow count
+   * - 0x064
+     - ERR_DATA0
+     - RO
+     - 0
+     - Oldest entry: queue, opcode, code
+   * - 0x068
+     - ERR_DATA1
+     - RO
+     - 0
+     - Oldest entry: sequence number
+   * - 0x06C
+     - ERR_DATA2
+     - RO
+     - 0
+     - Oldest entry: detail bits 31:0
+   * - 0x070
+     - ERR_DATA3
+     - RO
+     - 0
+     - Oldest entry: detail bits 39:32 in bits 7:0
+   * - 0x074
+     - ERR_POP
+     - WO
+     -
+     - Any write removes the oldest entry
+   * - 0x080
+     - BAR_SELECT
+     - RW
+     - 0
+     - Barrier shown by 0x084 to 0x094, bits 4:0
+   * - 0x084
+     - BAR_STATUS
+     - RO
+     - 0
+     - Selected barrier state
+   * - 0x088
+     - BAR_BYTES
+     - RO
+     - 0
+     - Selected barrier bytes left
+   * - 0x08C
+     - BAR_PHASES
+     - RO
+     - 0
+     - Phase bit of every barrier, bit *b* for barrier *b*
+   * - 0x090
+     - BAR_RELOAD
+     - RO
+     - 0
+     - Selected barrier arrivals reload, bits 15:0
+   * - 0x094
+     - BAR_RELOAD_BYTES
+     - RO
+     - 0
+     - Selected barrier bytes reload
+
+*q* is 0 for the load queue, 1 for the MMA queue and 2 for the store queue.
+The offsets 0x02C, 0x03C and 0x04C are not mapped. Unlisted bits read 0.
+
+.. list-table:: Register fields
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Register
+     - Bits
+     - Field
+   * - BUILD
+     - 15:12
+     - ``Cols``
+   * - BUILD
+     - 11:8
+     - ``Rows``
+   * - BUILD
+     - 2
+     - ``EnFp8Out``
+   * - BUILD
+     - 1
+     - ``EnFp4``
+   * - BUILD
+     - 0
+     - ``EnSparse``
+   * - QSTATUS
+     - 8\ *q*
+     - Queue *q* halted
+   * - QSTATUS
+     - 8\ *q* + 1
+     - Queue *q* empty
+   * - QSTATUS
+     - 8\ *q* + 2
+     - Dispatch head of queue *q* waiting on its barrier
+   * - FREE
+     - 5:0, 13:8, 21:16
+     - Free entries of the load, MMA and store queues (same as ``cmd_free_*_o``)
+   * - POINTERS\ *q*
+     - 4:0
+     - Dispatch pointer
+   * - POINTERS\ *q*
+     - 12:8
+     - Retire pointer
+   * - POINTERS\ *q*
+     - 21:16
+     - Occupancy (0 to 32), commands accepted and not retired
+   * - IRQ_ENABLE, IRQ_STATUS
+     - 0
+     - Error recorded
+   * - IRQ_ENABLE, IRQ_STATUS
+     - 1 + *q*
+     - Retirement with ``irq`` set in queue *q*
+   * - IRQ_ENABLE, IRQ_STATUS
+     - 4 + *q*
+     - Queue *q* became empty
+   * - ERR_STATUS
+     - 4:0
+     - Entries in the log (0 to 16)
+   * - ERR_STATUS
+     - 31:16
+     - Faults lost because the log was full (saturates at 0xFFFF)
+   * - ERR_DATA0
+     - 1:0
+     - Queue
+   * - ERR_DATA0
+     - 7:4
+     - Opcode field of the command
+   * - ERR_DATA0
+     - 12:8
+     - Error code
+   * - BAR_STATUS
+     - 31:16
+     - Arrivals left
+   * - BAR_STATUS
+     - 1
+     - Initialized
+   * - BAR_STATUS
+     - 0
+     - Phase
+
+Error log
+~~~~~~~~~
+
+The error log is a FIFO of 16 records, one per fault. Cancelled commands
+are not recorded. ERR_DATA0 to ERR_DATA3 show the oldest record, or 0 when
+the log is empty, and reading them does not remove it. A write to ERR_POP
+removes it, and has no effect on an empty log. Faults of several queues in
+one cycle are recorded in queue order (load, MMA, store). A fault that
+finds the log full is counted in the overflow field of ERR_STATUS and its
+record is lost. Room is counted before the same cycle's ERR_POP, so a fault
+that meets a pop on a full log is lost too.
+
+.. list-table:: Error record
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Content
+   * - Queue
+     - Queue the command entered (a command with ``qsel`` = 3 is in the load queue)
+   * - Sequence
+     - Commands accepted into that queue since reset before this one (the first is 0), 32 bits
+   * - Opcode
+     - The command's opcode field as received
+   * - Code
+     - Error code
+   * - Detail
+     - Failing address for AXI errors (see AXI errors), ``arrive_bar`` for barrier
+       errors, ``wait_bar`` for a watchdog fault, 0 otherwise (40 bits)
+
+
+Shared resources and ordering
+-----------------------------
+
+Where two requests can meet on one address or resource, the outcome is as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - A LOAD writes tmem that an MMA or STORE reads
+     - Order is free. Only a barrier orders them, and the arrival of a LOAD
+       follows its last tmem write.
+   * - An MMA writes an acc region that a STORE_ACC reads
+     - Order is free. Only a barrier orders them, and the arrival of an MMA
+       follows its last acc write.
+   * - Two MMAs on one acc block
+     - In queue order. The later one reads the earlier one's result, which
+       is forwarded if it has not landed yet.
+   * - An MMA and a STORE_ACC reading one acc tile
+     - Both are served. They take turns on the tile's read ports, which
+       costs time only.
+   * - Two LOADs whose tmem ranges overlap
+     - The later one waits until the earlier one has completed, so the
+       later data stands. A range runs from tmem.base to the box's last
+       chunk.
+   * - Two stores (STORE or STORE_ACC) overlapping in global memory
+     - The later AW is held until every overlapping burst has its B
+       response, so the later data stands.
+   * - A LOAD reading global memory that a STORE writes
+     - Order is free. Only a barrier orders them, and the arrival of a
+       store follows its last B response.
+   * - Write to WDOG_LIMIT while a head is waiting
+     - Takes effect at the next count. A head that has already waited
+       longer than the new limit faults at once.
+   * - Write to IRQ_ENABLE
+     - Takes effect at once.
+   * - Write to HALT_CLEAR
+     - Takes effect when the queue has drained (see Faults).
+   * - Arrivals of two or three queues on one barrier in one cycle
+     - Applied in queue order, load, MMA, store.
+   * - BARRIER_INIT and arrivals on one barrier in one cycle
+     - The INIT is applied first.
+   * - APB read of a register that changes in the access cycle
+     - Returns the value before that cycle's update.
+   * - Fault and ERR_POP in one cycle
+     - Both take effect, except that on a full log the fault is lost and
+       counted as overflow.
+   * - Faults of several queues in one cycle
+     - Recorded in queue order, load, MMA, store.
+
+Tile memory arbitration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+tmem serves four ports: operand reads for the MMA engine (up to 64 chunks,
+one per bank, granted all together or not at all), DMA writes and DMA reads
+(up to 4 chunks each) and epilogue reads (up to 4 chunks). Each bank grants
+one access per cycle. The operand port has priority, except that a DMA or
+epilogue lane that has waited 4 cycles or more goes first. Among DMA and
+epilogue lanes, aged lanes go first, then DMA write, DMA read and epilogue
+read. A request from the DMA or epilogue port is granted within 5 cycles,
+and longer only by one cycle for each aged lane of higher order that wants
+the same bank. The operand port waits at most 3 cycles per conflicting aged
+lane. Arbitration changes timing only, never data.
