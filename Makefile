@@ -16,7 +16,7 @@ PARAMS_no_sparse := -GEnSparse=0
 PARAMS_no_fp4 := -GEnFp4=0
 PARAMS_no_fp8_out := -GEnFp8Out=0
 
-.PHONY: all lint test test-model test-unit test-top elab synth mutants model clean
+.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm formal elab synth mutants model clean
 
 all: lint test elab
 
@@ -30,12 +30,12 @@ lint-%:
 	@echo "lint: $* (slang)"
 	@slang -q -f $(TOP_F) --top ywm_top $(subst -G,-G ,$(PARAMS_$*))
 
-# Test files run side by side, each file in one worker, so a file's
-# simulator build is never shared between workers.
+# Test folders run side by side, each folder in one worker, so a simulator
+# build is never shared between workers.
 TEST_JOBS ?= 4
 
 test:
-	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile dv
+	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup dv
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
@@ -45,6 +45,16 @@ test-unit:
 
 test-top:
 	$(PYTHON) -m pytest -q dv/top
+
+# Longer top-level runs and the FP16 GEMM utilization measurement.
+test-top-long:
+	YWM_TOP_LONG=1 $(PYTHON) -m pytest -q dv/top
+
+test-gemm:
+	YWM_GEMM=1 $(PYTHON) -m pytest -q -s dv/top -k gemm
+
+formal:
+	$(PYTHON) -m pytest -q dv/formal
 
 elab:
 	$(PYTHON) scripts/elab.py

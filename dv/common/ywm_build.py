@@ -1,9 +1,10 @@
 """Verilator builds for cocotb tests, driven by the RTL file lists."""
 
 import os
+import sys
 from pathlib import Path
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator, get_runner
 
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("YWM_BUILD", REPO / "build"))
@@ -29,9 +30,25 @@ def read_filelist(flist):
     return sources, incdirs
 
 
+class PortsOnlyVerilator(Verilator):
+    """Verilator runner that makes only the toplevel's own signals visible to cocotb.
+
+    The stock runner marks every signal of the design public, which on the
+    full engine multiplies Verilator's memory and build time.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
+
+
 def build(name, toplevel, filelists, extra_sources=(), parameters=None,
-          defines=None, extra_args=()):
-    """Build toplevel with Verilator under build/<name> and return the runner."""
+          defines=None, extra_args=(), ports_only=False):
+    """Build toplevel with Verilator under build/<name> and return the runner.
+
+    With ports_only, cocotb sees the toplevel's signals and nothing below it.
+    """
     sources, incdirs = [], []
     for flist in filelists:
         file_sources, file_incdirs = read_filelist(flist)
@@ -39,6 +56,12 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
         incdirs += [i for i in file_incdirs if i not in incdirs]
     sources += [Path(s) for s in extra_sources]
     runner = get_runner("verilator")
+    if ports_only:
+        runner = PortsOnlyVerilator()
+        control = BUILD / name / "public_ports.vlt"
+        control.parent.mkdir(parents=True, exist_ok=True)
+        control.write_text(f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n')
+        sources.insert(0, control)
     runner.build(
         sources=sources,
         includes=incdirs,
@@ -66,9 +89,11 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
 def run(runner, name, toplevel, test_module, test_dir, testcase=None, seed=1,
         extra_env=None, plusargs=()):
     """Run cocotb tests of test_module (a module in test_dir) with a fixed seed."""
-    paths = [str(Path(test_dir).resolve()), str(REPO / "dv"), os.environ.get("PYTHONPATH", "")]
-    env = {"PYTHONPATH": os.pathsep.join(p for p in paths if p)}
-    env.update(extra_env or {})
+    # The runner hands its own sys.path to the simulator as PYTHONPATH.
+    for path in (str(REPO / "dv"), str(Path(test_dir).resolve())):
+        if path not in sys.path:
+            sys.path.insert(0, path)
+    env = dict(extra_env or {})
     runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,

@@ -46,7 +46,7 @@ KNOWN_ISSUES = {
 
 @pytest.fixture(scope="module")
 def top_runner():
-    return build(BUILD_NAME, TOPLEVEL, ["rtl/ywm_top.f"],
+    return build(BUILD_NAME, TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
                  extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"])
 
 

@@ -373,7 +373,11 @@ module ywm_top
   `YWM_ASSERT_HANDSHAKE(aw_hs, m_axi_awvalid_o, m_axi_awready_i, axi_req.aw)
   `YWM_ASSERT_HANDSHAKE(w_hs, m_axi_wvalid_o, m_axi_wready_i, axi_req.w)
   `YWM_ASSERT_HANDSHAKE(ar_hs, m_axi_arvalid_o, m_axi_arready_i, axi_req.ar)
-  `YWM_ASSERT(no_axi_in_reset, !rst_n |-> !(m_axi_awvalid_o || m_axi_wvalid_o || m_axi_arvalid_o), clk_i, 1'b1)
-  `YWM_ASSERT(no_cmd_in_reset, !rst_n |-> !cmd_ready_o && !pready_o, clk_i, 1'b1)
+  // Checked from the second cycle of reset, because the flops hold their
+  // random initial state until the first clock edge in simulation.
+  `YWM_ASSERT(no_axi_in_reset,
+              (!rst_n ##1 !rst_n) |-> !(m_axi_awvalid_o || m_axi_wvalid_o || m_axi_arvalid_o),
+              clk_i, 1'b1)
+  `YWM_ASSERT(no_cmd_in_reset, (!rst_n ##1 !rst_n) |-> !cmd_ready_o && !pready_o, clk_i, 1'b1)
 
 endmodule
