@@ -510,6 +510,7 @@ class Env:
         self.registers = None
         self.last_b_cycle = 0
         self.first_accept_cycle = None
+        self.edges_low = 0
 
     # SETUP
     async def start(self, faults=None):
@@ -567,11 +568,17 @@ class Env:
             self.cycle += 1
             if not int(dut.rst_n.value):
                 self.edges_high = 0
+                self.edges_low += 1
                 held.clear()
-                for name in ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid"):
-                    if int(getattr(dut, name).value):
-                        self.fail(f"{name} high in reset")
+                # Flops with an asynchronous reset keep their random initial
+                # state until the first edge in reset, so the check starts
+                # at the second.
+                if self.edges_low >= 2:
+                    for name in ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid"):
+                        if int(getattr(dut, name).value):
+                            self.fail(f"{name} high in reset")
                 continue
+            self.edges_low = 0
             self.edges_high += 1
             early = self.edges_high <= RESET_SYNC_EDGES
             if early:
