@@ -159,12 +159,13 @@ What is built
      - FP4 with E8M0 block scales
    * - FP16 and BF16 compute path, seq with forwarding
      - 2:4 sparsity
-   * - STORE_ACC in raw mode, with the absolute maximum
-     - Epilogue arithmetic (scale, bias, ReLU, conversion)
+   * - STORE_ACC in raw mode
+     - Epilogue arithmetic (scale, bias, ReLU, conversion) and the
+       absolute maximum
 
-Commands of the formats not built yet are decoded and validated, so the
-command interface is complete, but their results are not specified until
-each path lands.
+Commands that need a part not built yet are decoded and validated like
+any other and then fault with ERR_FEATURE, so no command runs with
+unspecified results.
 
 Pipelines
 ---------

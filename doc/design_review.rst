@@ -6,8 +6,13 @@ it and were given only the requirements and the plan. They worked concrete
 cases through it (operations meeting on the same state, full queues,
 errors and resets in mid-operation) and recomputed its budgets. Every
 finding below was fixed in the plan before RTL was written, and each one
-names the test or run that covers it. Top-level tests are in ``dv/top``
-and dot unit tests in ``dv/unit/dot``.
+names the test or run that covers it, or says what is not built yet.
+
+Top-level tests are cocotb tests in ``dv/top/tb_top.py``, run by
+``dv/top/test_top.py``. The GEMM utilization test is ``gemm_fp16_256`` in
+``dv/top/tb_gemm.py``, run by ``make test-gemm``. Unit tests are
+``dv/unit/<unit>/test_<unit>.py``. Every top test runs the AXI protocol and
+box checker of the top-level environment on every AR, AW and W beat.
 
 Plan review
 -----------
@@ -31,9 +36,9 @@ Plan review
      - Waits and the watchdog act at a dispatch pointer (oldest command not
        started). Operand prefetch and the first read burst count as
        starting.
-     - ``test_r1_double_buffer`` (long memory latency, checks that no
-       operand is read early and no buffer is overwritten under a running
-       MMA)
+     - ``double_buffer_long_latency`` (A double-buffered behind 160 to 200
+       cycles of memory latency. Reading a buffer early or overwriting it
+       under its MMA changes the result, which is compared with the model.)
    * - R2
      - SLVERR on a B response while 16 write bursts are out and one is in
        mid-data. Stopping all store traffic leaves W beats owed on an
@@ -41,15 +46,17 @@ Plan review
      - Protocol violation, hang
      - Bursts already on AW finish their W beats with WSTRB zero, no new
        AW is issued, and data written before the error stands.
-     - ``test_r2_store_error_tags_full`` with an AXI protocol checker
+     - ``store_slverr_with_write_tags_full`` with the AXI protocol checker,
+       and ``store_error_tags_full`` in the tdma unit test
    * - R3
      - 33 MMAs waiting on a barrier, then the LOAD that arrives on it. The
        33rd MMA stalls the shared port and the LOAD never enters.
      - Hang until the watchdog
      - The port drives a free-entry count per queue, and the producer sends
        only to a queue with room.
-     - ``test_r3_full_queue`` (the LOAD still enters, and the blocked case
-       ends through the watchdog)
+     - ``full_mma_queue_load_gets_in`` (the LOAD still enters) and
+       ``blocked_queue_ends_by_watchdog`` (the blocked case ends through
+       the watchdog)
    * - R4
      - An arrival whose bytes overshoot was found by bar after the command
        had retired, giving a second retirement and leaving younger writes
@@ -57,8 +64,10 @@ Plan review
      - Duplicate retirement, hang
      - Arrivals are applied in the retire cycle in fixed queue order and bar
        answers at once. A count or byte total below zero is an error.
-     - make formal, barrier phase and count proof. ``test_r4_barrier_overshoot``
-       (overshooting bytes and an extra arrival).
+     - ``make formal``: proof of barrier phase and counts in
+       ``dv/formal/bar`` (k-induction, smtbmc with bitwuzla).
+       ``barrier_overshoot_and_extra_arrival`` (overshooting bytes and an
+       extra arrival).
    * - R5
      - Reset of the block alone with bursts outstanding. The subordinate
        takes new W beats as the old burst's and old read IDs reach a new
@@ -66,16 +75,17 @@ Plan review
      - Data corruption
      - ``rst_ni`` is also ARESETn of the AXI partner, the tests reset the
        memory model with the block, and Interface says so.
-     - ``test_r5_reset_mid_traffic`` (reads and writes outstanding, then a
-       command in the first accepted cycle)
+     - ``reset_in_mid_traffic`` (reads and writes outstanding, then a
+       command and an APB access at the first accepting edge)
    * - R6
      - INT8 at 2,048 MACs per cycle needs two signed 8 × 8 products per
        11 × 11 multiplier slot, 128 partial-product bits against 121.
      - Missed peak rate
      - Each slot is two 8 × 8 partial-product arrays, which together form
        the 11 × 11 product.
-     - Dot unit test with a = b = −128, and INT8 cycles per MMA at the top.
-       Not built yet.
+     - Not built yet. The INT8 products of the dot unit and the INT8 MMA
+       at the top are not built, so neither the directed case nor the
+       cycle count has been run.
    * - R7
      - STORE_ACC with 16-bit output. A 64-byte beat is one row across four
        8 × 8 blocks, so block reads give 8 useful values per cycle and an
@@ -84,8 +94,10 @@ Plan review
      - acc bank map skewed by row so that a block and a 32-word row
        segment are each one conflict-free read. The epilogue reads row
        segments.
-     - ``test_r10_gemm_utilization`` reports STORE_ACC cycles per tile. The
-       FP8 case is not built yet.
+     - The acc bank map is checked in the acc unit test
+       (``dv/unit/acc``). ``store_acc_bandwidth`` in the tdma unit test
+       reports STORE_ACC cycles per tile (64 × 256 raw in 1,206 cycles).
+       16-bit and FP8 outputs are not built yet.
    * - R8
      - Dot stage 2 with a 33-input exponent maximum tree and the shift
        subtractions takes about 5 to 6 ns against 3.125 ns.
@@ -93,7 +105,9 @@ Plan review
      - The product-exponent tree runs beside the multipliers, and stage 2
        keeps only the compare with C and the subtractions. FP4 block sums
        have their own place before alignment.
-     - make synth, worst path per stage of the full array
+     - Outstanding. ``make synth`` of the full array has not been
+       completed. One dot unit (``make -C syn synth-unit``) has a worst
+       slack of 918 ps at 3,125 ps, and a 2 × 2 array 672 ps.
    * - R9
      - FP4 with C = 2\ :sup:`20`, one product of 2\ :sup:`−4` in one block and
        32 products of 2\ :sup:`−29` in another. Exact block sums give
@@ -103,8 +117,9 @@ Plan review
      - emax is taken over the products and C, each FP4 product is masked
        below 2\ :sup:`emax−48` before the exact block sum, and there is one
        block path per scale block (four when sparse).
-     - Dot unit directed case with these values, and random dense and
-       sparse FP4 steps against the model. Not built yet.
+     - Not built yet. The directed case with these values is
+       ``fp4_block_masking`` in the dot unit test, an expected failure until
+       FP4 is built.
    * - R10
      - Plain-layout GEMM with short K-chunks makes 320 small bursts and
        about 1,600 cycles before the first MMA. FP8 reaches about 78%.
@@ -112,31 +127,32 @@ Plan review
      - B is loaded once and stays in tmem, A is double-buffered, the first
        output tile is issued as N = 64 MMAs over the full K, and the last
        tile is split into column halves.
-     - ``test_r10_gemm_utilization`` on plain row-major operands. FP16 now,
-       FP8 not built yet.
+     - ``gemm_fp16_256`` on plain row-major operands, 87.8% of peak MAC
+       slots for FP16 (``make test-gemm``). FP8 is not built yet.
    * - R11
      - STORE_ACC wrote the absolute maximum to a bare address outside any
        descriptor's box.
      - Requirement violation
      - The absolute maximum goes to a store-table entry and coordinates, a
        one-element box that is bounds-checked like any other.
-     - ``test_r11_axi_box_checker``, and the box checker on every AR and
-       AW in all top tests
+     - The box checker on every AR, AW and W beat in every top test. The
+       absolute maximum is not built yet, so its write is not exercised.
    * - L1
      - The plan's operand demand of 352 bytes per cycle held only for
        sparse FP16. Sparse FP4 with scales needs 484.
      - Lesser
      - Figure corrected. It is still under the 1,024 bytes per cycle of
        tmem.
-     - Operand-port occupancy reported by the sparse FP4 test. Not built
-       yet.
+     - Not built yet. Sparsity and FP4 are not built, so the occupancy
+       has not been measured.
    * - L2
      - "The first cycle after reset release accepts a command" contradicts
        the internal reset synchronizer.
      - Lesser
      - Interface states acceptance at the third rising edge of ``clk_i``
        that samples ``rst_ni`` high.
-     - ``test_r5_reset_mid_traffic``, access in the first accepted cycle
+     - ``reset_in_mid_traffic`` (command and APB access at the first
+       accepting edge), and ``reset_first_access`` in the cmd unit test
 
 Interface review
 ----------------
@@ -159,7 +175,7 @@ is settled in Interface, or in Numerics for S3.
      - Data corruption
      - An AW is held while it overlaps an outstanding write burst, until
        that burst's B response, so the later data stands.
-     - ``test_s1_store_order``
+     - ``two_stores_to_one_address``
    * - S2
      - A load error with older LOADs still in flight. Dropping every beat
        loses data of LOADs that then retire as completed, and holding
@@ -168,7 +184,8 @@ is settled in Interface, or in Numerics for S3.
      - Beats of older LOADs keep normal backpressure and are written.
        Beats of the faulting and younger LOADs are accepted and dropped
        without using the buffer.
-     - ``test_s2_load_error_older_intact``
+     - ``slverr_on_younger_load``, and ``load_error_older_intact`` in the
+       tdma unit test
    * - S3
      - The exponent of a product was not defined closely enough to fix
        emax, so the model and the array could truncate at different
@@ -176,7 +193,9 @@ is settled in Interface, or in Numerics for S3.
      - Numerics mismatch
      - A product's exponent is the sum of its operands' exponents after
        normalization, ignoring the carry of the significand product.
-     - Dot unit accuracy and directed tests in ``dv/unit/dot``
+     - ``directed_corners``, ``accuracy_fp16`` and ``accuracy_bf16`` in
+       the dot unit test, and the model's numerics tests
+       (``dv/model/tests``)
    * - S4
      - The 16-byte rules applied to STORE_ACC would reject output tiles at
        element offsets that are not 16-byte aligned.
@@ -184,7 +203,7 @@ is settled in Interface, or in Numerics for S3.
      - The 16-byte rules apply to LOAD and STORE only. STORE_ACC boxes
        (tile and absolute maximum) are element-aligned, with WSTRB selecting
        the bytes.
-     - ``test_s4_store_acc_unaligned``
+     - ``store_acc_n8_unaligned_start``
    * - S5
      - A BARRIER_INIT overtaking earlier commands of its queue, so that
        their arrivals or the next command's wait see the wrong phase.
@@ -192,12 +211,12 @@ is settled in Interface, or in Numerics for S3.
      - BARRIER_INIT starts only after every earlier command of its queue has
        retired, and clears the phase and sets the counts before the
        dispatch pointer moves on.
-     - ``test_s5_barrier_init_order``
+     - ``barrier_init_behind_inflight_load``
    * - S6
      - Out-of-bounds parts of a STORE_ACC box entering the absolute
        maximum.
      - Wrong result
      - Only elements inside the store tensor's bounds enter the maximum,
        which is NaN if any in-bounds value is NaN.
-     - ``test_s4_store_acc_unaligned`` with the box over a tensor edge and
-       ``amax_en`` set
+     - Specified, not built yet. The absolute maximum is not built, so no
+       test covers it.

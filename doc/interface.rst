@@ -280,6 +280,32 @@ We ship four builds: the default, and one with each of ``EnSparse``,
 of the build is a decode error (``ERR_FEATURE``). The BUILD register reports
 the parameters.
 
+Features not built yet
+~~~~~~~~~~~~~~~~~~~~~~
+
+Several features of this specification are not built yet in any of the
+four builds, whatever the parameters and BUILD say. A command that needs
+one of them faults at dispatch with ``ERR_FEATURE``, in the same way as a
+command that needs a feature left out of the build, and does nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Command
+     - Faults with ``ERR_FEATURE`` when
+   * - MMA
+     - ``sparse`` is set, or ``a_fmt`` or ``b_fmt`` is TF32, E4M3, E5M2,
+       INT8 or FP4. Only dense FP16 and BF16 MMAs run.
+   * - STORE_ACC
+     - ``out_fmt`` is not raw, or any of ``relu``, ``scale_en``,
+       ``bias_en`` and ``amax_en`` is set. Only the raw output runs.
+
+The rules of Validation that come ahead of ``ERR_FEATURE`` still apply
+first, so such a command can also fault with ``ERR_FORMAT`` or
+``ERR_SHAPE``. The sections on these features describe the behaviour they
+will have once built.
+
 
 Reset
 -----
@@ -978,6 +1004,19 @@ acc holds two tiles of 64 × 256 32-bit words. MMAs write FP32 words, or
 INT32 words for INT8. Accumulator memory is not cleared by reset, so the
 first MMA into a region normally sets ``c_zero``.
 
+MMA issue
+~~~~~~~~~
+
+The MMA engine fetches an MMA's operands only after the MMA has been handed
+to it, so never before the MMA's wait is met. It holds up to three MMAs
+that are not fully issued (see Timing) and fetches the next MMA's first
+operands while the current one issues. With ``c_zero`` set, the C term of
+the first step is +0 whatever the region holds.
+
+Chained MMAs with K = 16 and N = 8 on one tile issue at 8 cycles per MMA,
+with no idle array cycle between them. This was measured by the sequencer
+unit test (``chained_k16_n8`` in ``dv/unit/seq``, run by ``make test``).
+
 
 Store from the accumulator
 --------------------------
@@ -1004,10 +1043,9 @@ hold N FP32 values (entry *j* for region column *j*) at chunks
 ``scale_base`` and ``bias_base``, contiguous and unswizzled. The arithmetic
 is specified in Numerics.
 
-The arithmetic modes are not built yet. The current build implements raw
-mode with ``relu``, ``scale_en`` and ``bias_en`` clear. A STORE_ACC with
-another output format or with any of those bits set must not be sent to it,
-and its output is not specified until those modes are built.
+The arithmetic modes are not built yet. A STORE_ACC that asks for one of
+them, or for ReLU, scale or bias in raw mode, faults with ``ERR_FEATURE``
+(see Features not built yet).
 
 Absolute maximum
 ~~~~~~~~~~~~~~~~
@@ -1019,7 +1057,8 @@ size 4. It is a one-element box and is written only if that element is in
 bounds. Only values of the region whose output element is inside the store
 tensor's bounds enter the maximum. The result is NaN if any such value is
 NaN and +0 if no element is in bounds. Numerics gives the value that enters
-the maximum in each mode.
+the maximum in each mode. The absolute maximum is not built yet, and a
+STORE_ACC with ``amax_en`` set faults with ``ERR_FEATURE``.
 
 
 Barriers
@@ -1070,13 +1109,21 @@ faulted. Note that a phase whose arrival count runs out while bytes are
 still expected cannot complete, and the next arrival on it fails with
 ``ERR_BAR_COUNT``.
 
+Byte counts are 32 bits wide, in the completion of a LOAD as well as in the
+barrier. A LOAD's box bytes are counted modulo 2\ :sup:`32`, so a box of
+4 GiB or more brings a wrong byte count to its barrier. This is a known
+limit, and software must keep the box of a LOAD that arrives on a barrier
+below 4 GiB (at most 2\ :sup:`32` − 1 bytes).
+
 Arrivals from the three queues can land in one cycle. They are applied in
 the order load, MMA, store, each against the state left by the one before,
 and each gets its own result. A BARRIER_INIT in the same cycle is applied
-before the arrivals. At most one BARRIER_INIT is applied per cycle. Two
-queues that both have an INIT ready are served one after the other in an
-order that is free, so software must not initialize one barrier from two
-queues without ordering them.
+before the arrivals. At most one BARRIER_INIT is applied per cycle. When
+several queues have an INIT ready in the same cycle, the load queue's is
+applied first, then the MMA queue's, then the store queue's, each in a cycle
+of its own. The cycle in which an INIT becomes ready depends on timing, so
+software must order two INITs of one barrier from different queues through
+another barrier.
 
 Waits
 ~~~~~
@@ -1100,7 +1147,8 @@ retire pointers and the occupancy are visible in the POINTERS registers.
 At the dispatch pointer a command goes through three steps.
 
 #. It is validated against the rules below, and the tensor table is read
-   at this point. A command that fails does not wait and faults at once.
+   at this point. A command that fails faults at once, without waiting for
+   its barrier.
 #. If ``wait_en`` is set, it waits for its barrier, and the watchdog counts
    while it waits. A BARRIER_INIT also waits until every older command of
    its queue has retired.
@@ -1119,6 +1167,46 @@ faulted or cancelled. A command retires once its engine reports it done
 and every older command of its queue has retired. Its arrival is applied
 in the retire cycle. RETIRED counts every retirement.
 
+Timing
+~~~~~~
+
+Cycles are counted by rising edges of ``clk_i``. The figures below are
+limits of the implementation that software and tests can rely on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Timing
+   * - Command accepted at edge *t* handed to its engine
+     - Cycle *t* + 5 at the earliest
+   * - Barrier wait becoming met
+     - Seen at the dispatch pointer one cycle later
+   * - Dispatch
+     - At most one command per queue per cycle
+   * - Retirement
+     - At most one command per queue per cycle
+   * - BARRIER_INIT
+     - At most one applied per cycle over all queues (see Arrivals)
+
+Each engine holds a bounded number of started commands. A command that
+would exceed it stays at the dispatch pointer until the engine has room.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Engine
+     - Started commands held
+   * - Load
+     - Up to 4 LOADs not yet reported done
+   * - Store
+     - Up to 4 STOREs and STORE_ACCs not yet reported done
+   * - MMA
+     - Up to 3 MMAs not yet fully issued to the array: the one issuing, one
+       whose first operands are fetched and one waiting to fetch
+
 Watchdog
 ~~~~~~~~
 
@@ -1136,8 +1224,9 @@ Validation
 
 Commands are validated at dispatch. A command that breaks a rule faults
 with the code in the table and retires as faulted in its turn, without
-doing anything. A command that breaks more than one rule is logged with one
-of their codes, and which one is free.
+doing anything. An MMA or STORE_ACC that breaks more than one rule is
+logged with the code of the first of them in table order. For the other
+commands, which of several broken rules is logged is free.
 
 .. list-table::
    :header-rows: 1
@@ -1180,6 +1269,9 @@ of their codes, and which one is free.
      - ``sparse`` in a build without sparsity, or FP4 in a build without FP4
      - ``ERR_FEATURE``
    * - MMA
+     - ``sparse`` set, or a format other than FP16 and BF16 (not built yet)
+     - ``ERR_FEATURE``
+   * - MMA
      - A or B rows reach past the end of tmem
      - ``ERR_TMEM_RANGE``
    * - MMA
@@ -1192,21 +1284,24 @@ of their codes, and which one is free.
      - Table entry element size differs from the output element size
      - ``ERR_FORMAT``
    * - STORE_ACC
-     - ``amax_en`` set and the amax entry's element size is not 4
-     - ``ERR_FORMAT``
-   * - STORE_ACC
      - col_block·8 + N > 256
      - ``ERR_SHAPE``
    * - STORE_ACC
      - E4M3 or E5M2 output in a build without FP8 output
      - ``ERR_FEATURE``
+   * - STORE_ACC
+     - Output format other than raw, or ``relu``, ``scale_en``, ``bias_en``
+       or ``amax_en`` set (not built yet)
+     - ``ERR_FEATURE``
+   * - STORE_ACC
+     - ``amax_en`` set and the amax entry's element size is not 4
+     - ``ERR_FORMAT``
    * - BARRIER_INIT
      - ``arrivals`` = 0
      - ``ERR_BAR_INIT``
 
-The MMA formats other than FP16 and BF16 are decoded and validated, but the
-array does not compute them yet. Their results are not specified by the
-current build.
+While the absolute maximum is not built, a STORE_ACC with ``amax_en`` set
+faults with ``ERR_FEATURE`` before its amax entry is checked.
 
 
 Error codes
@@ -1285,7 +1380,42 @@ Every burst is INCR with 64-byte beats (size 6) or 16-byte beats (size 4),
 at most 16 beats, and never crosses a 4 KiB boundary. The bytes a burst
 addresses are those AXI assigns to it: from AxADDR to the end of the
 (len + 1)·2\ :sup:`size`-byte range that starts at AxADDR rounded down to
-the beat size.
+the beat size. The other address channel fields are constant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Field (AR and AW)
+     - Value
+     - Meaning
+   * - AxBURST
+     - ``2'b01``
+     - INCR
+   * - AxSIZE
+     - 6 or 4
+     - 64-byte or 16-byte beats
+   * - AxLEN
+     - 0 to 15
+     - 1 to 16 beats
+   * - AxCACHE
+     - ``4'b0011``
+     - Normal, non-cacheable, bufferable
+   * - AxPROT
+     - ``3'b000``
+     - Unprivileged, secure, data
+   * - AxLOCK
+     - 0
+     - Normal access
+   * - AxQOS
+     - 0
+     - No QoS
+   * - ARID
+     - 0 to 31
+     - Read tag
+   * - AWID
+     - 0 to 15
+     - Write tag
 
 * A LOAD reads only in-bounds bytes of its box, each exactly once. The part
   of a box row inside the tensor is read in 64-byte-beat bursts, and a row
@@ -1297,9 +1427,13 @@ the beat size.
   WSTRB set for exactly those bytes. It uses the same burst rules as a
   LOAD, so it addresses no byte outside them.
 * A STORE_ACC writes with WSTRB set for exactly the in-bounds bytes of its
-  box (and of its absolute-maximum element). A STORE_ACC burst may address
-  bytes outside the box only with their strobes low and only within a
-  64-byte block that also holds in-bounds bytes of the box.
+  box (and of its absolute-maximum element). Its bursts use 64-byte beats
+  and start at the first in-bounds byte they write, so AWADDR need not be
+  aligned and WSTRB selects the bytes of each beat. A STORE_ACC burst may
+  address bytes outside the box only with their strobes low, at the end of
+  its last beat.
+* Box rows that are contiguous in memory are merged into runs of up to
+  2 KiB, and each run is then cut into bursts by the rules above.
 
 Tags
 ~~~~
@@ -1309,16 +1443,19 @@ burst takes one of 16 write tags, sent as AWID (0 to 15, bit 4 always 0). A
 tag is not reused until its burst has finished (RLAST beat or B response),
 so the IDs of outstanding bursts are distinct and up to 32 reads and 16
 writes can be outstanding. R beats of different bursts may interleave and
-responses may return in any order. W beats follow AW order. ``m_axi_rready_o``
-drops only when the engine's R-beat buffer is full.
+responses may return in any order. W beats follow AW order, and the first W
+beat of a burst is sent only after its AW has been accepted.
+``m_axi_rready_o`` drops only when the engine's R-beat buffer is full.
 
 Store ordering
 ~~~~~~~~~~~~~~
 
-An AW whose byte range overlaps that of any outstanding write burst is held
-until that burst's B response has arrived. AWs are issued in order, so the
-bursts behind it wait too. Where two stores overlap in global memory, the
-later one's data stands.
+An AW is held while its byte range overlaps that of any outstanding write
+burst, until that burst's B response has arrived. The range compared is
+the bytes the burst writes, [AWADDR, AWADDR + *b*) for a burst that writes
+*b* in-bounds bytes, not the whole range AXI assigns to the burst. AWs are
+issued in order, so the bursts behind a held AW wait too. Where two stores
+overlap in global memory, the later one's data stands.
 
 AXI errors
 ~~~~~~~~~~
@@ -1326,9 +1463,10 @@ AXI errors
 SLVERR or DECERR on an R beat faults the LOAD that owns the burst, and on a
 B response the STORE or STORE_ACC. The code is ``ERR_AXI_SLVERR`` or
 ``ERR_AXI_DECERR`` after the first error response seen for the command. The
-log detail is the address of the failing beat for an R error (ARADDR plus
-the beat size times the beat index) and the AWADDR of the burst for a B
-error.
+log detail is the address AXI gives the failing beat for an R error
+(ARADDR for the first beat, and ARADDR rounded down to the beat size plus
+the beat size times the beat index for a later one) and the AWADDR of the
+burst for a B error.
 
 After a read error the load engine issues no new AR for the load queue.
 Beats of the faulting LOAD and of younger LOADs are accepted and dropped,
@@ -1341,10 +1479,18 @@ burst of the faulting and younger LOADs has drained.
 
 After a write error the store engine issues no new AW. A write burst
 already on AW finishes its remaining W beats with WSTRB zero, because AXI
-gives no way to drop them. Bytes written before that, by the faulting STORE
-or by younger ones, stand. ``m_axi_bready_o`` stays high until every
-outstanding B response has returned. As with loads, an older store that
+gives no way to drop them. A W beat that is already presented (valid high)
+when the error response arrives keeps its strobes, because AXI requires a
+presented beat to stay stable, and every later beat carries WSTRB zero.
+Bytes written before that, by the faulting STORE or by younger ones,
+stand. ``m_axi_bready_o`` stays high until every outstanding B response
+has returned. As with loads, an older store that
 then gets an error response of its own becomes the faulting command.
+
+When the queue is aborted, every started command of the engine except the
+faulting one reports done as cancelled, including a younger command that
+got an error response of its own. Only the faulting command is logged, with
+its AXI code.
 
 The two engines are independent. A load error does not stop the store
 engine, and a store error does not stop the load engine.
@@ -1356,12 +1502,16 @@ Faults
 A fault is a decode error, an AXI error, a 2:4 index error, a barrier error
 or a watchdog expiry. It stops only its own queue:
 
+#. From the cycle the fault is seen (at the dispatch pointer for a decode
+   error or a watchdog expiry, in the engine's completion for an AXI or
+   2:4 index error), the queue dispatches nothing new.
 #. The faulting command retires as faulted when every older command of its
    queue has retired. It sends no arrival.
-#. The queue halts in that retire cycle. Commands behind it that have not
-   been started retire as cancelled. Started ones are aborted, their writes
-   are suppressed, and they retire as cancelled once their engine reports
-   them done. Cancelled commands send no arrival.
+#. The queue halts in that retire cycle, and only then are younger
+   commands dealt with. Those not yet started retire as cancelled. Started
+   ones are aborted from that cycle, their writes are suppressed, and they
+   retire as cancelled once their engine reports them done. Cancelled
+   commands send no arrival.
 #. The error log records the faulting command, and the error bit of
    IRQ_STATUS is set.
 #. While the queue is halted, its new commands are accepted and retired as
@@ -1666,8 +1816,11 @@ that meets a pop on a full log is lost too.
    * - Code
      - Error code
    * - Detail
-     - Failing address for AXI errors (see AXI errors), ``arrive_bar`` for barrier
-       errors, ``wait_bar`` for a watchdog fault, 0 otherwise (40 bits)
+     - 40 bits. The failing address for AXI errors (see AXI errors),
+       ``arrive_bar`` for ``ERR_BAR_UNINIT``, ``ERR_BAR_COUNT`` and
+       ``ERR_BAR_BYTES``, ``wait_bar`` for ``ERR_WATCHDOG``, and 0 for
+       every other code, which includes every decode error and
+       ``ERR_BAR_INIT``
 
 
 Shared resources and ordering
@@ -1715,6 +1868,8 @@ follows.
      - Applied in queue order, load, MMA, store.
    * - BARRIER_INIT and arrivals on one barrier in one cycle
      - The INIT is applied first.
+   * - BARRIER_INITs of two or three queues ready in one cycle
+     - One is applied per cycle, in queue order, load, MMA, store.
    * - APB read of a register that changes in the access cycle
      - Returns the value before that cycle's update.
    * - Fault and ERR_POP in one cycle
@@ -1728,11 +1883,48 @@ Tile memory arbitration
 
 tmem serves four ports: operand reads for the MMA engine (up to 64 chunks,
 one per bank, granted all together or not at all), DMA writes and DMA reads
-(up to 4 chunks each) and epilogue reads (up to 4 chunks). Each bank grants
-one access per cycle. The operand port has priority, except that a DMA or
-epilogue lane that has waited 4 cycles or more goes first. Among DMA and
-epilogue lanes, aged lanes go first, then DMA write, DMA read and epilogue
-read. A request from the DMA or epilogue port is granted within 5 cycles,
-and longer only by one cycle for each aged lane of higher order that wants
-the same bank. The operand port waits at most 3 cycles per conflicting aged
-lane. Arbitration changes timing only, never data.
+(up to 4 lanes of one chunk each) and epilogue reads (up to 4 lanes). Each
+bank grants one access per cycle, and a requester holds an ungranted
+request until it is granted. Arbitration changes timing only, never data.
+
+Each bank grants in this order of priority:
+
+#. DMA and epilogue lanes that have waited 4 cycles or more (aged lanes).
+#. The operand port.
+#. The other DMA and epilogue lanes.
+
+Within each group of lanes the order is DMA write lanes 0 to 3, then DMA
+read lanes 0 to 3, then epilogue read lanes 0 to 3. An aged lane on any
+bank of an operand request denies the whole operand request in that cycle,
+and the other banks of the request are then free for lanes.
+
+The stall bounds below count from the first cycle a request is presented
+to the cycle it is granted, both included. They hold only under the stated
+condition on the requests of each cycle. They were measured by the tile
+memory unit test (``dv/unit/tmem``, run by ``make test``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Requester
+     - Bound (cycles)
+     - Condition
+   * - DMA write lane
+     - 5
+     - In every cycle, the DMA write lanes name distinct banks
+   * - DMA read lane
+     - 6
+     - In every cycle, the lanes of each 4-lane port name distinct banks
+   * - Epilogue read lane
+     - 7
+     - In every cycle, the lanes of each 4-lane port name distinct banks
+   * - Operand request
+     - 2, and denied at most once in any 5 cycles
+     - In no cycle do two lanes, of one port or of different ports, name
+       one bank
+
+Outside these conditions there is no bound. Lanes of different ports that
+keep meeting on one bank can deny the operand port indefinitely. This is a
+known issue. Its directed case is in the tile memory unit test and is
+marked there as an expected failure.

@@ -2,267 +2,306 @@ Verification
 ============
 
 We verify yellowwood-mma against one transaction-level reference model,
-written in Python from Interface and Numerics by engineers who do not read
-the RTL bodies. The model takes the same command stream as the engine and
-predicts every byte written to memory, every register value, every
-retirement and every error record. Where the model and the RTL disagree,
-the specification decides which one is fixed. Expected values always come
-from the model or from an independent implementation, never from the
-design.
+written in Python from Interface and Numerics without reading the RTL
+bodies. The model takes the same command stream as the engine and predicts
+every byte written to memory, every retirement, every error record and
+every barrier state. Where the model and the RTL disagree, the
+specification decides which one is fixed. Expected values come from the
+model or from an independent implementation, never from the design.
 
 Model
 -----
 
-The model lives in ``dv/model``. It decodes commands, keeps the queues,
-tensor tables and barriers, walks boxes, and computes MMA steps bit for bit
-with the contract of Numerics.
+The model is in ``dv/model``.
 
-* ml-dtypes decodes the element formats.
-* Python fractions give the exact sum of every step, which the accuracy
-  check compares against.
-* NumPy float64 matmul cross-checks whole MMAs where float64 is exact
-  enough to do so.
-* softfloatpy checks the epilogue conversions.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
 
-Testbench
----------
+   * - File
+     - Contents
+   * - ``commands.py``
+     - Command encoding and decoding, field for field as in Interface
+   * - ``formats.py``
+     - Element formats, decoded with ml-dtypes
+   * - ``numerics.py``
+     - The fused step of Numerics, one step at a time, and the exact sum
+       in Python fractions
+   * - ``engine.py``
+     - Queues, validation, tensor tables, barriers, box walker, tile
+       memory with swizzle, accumulator, error log and a vectorized fused
+       step for whole 8 × 8 blocks
+   * - ``stimulus.py``
+     - Random operands with exponents spread over a chosen number of
+       binades
 
-Top-level tests drive ``ywm_top`` with cocotb 2.1 and pyuvm, built with
-Verilator with assertions on (``--assert``). cocotbext-axi provides the
-memory subordinate, cocotbext-apb the register master, and cocotb-coverage
-the cover points. The hardest units also get a testbench of their own. The
-dot array has one in ``dv/unit/dot``.
+The model does not model time. It runs the queue heads in turn, which
+gives the same result as the engine whenever every access shared by two
+queues is ordered by a barrier, as Interface requires. Reading tile or
+accumulator memory that was never written, or that a cancelled or faulted
+command may have left partly written, raises an error in the model instead
+of predicting a value.
 
-Every top test runs these checkers.
+The model follows the built feature set. MMAs in formats other than FP16
+and BF16, sparse MMAs and STORE_ACCs other than raw fault with
+``ERR_FEATURE``, as Interface states. ``BUILT_FORMATS``, ``SPARSE_BUILT``
+and ``EPILOGUE_RAW_ONLY`` at the top of ``engine.py`` (and the matching
+arguments of ``Engine``) widen this as the paths land.
 
-* An AXI protocol checker watches all five channels, including W beats
-  owed on accepted AWs and the IDs of outstanding bursts.
-* A box checker fails any burst that addresses a byte outside its
-  command's box or the tensor bounds, any write strobe outside them, any
-  burst over 16 beats and any burst crossing 4 KiB.
-* A retirement checker reads RETIRED and POINTERS and matches every
-  retirement, in order and exactly once, against the model.
-* When the stream has drained, memory and the error log are compared with
-  the model.
+Test files
+----------
 
-Every test uses a fixed seed and has a cycle watchdog that fails it. The
-memory model adds random latency and random ready and valid gaps on all
-AXI channels, so backpressure is present in every test. Tests start from a
-random initial state (Verilator ``--x-initial unique``), and the RAM models
-start with random contents.
-
-Reset is tested alone, in mid-traffic with reads and writes outstanding,
-and with a command and an APB access in the first accepted cycle after
-reset ends. The memory model is reset with the block, as the shared
-ARESETn requires.
-
-Test plan
----------
+Every test runs under pytest. cocotb test modules are named ``tb_*.py`` and
+are built and run with Verilator through ``dv/common/ywm_build.py``, with
+assertions on (``--assert``), random initial values (``--x-initial
+unique``) and a fixed seed. Every cocotb test has a cycle watchdog that
+fails it.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 66
 
-   * - Test
-     - Checks
-   * - ``test_r1_double_buffer``
-     - Double-buffered loads at long memory latency. No operand is read
-       before its barrier and no buffer is overwritten under a running MMA.
-   * - ``test_r2_store_error_tags_full``
-     - SLVERR on a B response with all 16 write tags in use. Owed W beats
-       go out with WSTRB zero and no AW follows the error.
-   * - ``test_r3_full_queue``
-     - MMA queue full of waiting MMAs while the LOAD they wait for still
-       enters, and the blocked stream ending through the watchdog.
-   * - ``test_r4_barrier_overshoot``
-     - Arrivals that overshoot the bytes, an extra arrival, an arrival on an
-       uninitialized barrier. Each faults once and is not applied.
-   * - ``test_r5_reset_mid_traffic``
-     - Reset with bursts outstanding, then a command and an APB access at
-       the third rising edge after reset.
-   * - ``test_r10_gemm_utilization``
-     - 256 × 256 × 256 GEMM from plain row-major operands at 160 cycles of
-       memory latency, store included. Reports utilization and STORE_ACC
-       cycles per tile.
-   * - ``test_r11_axi_box_checker``
-     - Boxes over every tensor edge, negative starts, absolute maximum
-       inside and outside the bounds, under the box checker.
-   * - ``test_s1_store_order``
-     - Overlapping STOREs with bursts outstanding. The later data stands.
-   * - ``test_s2_load_error_older_intact``
-     - Read error on a younger LOAD while older LOADs are in flight. Older
-       data lands in full and the faulting and younger LOADs write nothing
-       more.
-   * - ``test_s4_store_acc_unaligned``
-     - STORE_ACC at element offsets that are not 16-byte aligned, over
-       tensor edges, with the absolute maximum.
-   * - ``test_s5_barrier_init_order``
-     - BARRIER_INIT behind running commands of its queue, and an INIT in
-       the same cycle as arrivals on the same barrier.
-   * - ``test_mma_chain_k16``
-     - Chained K = 16 MMAs into one tile at N = 8 and larger. Counts idle
-       array cycles between MMAs.
-   * - Dot unit tests
-     - Accuracy runs per format, directed numeric corners, INT8 corner
-       a = b = −128 and the FP4 case of the design review (when those
-       formats land).
+   * - File
+     - What it covers
+   * - ``dv/model/tests/test_engine.py``
+     - Encoding round trips, swizzle, box walker and zero fill, barriers,
+       waits and watchdog, every decode error and its rule order, the
+       ``ERR_FEATURE`` rule for features not built yet, AXI error handling,
+       MMA results against float64 matmul and against the scalar fused
+       step
+   * - ``dv/model/tests/test_numerics.py``
+     - Format decoding of every code, FP32 and TF32 rounding, product
+       exponents, window truncation, specials and zero signs, INT8 wrap,
+       sparse selection, FP4 block masking, and the accuracy check of
+       100,000 random steps per float format against the exact sum
+   * - ``dv/model/tests/test_epilogue_math.py``
+     - Epilogue FMA, conversions and INT32 to FP32 against softfloatpy,
+       FP8 saturation, ReLU and the absolute maximum
+   * - ``dv/unit/common/test_common.py``
+     - FIFO, RAM wrappers and reset synchronizer
+   * - ``dv/unit/bar/test_bar.py``
+     - Each barrier rule, same-cycle arrival order, random INITs and
+       arrivals against a model
+   * - ``dv/unit/cmd/test_cmd.py``
+     - Reset and first access, register map, routing, full queues and free
+       counts, waits, pointers, watchdog, halt and HALT_CLEAR, every
+       validation rule (default and reduced builds), engine faults and
+       abort, barrier errors, error log overflow, BARRIER_INIT order,
+       same-cycle arrivals, interrupt events, random traffic
+   * - ``dv/unit/tmem/test_tmem.py``
+     - Random traffic on all four ports against a model with the stall
+       bounds of Interface checked, lanes of one port on one bank, a full
+       sweep of every bank row, reset in mid-traffic, and the operand-port
+       starvation case
+   * - ``dv/unit/acc/test_acc.py``
+     - Every block written once, random block and segment traffic on both
+       tiles, the MMA and epilogue ports alternating on one tile, reset in
+       mid-traffic
+   * - ``dv/unit/tdma/test_tdma.py``
+     - LOAD edges and zero fill for every element size, merged rows,
+       overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
+       walks, STORE from tmem, raw STORE_ACC, AXI errors with the tags full
+       and with older LOADs in flight, aborts, reset in mid-traffic, and
+       load, store and STORE_ACC bandwidth
+   * - ``dv/unit/seq/test_seq.py``
+     - Single and chained MMAs with forwarding, two tiles, backpressure,
+       abort, the ``ERR_FEATURE`` path, reset in mid-traffic, and seq with
+       the real accumulator and epilogue
+   * - ``dv/unit/dot/test_dot.py``, ``test_dot_directed.py``
+     - Random FP16 and BF16 steps, directed numeric corners, the zero flag
+       of C, 100,000-step accuracy runs for FP16 and BF16, back-to-back
+       and bubbled steps through the array
+   * - ``dv/top/test_top.py``
+     - The top-level tests listed below
+   * - ``dv/formal/test_formal_bar.py``
+     - SymbiYosys proof of barrier phase and counts
+   * - ``dv/formal/mutants``
+     - Equivalence proofs of mutants that no simulation can kill
 
-Random top tests run mixed command streams across all three queues with
-random boxes, swizzle modes, barrier graphs, AXI errors and APB traffic,
-and check everything against the model.
+Top-level tests
+~~~~~~~~~~~~~~~
 
-Corner cases
-~~~~~~~~~~~~
+The top-level tests drive ``ywm_top`` through a vector-core model on the
+command port, cocotbext-apb on the register port and an AXI memory built
+on cocotbext-axi channel models. The memory adds random latency, random
+ready and valid gaps and out-of-order completion. Every test runs these
+checks:
 
-The requirements name these cases, and each has a directed test.
-
-* Subnormal products cancel to zero, and the result is +0.
-* E4M3 specials meet E5M2 specials in mixed MMAs.
-* Duplicate 2:4 indices are reported as ``ERR_SPARSE_IDX``.
-* Tile edges are zero filled, on every side of the box.
-* An AXI error arrives in mid-load while the MMA and store queues run, and
-  those queues drain normally.
-
-Accuracy
-~~~~~~~~
-
-For each float format, 100,000 random fused steps with exponents spread
-over 40 binades are run through the dot array and the model. At least
-99.9% must be correctly rounded against the exact sum, every miss is printed
-with its inputs, and no miss may exceed the bound of Numerics,
-(terms + 1)·2\ :sup:`emax−48` plus half an ulp of the result. Every output
-must also equal the model bit for bit. INT8 must be exact.
-
-Performance
-~~~~~~~~~~~
+* an AXI checker on every AR, AW and W beat (burst type, size, length,
+  4 KiB crossing, ID reuse, payload held stable until ready, WLAST);
+* a box checker that fails any read outside an accepted LOAD box and any
+  write or strobe outside an accepted store box, and any write that meets
+  an earlier write still awaiting its B response;
+* no AXI valid, ``cmd_ready_o`` or ``pready_o`` high in reset or before the
+  third edge after its release;
+* at the end of the stream, RETIRED, the error log, the halted bits,
+  barrier state and memory compared with the model.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 20 34
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``registers_after_reset``
+     - Reset values, the ignored zero watchdog limit, PSLVERR on an
+       unmapped address
+   * - ``mma_jobs_directed``
+     - FP16 and BF16 jobs over the N and K range, C zero and from acc,
+       both tiles, column offsets
+   * - ``mma_full_size_and_exact``
+     - N = K = 256 on each tile, against the model and float64 matmul
+   * - ``box_loads_edge_fill_and_swizzle``
+     - 4-D LOAD boxes with zero fill on every side, read back by STORE
+       through other swizzle modes
+   * - ``random_stream_seed_11``, ``random_stream_seed_12``
+     - Random jobs under random latency and backpressure
+   * - ``double_buffer_long_latency``
+     - Double-buffered A behind 160 to 200 cycles of latency
+   * - ``full_mma_queue_load_gets_in``
+     - 40 waiting MMAs, and the LOAD they wait for still enters
+   * - ``blocked_queue_ends_by_watchdog``
+     - A wait that is never met ends through the watchdog, then
+       HALT_CLEAR and a clean job
+   * - ``reset_in_mid_traffic``
+     - Reset with reads and writes outstanding, then a command and an APB
+       access at the first accepting edge
+   * - ``two_stores_to_one_address``
+     - Two STOREs to one box, the later data stands
+   * - ``slverr_on_younger_load``
+     - SLVERR on a younger LOAD while an older one still receives
+   * - ``store_acc_n8_unaligned_start``
+     - STORE_ACC of N = 8 at a start 12 bytes into a chunk, rows clipped
+   * - ``barrier_init_behind_inflight_load``
+     - BARRIER_INIT behind a LOAD that arrives on the same barrier
+   * - ``axi_error_mid_load_other_queues_drain``
+     - Read error in mid-load while the MMA and store queues run and drain
+   * - ``store_slverr_with_write_tags_full``
+     - SLVERR on a B response with the write tags full, no hang
+   * - ``barrier_overshoot_and_extra_arrival``
+     - Overshooting bytes and an extra arrival, each faulting once
+   * - ``halt_clear_then_immediate_command``
+     - A command sent right after HALT_CLEAR runs
+   * - ``gemm_fp16_256`` (``dv/top/tb_gemm.py``)
+     - 256 × 256 × 256 FP16 GEMM from plain row-major operands at 160
+       cycles of latency, store included, and its utilization
+
+The requirements' corner cases map to these tests: tile edges with zero
+fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load
+to ``axi_error_mid_load_other_queues_drain``. Subnormal products cancelling
+to zero are in ``directed_corners`` of the dot unit test and in the model's
+numerics tests. E4M3 against E5M2 specials and duplicate 2:4 indices need
+formats and sparsity that are not built yet.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 16 20 20
 
    * - Target
      - Required
-     - Measured by
+     - Measured
+     - Run by
    * - GEMM utilization, FP16
      - ≥ 85%
-     - ``test_r10_gemm_utilization``
+     - 87.8%
+     - ``make test-gemm``
    * - GEMM utilization, FP8
      - ≥ 80%
-     - ``test_r10_gemm_utilization``
-   * - Idle array cycles between chained K = 16 MMAs
+     - Not built
+     -
+   * - Idle array cycles between chained K = 16 MMAs (N = 8)
      - ≤ 1
-     - ``test_mma_chain_k16``
+     - 0 (8 cycles per MMA)
+     - ``make test`` (``chained_k16_n8``)
+   * - Correctly rounded fused steps, FP16 and BF16
+     - ≥ 99.9%, none beyond the bound
+     - Passes
+     - ``make test`` (``accuracy_fp16``, ``accuracy_bf16``)
 
-Measured values are reported by ``make test``.
+STORE_ACC of a 64 × 256 raw tile takes 1,206 cycles in the tdma unit test
+(``store_acc_bandwidth``, ``make test``).
 
-Cover points
+Make targets
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
-
-   * - Group
-     - Bins
-   * - Commands
-     - Each opcode in each queue it may enter, with and without wait,
-       arrival and interrupt flag
-   * - Validation errors
-     - Every code of the validation table, on every command kind that can
-       raise it
-   * - Barriers
-     - Phase flip 0 to 1 and 1 to 0, wait met at once and after waiting,
-       ``ERR_BAR_UNINIT``, ``ERR_BAR_COUNT``, ``ERR_BAR_BYTES``, arrivals
-       of two and three queues in one cycle, INIT and arrival in one cycle
-   * - Queues
-     - Each queue full, empty, going empty, halted, accepting while halted
-   * - Watchdog
-     - Expiry in each queue, limit changed while a head waits
-   * - Halt and clear
-     - HALT_CLEAR before and after the queue drains, on a queue that is not
-       halted
-   * - AXI errors
-     - SLVERR and DECERR on an R beat and on a B response, first, middle
-       and last beat of a burst
-   * - Zero fill
-     - Box over the low and high side of each dimension, box entirely
-       outside the tensor
-   * - Row ends
-     - In-bounds row end not 64-byte aligned (16-byte-beat burst)
-   * - Bursts
-     - Rows merged into one burst, burst split at 4 KiB, 16-beat bursts
-   * - Tags
-     - All 32 read tags in use, all 16 write tags in use, AW held by an
-       overlapping burst
-   * - tmem
-     - Aged-priority grant of each 4-lane port over the operand port, two
-       aged lanes on one bank, every swizzle mode
-   * - acc
-     - MMA and epilogue alternating on one tile, reads of different tiles
-       in one cycle
-   * - Forwarding
-     - Result forwarded into C at N = 8, within an MMA and across chained
-       MMAs
-   * - Numeric classes
-     - For each format: zero of each sign, subnormal, normal, largest
-       finite, infinity and NaN where the format has them, for A, B and C,
-       and results that are subnormal, overflow or cancel exactly
-   * - Error log
-     - Log full, overflow count, pop on empty, fault and pop in one cycle
-   * - Interrupt
-     - Each IRQ_STATUS bit set, cleared, and set in the cycle it is cleared
-
-CI targets
-----------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
+   :widths: 24 76
 
    * - Target
      - Contents
    * - ``make lint``
-     - Verilator ``--lint-only -Wall`` and slang on each shipped build, every
-       waiver with a written reason
+     - Verilator ``--lint-only -Wall`` and slang on the default and the
+       three reduced builds, every waiver with a written reason
    * - ``make test``
-     - Model, unit and top tests with pytest, directed and random on fixed
-       seeds, with the performance figures
+     - Every pytest file under ``dv``: model, unit, top-level and formal
+       tests, with the targets above. Four long top-level tests are left
+       out (see ``make test-top-long``).
    * - ``make elab``
      - Yosys reads the whole design and finds no unintended latch,
        combinational loop, undriven or multiply driven net
+   * - ``make formal``
+     - The proofs in ``dv/formal``: barrier phase and counts
+       (k-induction, depth 2, smtbmc with bitwuzla) and the mutant
+       equivalence proofs
+   * - ``make mutants``
+     - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each applied
+       to a copy of the tree and run against the test named in its row.
+       The table records the result of each.
+   * - ``make test-top-long``
+     - Every top-level test, including ``mma_jobs_directed``,
+       ``mma_full_size_and_exact`` and the two random streams, which take
+       over 100 s of simulation each
+   * - ``make test-gemm``
+     - ``gemm_fp16_256`` and its utilization figure
+   * - ``make synth``
+     - Synthesis and stage timing of the full 8 × 8 dot array on ASAP7
 
-Once every unit runs at the top level, CI adds three more targets.
+CI runs ``make lint test elab``.
+
+Known issues
+------------
+
+These tests fail today. Each stays in the suite, marked as an expected
+failure with its reason, so it does not fail CI.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 36 64
 
-   * - Target
-     - Contents
-   * - ``make coverage``
-     - 90% of RTL lines and branches and every cover point above, every
-       exclusion with a reason
-   * - ``make formal``
-     - SymbiYosys proofs of barrier phase and counts and of burst accounting
-       (every tag freed exactly once, no beat lost or duplicated), each with
-       its depth stated, and the same properties as concurrent SVA in
-       Verilator
-   * - ``make mutants``
-     - 30 one-line RTL faults drawn across the units, half in control
-       logic, each applied to a copy and run against the test that should
-       catch it
+   * - Test
+     - Reason
+   * - ``halt_clear_then_immediate_command`` (top)
+     - An MMA accepted just after HALT_CLEAR leaves the accumulator
+       unwritten. It runs when software first polls QSTATUS until the
+       halted bit clears.
+   * - ``operand_starvation`` (tmem unit)
+     - Lanes of different ports that keep meeting on one bank deny the
+       operand port without bound
+   * - ``random_other_formats``, ``directed_other_formats``,
+       ``fp4_block_masking`` (dot unit)
+     - TF32, FP8, INT8 and FP4 products are not built
 
-``make synth`` times the full-size design and ``make pnr`` lays out a
-2 × 2 dot array build. Both run outside the per-landing CI.
-
-Not yet covered
+Not covered yet
 ---------------
 
-* TF32, E4M3, E5M2, INT8 and FP4 operands, 2:4 sparsity and the epilogue
-  arithmetic are not built, so their tests, cover points and accuracy runs
-  are not run yet. Only FP16 and BF16 MMAs and raw STORE_ACC are checked.
-* The FP8 utilization target cannot be measured until FP8 is built.
-* ``make coverage``, ``make formal`` and ``make mutants`` are not in CI
-  yet, so no coverage figure, proof or mutant result is claimed here.
-* The synthesized netlist has not been simulated, and no layout has been
-  run.
+* No coverage measurement target exists yet, so no line, branch or cover
+  point figure is claimed. The top-level environment samples a few cover
+  points (opcodes, wait and arrive flags, MMA format, N, K, tile and
+  offset, AXI burst sizes and lengths, fault codes) and writes them per
+  run, but nothing checks them.
+* TF32, E4M3, E5M2, INT8 and FP4 operands are not built. Their MMAs fault
+  with ``ERR_FEATURE``, and only the model tests exercise their numerics.
+* 2:4 sparsity is not built, including the duplicate-index error.
+* The epilogue arithmetic (scale, bias, ReLU, conversion) and the absolute
+  maximum are not built. Only raw STORE_ACC is tested against the RTL.
+* The tmem operand-port stall has no bound when lanes of different ports
+  keep meeting on one bank (the known issue above).
+* The AXI checker does not check the constant AxCACHE, AxPROT, AxLOCK and
+  AxQOS values, nor that the first W beat of a burst follows its AW.
+* ``make synth`` of the full array has not been completed. One dot unit and
+  a 2 × 2 array have been synthesized (see Design review, R8). No layout
+  has been run and the synthesized netlist has not been simulated.

@@ -30,6 +30,13 @@ ELEMENT_BITS = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 32, cm.FMT_E4M3: 
 OUT_BYTES = {cm.OUT_RAW: 4, cm.OUT_FP32: 4, cm.OUT_FP16: 2, cm.OUT_BF16: 2,
              cm.OUT_E4M3: 1, cm.OUT_E5M2: 1}
 
+# BUILT FEATURES
+# Commands that need a path the hardware does not have yet fault with ERR_FEATURE. Widen
+# these as the operand formats, sparsity and the epilogue arithmetic land.
+BUILT_FORMATS = frozenset({cm.FMT_FP16, cm.FMT_BF16})
+SPARSE_BUILT = False
+EPILOGUE_RAW_ONLY = True
+
 
 class ModelError(Exception):
     """The command stream reads state that the specification leaves undefined."""
@@ -401,9 +408,13 @@ class Engine:
     """
 
     def __init__(self, memory=None, en_sparse=True, en_fp4=True, en_fp8_out=True,
-                 faults=None, fast=True):
+                 faults=None, fast=True, built_formats=BUILT_FORMATS, sparse_built=SPARSE_BUILT,
+                 epilogue_raw_only=EPILOGUE_RAW_ONLY):
         self.memory = memory if memory is not None else GlobalMemory()
         self.features = dict(sparse=en_sparse, fp4=en_fp4, fp8_out=en_fp8_out)
+        self.built_formats = frozenset(built_formats)
+        self.sparse_built = sparse_built
+        self.epilogue_raw_only = epilogue_raw_only
         self.faults = faults if faults is not None else AxiFaults()
         self.fast = fast
         self.tmem = TileMemory()
@@ -576,7 +587,7 @@ class Engine:
         if opcode == cm.OP_STORE_ACC:
             return self._validate_store_acc(command)
         if opcode == cm.OP_BARRIER_INIT and command.arrivals == 0:
-            return cm.ERR_BAR_INIT, command.bar
+            return cm.ERR_BAR_INIT, 0
         return cm.ERR_NONE, 0
 
     def _validate_copy(self, command, table):
@@ -612,6 +623,8 @@ class Engine:
         if (command.sparse and not self.features["sparse"]) or (
                 cm.FMT_FP4 in formats and not self.features["fp4"]):
             return cm.ERR_FEATURE, 0
+        if (command.sparse and not self.sparse_built) or not set(formats) <= self.built_formats:
+            return cm.ERR_FEATURE, 0
         a_elements = command.k // 2 if command.sparse else command.k
         checks = ((command.a, ACC_ROWS, self._row_chunks(command.a_fmt, a_elements)),
                   (command.b, command.n, self._row_chunks(command.b_fmt, command.k)))
@@ -633,6 +646,9 @@ class Engine:
         if command.col_block * 8 + command.n > ACC_COLS:
             return cm.ERR_SHAPE, 0
         if command.out_fmt in (cm.OUT_E4M3, cm.OUT_E5M2) and not self.features["fp8_out"]:
+            return cm.ERR_FEATURE, 0
+        if self.epilogue_raw_only and (command.out_fmt != cm.OUT_RAW or command.relu or
+                                       command.scale_en or command.bias_en or command.amax_en):
             return cm.ERR_FEATURE, 0
         if command.amax_en and table[command.amax_tensor].esize_bytes != 4:
             return cm.ERR_FORMAT, 0

@@ -3,7 +3,7 @@ import numpy as np
 import pytest
 
 from model import commands as cm
-from model.engine import (AxiFaults, Engine, GlobalMemory, ModelError, TileMemory, box_rows,
+from model.engine import (BUILT_FORMATS, AxiFaults, Engine, GlobalMemory, ModelError, TileMemory, box_rows,
                           conflict_free, fused_block, physical_chunk, swizzle_bank)
 from model.numerics import fused_step
 
@@ -234,7 +234,7 @@ def test_barrier_errors_fault_the_arriving_command():
     assert [(r.status, r.err) for r in engine.retirements[cm.Q_STORE]] == [
         ("done", 0), ("done", 0), ("fault", cm.ERR_BAR_COUNT)]
     assert sorted((e.queue, e.seq, e.err, e.detail) for e in engine.error_log) == [
-        (cm.Q_LOAD, 0, cm.ERR_BAR_INIT, 6), (cm.Q_MMA, 0, cm.ERR_BAR_UNINIT, 3),
+        (cm.Q_LOAD, 0, cm.ERR_BAR_INIT, 0), (cm.Q_MMA, 0, cm.ERR_BAR_UNINIT, 3),
         (cm.Q_STORE, 2, cm.ERR_BAR_COUNT, 5)]
     assert engine.halted == [True, True, True]
     engine.submit(cm.Nop(qsel=cm.Q_MMA))
@@ -308,6 +308,156 @@ def test_decode_errors():
     assert got[0] == cm.ERR_FORMAT
     assert got[1:len(expected) + 1] == expected[:15]
     assert engine.error_overflow == len(expected) + 2 - 16
+
+
+# FEATURES NOT BUILT YET
+OPERAND_A = cm.TmemDesc(0, 4, cm.SWZ_4)
+OPERAND_B = cm.TmemDesc(4096, 4, cm.SWZ_4)
+FULL_BUILD = dict(built_formats=set(cm.FMT_NAMES), sparse_built=True, epilogue_raw_only=False)
+
+
+def dispatch_error(engine, command):
+    """Error code and detail that one command faults with at dispatch, after a halt clear."""
+    queue = command.queue()
+    engine.clear_halt(queue)
+    logged = len(engine.error_history)
+    engine.submit(command)
+    engine.run()
+    if len(engine.error_history) == logged:
+        return cm.ERR_NONE, 0
+    record = engine.error_history[-1]
+    return record.err, record.detail
+
+
+def store_acc_tables(engine):
+    for index, esize in ((0, cm.ESZ_4), (1, cm.ESZ_2), (2, cm.ESZ_1)):
+        engine.submit(cm.Tensor(index=index, esize=esize, base=0x20000, extent=[256, 64, 1, 1],
+                                stride=[1024, 65536, 65536], qsel=cm.Q_STORE))
+
+
+@pytest.mark.parametrize("a_fmt,b_fmt,k,sparse", [
+    (cm.FMT_TF32, cm.FMT_TF32, 8, False),
+    (cm.FMT_E4M3, cm.FMT_E4M3, 32, False),
+    (cm.FMT_E5M2, cm.FMT_E5M2, 32, False),
+    (cm.FMT_E4M3, cm.FMT_E5M2, 32, False),
+    (cm.FMT_INT8, cm.FMT_INT8, 32, False),
+    (cm.FMT_FP4, cm.FMT_FP4, 64, False),
+    (cm.FMT_FP16, cm.FMT_FP16, 32, True),
+    (cm.FMT_BF16, cm.FMT_BF16, 32, True),
+])
+def test_mma_not_built_faults_with_feature(a_fmt, b_fmt, k, sparse):
+    engine = Engine()
+    command = cm.Mma(a_fmt=a_fmt, b_fmt=b_fmt, k=k, sparse=sparse, a=OPERAND_A, b=OPERAND_B)
+    assert dispatch_error(engine, command) == (cm.ERR_FEATURE, 0)
+    assert [r.status for r in engine.retirements[cm.Q_MMA]] == ["fault"]
+    assert not engine.acc_defined.any()
+    full = Engine(**FULL_BUILD)
+    assert full._validate(cm.Q_MMA, command) == (cm.ERR_NONE, 0)
+
+
+def test_mma_built_formats_still_run():
+    assert BUILT_FORMATS == {cm.FMT_FP16, cm.FMT_BF16}
+    for fmt in (cm.FMT_FP16, cm.FMT_BF16):
+        command = cm.Mma(a_fmt=fmt, b_fmt=fmt, k=32, a=OPERAND_A, b=OPERAND_B)
+        assert Engine()._validate(cm.Q_MMA, command) == (cm.ERR_NONE, 0)
+
+
+def test_mma_feature_rule_order():
+    engine = Engine()
+    cases = [
+        # format and shape come first
+        (cm.Mma(a_fmt=cm.FMT_INT8, b_fmt=cm.FMT_E4M3, k=32, a=OPERAND_A, b=OPERAND_B),
+         cm.ERR_FORMAT),
+        (cm.Mma(a_fmt=cm.FMT_TF32, b_fmt=cm.FMT_TF32, k=12, a=OPERAND_A, b=OPERAND_B),
+         cm.ERR_SHAPE),
+        (cm.Mma(a_fmt=cm.FMT_E5M2, b_fmt=cm.FMT_E5M2, k=32, n=16, col_block=31, a=OPERAND_A,
+                b=OPERAND_B), cm.ERR_SHAPE),
+        (cm.Mma(k=16, sparse=True, a=OPERAND_A, b=OPERAND_B), cm.ERR_SHAPE),
+        # then the feature, ahead of tile memory range and alignment
+        (cm.Mma(a_fmt=cm.FMT_INT8, b_fmt=cm.FMT_INT8, k=32, a=cm.TmemDesc(16380, 4, cm.SWZ_4),
+                b=OPERAND_B), cm.ERR_FEATURE),
+        (cm.Mma(a_fmt=cm.FMT_E4M3, b_fmt=cm.FMT_E4M3, k=32, a=cm.TmemDesc(0, 3, cm.SWZ_NONE),
+                b=OPERAND_B), cm.ERR_FEATURE),
+        (cm.Mma(k=32, sparse=True, a=cm.TmemDesc(2, 4, cm.SWZ_4), b=OPERAND_B), cm.ERR_FEATURE),
+        # built formats still reach the later rules
+        (cm.Mma(k=32, a=cm.TmemDesc(16380, 4, cm.SWZ_4), b=OPERAND_B), cm.ERR_TMEM_RANGE),
+        (cm.Mma(k=32, a=cm.TmemDesc(0, 3, cm.SWZ_NONE), b=OPERAND_B), cm.ERR_ALIGN),
+    ]
+    assert [dispatch_error(engine, command)[0] for command, _ in cases] == [
+        err for _, err in cases]
+    full = Engine(**FULL_BUILD)
+    assert full._validate(cm.Q_MMA, cases[4][0])[0] == cm.ERR_TMEM_RANGE
+    assert full._validate(cm.Q_MMA, cases[5][0])[0] == cm.ERR_ALIGN
+    assert full._validate(cm.Q_MMA, cases[6][0])[0] == cm.ERR_ALIGN
+
+
+def test_reduced_builds_keep_their_feature_faults():
+    fp4 = cm.Mma(a_fmt=cm.FMT_FP4, b_fmt=cm.FMT_FP4, k=64, a=OPERAND_A, b=OPERAND_B)
+    sparse = cm.Mma(k=32, sparse=True, a=OPERAND_A, b=OPERAND_B)
+    assert Engine(en_fp4=False, **FULL_BUILD)._validate(cm.Q_MMA, fp4)[0] == cm.ERR_FEATURE
+    assert Engine(en_sparse=False, **FULL_BUILD)._validate(cm.Q_MMA, sparse)[0] == cm.ERR_FEATURE
+    engine = Engine(en_fp8_out=False, **FULL_BUILD)
+    store_acc_tables(engine)
+    engine.run()
+    fp8 = cm.StoreAcc(tensor=2, out_fmt=cm.OUT_E4M3)
+    assert engine._validate(cm.Q_STORE, fp8)[0] == cm.ERR_FEATURE
+
+
+@pytest.mark.parametrize("fields", [
+    dict(tensor=0, out_fmt=cm.OUT_FP32),
+    dict(tensor=1, out_fmt=cm.OUT_FP16),
+    dict(tensor=1, out_fmt=cm.OUT_BF16),
+    dict(tensor=2, out_fmt=cm.OUT_E4M3),
+    dict(tensor=2, out_fmt=cm.OUT_E5M2),
+    dict(tensor=0, relu=True),
+    dict(tensor=0, scale_en=True, scale_base=0x100),
+    dict(tensor=0, bias_en=True, bias_base=0x200),
+    dict(tensor=0, amax_en=True, amax_tensor=0),
+])
+def test_store_acc_arithmetic_faults_with_feature(fields):
+    engine = Engine()
+    store_acc_tables(engine)
+    command = cm.StoreAcc(n=8, **fields)
+    assert dispatch_error(engine, command) == (cm.ERR_FEATURE, 0)
+    assert engine.footprints == {}
+    full = Engine(**FULL_BUILD)
+    store_acc_tables(full)
+    full.run()
+    assert full._validate(cm.Q_STORE, command) == (cm.ERR_NONE, 0)
+
+
+def test_store_acc_feature_rule_order():
+    engine = Engine()
+    store_acc_tables(engine)
+    cases = [
+        (cm.StoreAcc(tensor=0, out_fmt=6, relu=True), cm.ERR_FORMAT),
+        (cm.StoreAcc(tensor=0, out_fmt=cm.OUT_FP16), cm.ERR_FORMAT),
+        (cm.StoreAcc(tensor=1, relu=True), cm.ERR_FORMAT),
+        (cm.StoreAcc(tensor=0, n=16, col_block=31, scale_en=True), cm.ERR_SHAPE),
+        (cm.StoreAcc(tensor=0, amax_en=True, amax_tensor=1), cm.ERR_FEATURE),
+    ]
+    assert [dispatch_error(engine, command)[0] for command, _ in cases] == [
+        err for _, err in cases]
+    assert engine._validate(cm.Q_STORE, cm.StoreAcc(tensor=0)) == (cm.ERR_NONE, 0)
+    full = Engine(**FULL_BUILD)
+    store_acc_tables(full)
+    full.run()
+    assert full._validate(cm.Q_STORE, cases[4][0])[0] == cm.ERR_FORMAT
+
+
+def test_feature_fault_cancels_younger_commands():
+    engine = Engine()
+    engine.submit(cm.BarrierInit(bar=3, arrivals=1, qsel=cm.Q_MMA))
+    engine.submit(cm.Mma(a_fmt=cm.FMT_INT8, b_fmt=cm.FMT_INT8, k=32, a=OPERAND_A,
+                         b=OPERAND_B).arrive(3))
+    engine.submit(cm.Nop(qsel=cm.Q_MMA).arrive(3))
+    engine.run()
+    assert [(r.status, r.err) for r in engine.retirements[cm.Q_MMA]] == [
+        ("done", 0), ("fault", cm.ERR_FEATURE), ("cancel", cm.ERR_CANCELLED)]
+    assert [(e.queue, e.seq, e.opcode, e.err, e.detail) for e in engine.error_log] == [
+        (cm.Q_MMA, 1, cm.OP_MMA, cm.ERR_FEATURE, 0)]
+    assert engine.barriers[3].arrivals_left == 1 and engine.barriers[3].phase == 0
+    assert engine.halted == [False, True, False]
 
 
 def test_store_acc_element_aligned_start_is_legal():
