@@ -37,11 +37,7 @@ TOP_TESTS = [
 ]
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-KNOWN_ISSUES = {
-    "halt_clear_then_immediate_command":
-        "an MMA accepted just after HALT_CLEAR leaves the accumulator unwritten; "
-        "it runs when software first polls QSTATUS until the halt bit clears",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.fixture(scope="module")

@@ -486,6 +486,13 @@ module ywm_cmd_queue
   end
 
   // HALT
+  // A write to a drained queue ends the halt in its own cycle, so a command
+  // accepted in the next cycle runs. The registered request covers a write
+  // made while dispatched commands are still out.
+  logic halt_end;
+
+  assign halt_end = halted_q && (clear_req_q || halt_clear_i) && outstanding_q == '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halted_q <= 1'b0;
@@ -494,7 +501,7 @@ module ywm_cmd_queue
       outstanding_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + FreeWidth'(to_engine) - FreeWidth'(done_i.valid);
-      if (clear_req_q && outstanding_q == '0) begin
+      if (halt_end) begin
         halted_q <= 1'b0;
         fault_pending_q <= 1'b0;
         clear_req_q <= 1'b0;
@@ -530,6 +537,8 @@ module ywm_cmd_queue
   `YWM_ASSERT(retire_before_dispatch_pointer, retire |-> ret_ptr_q != disp_ptr_q)
   `YWM_ASSERT(outstanding_matches, 32'(outstanding_q) == 32'($countones(in_engine_q)))
   `YWM_ASSERT(abort_only_when_halted, abort_o |-> halted_q)
+  `YWM_ASSERT(halt_ends_drained, halt_end |-> outstanding_q == '0 && !to_engine && !done_i.valid)
+  `YWM_ASSERT(clear_only_when_halted, clear_req_q |-> halted_q)
   `YWM_ASSERT(no_arrival_when_halted, arrive_o.valid |-> !halted_q)
   `YWM_ASSERT(init_only_at_retire_pointer, init_o.valid |-> ret_ptr_q == disp_ptr_q)
   `YWM_ASSERT_KNOWN(done_known, done_i.valid)

@@ -591,6 +591,42 @@ async def watchdog_fault_and_halt_clear(dut):
     assert int(dut.irq_o.value) == 0
 
 
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def halt_clear_then_immediate_command(dut):
+    """With the queue drained, the halt ends with the HALT_CLEAR write and the next command runs."""
+    env = Env(dut, 17)
+    await env.start(20000)
+    await env.write(WDOG_LIMIT + 4 * Q_MMA, 40)
+    await env.send(mma_cmd(wait=(9, 0)))
+    await env.wait_retired(Q_MMA, 1)
+    assert int(dut.abort_o.value) & 2
+    assert await env.log_entries() == [(Q_MMA, 0, MMA, ERR["WATCHDOG"], 9)]
+
+    # HALT_CLEAR by hand, so that the command is offered in the cycle after the access
+    await FallingEdge(dut.clk_i)
+    dut.apb_paddr.value = HALT_CLEAR
+    dut.apb_pwdata.value = 1 << Q_MMA
+    dut.apb_pwrite.value = 1
+    dut.apb_psel.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.apb_penable.value = 1
+    command_sent = cocotb.start_soon(env.send(mma_cmd(k=16, n_blocks_m1=0)))
+    await FallingEdge(dut.clk_i)
+    abort_after_write = int(dut.abort_o.value) & 2
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    await command_sent
+
+    await env.wait_retired(Q_MMA, 2)
+    assert len(env.requests(Q_MMA)) == 1, "command after HALT_CLEAR was cancelled"
+    assert env.requests(Q_MMA)[0]["k"] == 16
+    assert [r[2] for r in env.engines[Q_MMA].reports] == [ERR["NONE"]]
+    assert await env.read(ERR_STATUS) == 0
+    assert (await env.read(QSTATUS) >> 8) & 1 == 0
+    assert not abort_after_write, "halt still set in the cycle after the HALT_CLEAR access"
+
+
 VALIDATION_CASES = [
     ("opcode", command(9, qsel=Q_STORE)),
     ("opcode_rsvd_queue", command(15, qsel=Q_RSVD)),
