@@ -1523,8 +1523,10 @@ or a watchdog expiry. It stops only its own queue:
 Software ends the halt by writing HALT_CLEAR bit *q*. The halt ends once
 that write has been made and every started command of the queue has
 reported done. A write to the bit of a queue that is not halted has no
-effect. Commands accepted before the halt ends are cancelled, and the first
-command accepted after it runs normally. To know which commands ran,
+effect. The halt ends at the end of the first cycle, no earlier than the
+HALT_CLEAR access, in which every started command of the queue has reported
+done. A command accepted in that cycle is cancelled, and commands accepted
+from the next cycle on run normally. To know which commands ran,
 software stops sending to the queue, waits until it is empty, writes
 HALT_CLEAR and waits for the halted bit of QSTATUS to clear before sending
 again.
