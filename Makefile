@@ -62,8 +62,12 @@ elab:
 synth:
 	$(MAKE) -C syn synth
 
+# Units whose share of the mutation table joins CI. A unit joins once every
+# one of its mutants is killed or proved equivalent.
+MUTANT_UNITS ?= seq acc epi opc
+
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS)
 
 model:
 	@echo "no protocol model is part of this block"

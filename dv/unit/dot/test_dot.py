@@ -24,7 +24,7 @@ TESTS = [
 
 @pytest.fixture(scope="module")
 def runner():
-    return build(NAME, TOP, FILELISTS, extra_sources=[HERE / "ywm_dot_tb.sv"])
+    return build(NAME, TOP, FILELISTS, extra_sources=[HERE / "ywm_dot_tb.sv"], ports_only=True)
 
 
 @pytest.mark.parametrize("testcase", TESTS)

@@ -12,7 +12,7 @@ FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/opc/ywm_opc.f"
 
 @pytest.fixture(scope="module")
 def runner():
-    return build(NAME, TOP, FILELISTS, extra_sources=[HERE / "ywm_dot_tb.sv"])
+    return build(NAME, TOP, FILELISTS, extra_sources=[HERE / "ywm_dot_tb.sv"], ports_only=True)
 
 
 @pytest.mark.parametrize("testcase", ["directed_back_to_back", "directed_with_bubbles"])

@@ -57,7 +57,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and Pyt
 with the packages pinned in `dv/requirements.txt`. CI runs:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | Target | What it runs |
