@@ -30,12 +30,12 @@ lint-%:
 	@echo "lint: $* (slang)"
 	@slang -q -f $(TOP_F) --top ywm_top $(subst -G,-G ,$(PARAMS_$*))
 
-# Test folders run side by side, each folder in one worker, so a simulator
+# Test files run side by side, each file in one worker, so a simulator
 # build is never shared between workers.
 TEST_JOBS ?= 4
 
 test:
-	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadgroup dv
+	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile dv
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
@@ -64,7 +64,7 @@ synth:
 
 # Units whose share of the mutation table joins CI. A unit joins once every
 # one of its mutants is killed or proved equivalent.
-MUTANT_UNITS ?= seq acc epi opc
+MUTANT_UNITS ?= seq acc epi opc cmd
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS)

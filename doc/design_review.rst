@@ -154,11 +154,12 @@ Plan review
      - ``reset_in_mid_traffic`` (command and APB access at the first
        accepting edge), and ``reset_first_access`` in the cmd unit test
 
-Interface review
-----------------
+Second review
+-------------
 
-A second review worked cases through the interface specification. Each case
-is settled in Interface, or in Numerics for S3.
+A second review worked cases through the plan and the requirements, with
+nothing run. Each case that held is settled in Interface, or in Numerics for
+S3, and has a directed test where the part is built.
 
 .. list-table::
    :header-rows: 1

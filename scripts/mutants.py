@@ -23,6 +23,7 @@ HEADER = (
     "# leaves only when its mutant does not build or its line is gone.\n"
 )
 KILLED = "killed"
+EQUIVALENT = "equivalent"
 
 # LINE SELECTION
 SKIP_START = re.compile(
@@ -259,8 +260,16 @@ def run_worker(worker, jobs, timeout):
 
 def run(args):
     rows = read_table(args.table)
-    selected = [r for r in rows if (not args.units or r["unit"] in args.units)
-                and (not args.ids or int(r["id"]) in args.ids)]
+    chosen = [r for r in rows if (not args.units or r["unit"] in args.units)
+              and (not args.ids or int(r["id"]) in args.ids)]
+    # A row proved equivalent names its proof as its test; the proof runs with
+    # the other tests, so it is not applied to a copy here.
+    proved = [r for r in chosen if r["status"] == EQUIVALENT]
+    selected = [r for r in chosen if r["status"] != EQUIVALENT]
+    for row in proved:
+        print(f"mutant {row['id']} ({row['file']}:{row['line']}): equivalent, {row['test']}")
+    if not selected and proved:
+        return 0
     if not selected:
         print("no mutants selected")
         return 1

@@ -5,7 +5,7 @@ import pytest
 from common.ywm_build import build, run
 
 HERE = Path(__file__).resolve().parent
-NAME = "dot"
+NAME = "dot_directed"
 TOP = "ywm_dot_tb"
 FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/opc/ywm_opc.f", "rtl/dot/ywm_dot.f"]
 

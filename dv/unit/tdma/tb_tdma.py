@@ -799,3 +799,51 @@ async def store_acc_bandwidth(dut):
     dut._log.info(f"STORE_ACC of 64 x 256 words in {cycles} cycles")
     # 1,024 beats at one a cycle, the 160-cycle B latency once, and 64 cycles of allowance
     assert cycles <= 1024 + 160 + 64, f"{cycles} cycles"
+
+
+@cocotb.test()
+async def dim3_walk(dut):
+    """LOAD and STORE boxes three deep in dimension 3 with a padded dimension-3 stride."""
+    env = Env(dut, 32)
+    await env.start()
+    env.axi.fill_random(21)
+    env.tmem_write_random(22)
+
+    # Loads
+    source = Tensor(MEM_BASE + 0x2000, 2, [64, 3, 2, 4], [0, 160, 512, 1072])
+    load_cases = [
+        (Box([0, 0, 0, 0], [64, 3, 2, 4]), TmemDesc(0, 8, 0)),
+        (Box([-8, 1, -1, 1], [32, 2, 2, 3]), TmemDesc(400, 5, 3)),
+    ]
+    expected_tmem, sizes = {}, []
+    for slot, (box, tmem) in enumerate(load_cases):
+        env.axi.read_allowed |= read_allowed(source, box)
+        image, nbytes = expect_load(env.axi.mem, MEM_BASE, source, box, tmem)
+        expected_tmem.update(physical(image, tmem.swizzle))
+        sizes.append(nbytes)
+        await env.send("load", load_req(slot, source, box, tmem))
+    await env.wait_done("load", len(load_cases))
+    assert [(d["slot"], d["err"], d["bytes"]) for d in env.load_done] == \
+        [(slot, ERR["NONE"], nbytes) for slot, nbytes in enumerate(sizes)], env.load_done
+    check_tmem(env, expected_tmem)
+
+    # Stores from a region the loads left alone
+    env.tmem_write_random(23)
+    initial = env.axi.mem.copy()
+    target = Tensor(MEM_BASE + 0x8000, 4, [24, 2, 3, 5], [0, 112, 368, 1200])
+    store_cases = [
+        (Box([0, 0, 0, 0], [24, 2, 3, 5]), TmemDesc(1000, 6, 0)),
+        (Box([4, -1, 1, 2], [8, 3, 2, 3]), TmemDesc(1200, 2, 5)),
+    ]
+    expected_mem = {}
+    for slot, (box, tmem) in enumerate(store_cases):
+        image = expect_store(lambda a, m=tmem.swizzle: env.tmem_byte(a, m), target, box, tmem)
+        expected_mem.update(image)
+        env.axi.write_allowed |= set(image)
+        await env.send("store", store_req(slot, target, box, tmem))
+    await env.wait_done("store", len(store_cases))
+    await ClockCycles(dut.clk_i, 20)
+    assert [(d["slot"], d["err"]) for d in env.store_done] == \
+        [(slot, ERR["NONE"]) for slot in range(len(store_cases))], env.store_done
+    check_memory(env, expected_mem, initial)
+    env.check_axi()

@@ -29,6 +29,7 @@ TESTS = [
     "load_bandwidth",
     "store_bandwidth",
     "store_acc_bandwidth",
+    "dim3_walk",
 ]
 
 

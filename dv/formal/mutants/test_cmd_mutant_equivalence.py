@@ -1,0 +1,254 @@
+"""Unbounded equivalence proofs of the command-unit mutants that no simulation can kill."""
+
+import json
+import os
+import re
+import shutil
+import subprocess
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[2]
+BUILD = Path(os.environ.get("YWM_BUILD", REPO / "build"))
+TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
+PACKAGE = "rtl/pkg/ywm_pkg.sv"
+INCLUDE = "rtl/include"
+FILELIST = "rtl/cmd/ywm_cmd.f"
+SUFFIX = "_mutant"
+
+# Each mutant flips the reset value of a register that is loaded before anything reads it.
+# The miter of the register's own module asserts every other register and every output
+# equal in both copies, and the mutated register equal once the guard holds. An output that
+# its consumer reads only under a condition is compared only under that condition.
+#   id: (module, parameters, register, guard, ghost flags, outputs compared when, shared)
+MUTANTS = {
+    # Until stage 2 is first loaded, size12_q is zero and so is the product.
+    22: ("ywm_cmd_decode", "", "size3_stride_q", "loaded2_q", {"loaded2_q": "stage2_en_i"},
+         {}, None),
+    # The queue reads the head outputs only while its dispatch stage holds a command,
+    # which it does only after head_en_i has loaded them.
+    23: ("ywm_cmd_decode", "", "acc_format_o", "loaded_head_q", {"loaded_head_q": "head_en_i"},
+         {"acc_format_o": "loaded_head_q"}, None),
+    25: ("ywm_cmd_decode", "", "acc_feature_o", "loaded_head_q", {"loaded_head_q": "head_en_i"},
+         {"acc_feature_o": "loaded_head_q"}, None),
+    # ywm_cmd passes a queue's INIT on only while its valid bit is set.
+    27: ("ywm_cmd_queue", "#(.Queue(ywm_pkg::Q_LOAD))", "d_cmd_q", "gold.d_valid_q", {},
+         {"init_o": "gold.init_o.valid"}, ("ywm_cmd_decode", "u_decode")),
+}
+
+# Flops start at zero, which loses nothing: reset is asserted in the first cycle, and after
+# async2sync the reset values are seen in that cycle whatever the flops hold. Register
+# correspondence (scorr) merges the unchanged logic of the two copies before PDR.
+SBY = """[options]
+mode prove
+{depth}
+timeout 600
+
+[engines]
+{engine}
+
+[script]
+read_slang -DYWM_NO_ASSERT -I {include} {sources} --top ywm_cmd_miter
+prep -top ywm_cmd_miter
+async2sync
+zinit -all
+dffunmap
+"""
+
+# Where the mutated register feeds half the queue, scorr keeps too little and PDR does not
+# finish. There the mutated copy reads the outputs of the original copy's decode stage
+# instead of its own, and k-induction proves the two decode stages' inputs equal in every
+# cycle. Both decode stages are the same unchanged module reset together, so by induction
+# over the cycles their outputs are equal too and the substitution changes nothing. It also
+# keeps the multipliers out of the comparison, which the SMT solvers do not finish.
+SHARED_ENGINE = "smtbmc bitwuzla"
+
+
+def table_row(mutant_id):
+    for text in TABLE.read_text().splitlines():
+        fields = text.split("\t")
+        if text.startswith("#") or fields[0] != str(mutant_id):
+            continue
+        assert len(fields) == len(COLUMNS), f"malformed row: {text}"
+        return dict(zip(COLUMNS, fields))
+    raise AssertionError(f"mutant {mutant_id} is not in {TABLE.name}")
+
+
+def apply_row(text, row):
+    """Apply the row's fault, finding its line by text if the line has moved."""
+    lines = text.splitlines()
+    number = int(row["line"]) - 1
+    if not (0 <= number < len(lines) and lines[number].strip() == row["old"]):
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        assert len(matches) == 1, f"line of mutant {row['id']} not found: {row['old']}"
+        number = matches[0]
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    return "\n".join(lines) + "\n"
+
+
+def yosys(script, workdir):
+    result = subprocess.run(["yosys", "-q", "-p", script], cwd=workdir, capture_output=True,
+                            text=True, timeout=600, env={**os.environ, "TMPDIR": "/tmp"},
+                            check=False)
+    assert result.returncode == 0, (result.stdout + result.stderr)[-4000:]
+
+
+def design_facts(workdir, gold, top):
+    """Return the ports of the module and the hierarchical names of its registers."""
+    sources = " ".join([PACKAGE] + gold)
+    yosys(f"read_slang -DYWM_NO_ASSERT -I {INCLUDE} {sources} --top {top}; proc; "
+          f"write_json {workdir / 'design.json'}", REPO)
+    module = json.loads((workdir / "design.json").read_text())["modules"][top]
+    ports = [(name, port["direction"], len(port["bits"]))
+             for name, port in module["ports"].items()]
+
+    state_bits = set()
+    for cell in module["cells"].values():
+        if "dff" in cell["type"] or "dlatch" in cell["type"]:
+            state_bits.update(b for b in cell["connections"]["Q"] if isinstance(b, int))
+    registers = {}
+    for name, net in module["netnames"].items():
+        bits = net["bits"]
+        if net.get("hide_name") or not bits or not all(b in state_bits for b in bits):
+            continue
+        path = net.get("attributes", {}).get("hdlname", name).replace(" ", ".")
+        registers[path] = set(bits)
+    return ports, registers
+
+
+def miter(ports, registers, mutant, enums, shared_inputs):
+    """Two copies of the module on shared inputs, with every output and register compared."""
+    top, parameters, register, guard, flags, read_when, shared = mutant
+    lines = ["// Original and mutated module driven by the same inputs.",
+             "module ywm_cmd_miter (", "    input logic clk_i,", "    input logic rst_ni,"]
+    inputs = [(n, w) for n, d, w in ports if d == "input" and n not in ("clk_i", "rst_ni")]
+    outputs = [(n, w) for n, d, w in ports if d == "output"]
+    lines += [f"    input logic [{w - 1}:0] {n}," for n, w in inputs]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += [");", ""]
+    for copy in ("gold", "gate"):
+        lines += [f"  logic [{w - 1}:0] {copy}_{n};" for n, w in outputs]
+    lines.append("")
+
+    # CHECKED DESIGNS
+    for module, copy in ((top, "gold"), (top + SUFFIX, "gate")):
+        connections = [f"      .{n}({n})" if n not in enums else
+                       f"      .{n}(ywm_pkg::{enums[n]}'({n}))" for n, d, _ in ports if d == "input"]
+        connections += [f"      .{n}({copy}_{n})" for n, _ in outputs]
+        lines += [f"  {module} {parameters} {copy} (", ",\n".join(connections), "  );", ""]
+
+    # LOADED SINCE RESET
+    for flag, enable in flags.items():
+        lines += [f"  logic {flag};", "",
+                  "  always_ff @(posedge clk_i or negedge rst_ni) begin",
+                  f"    if (!rst_ni) {flag} <= 1'b0;", f"    else if ({enable}) {flag} <= 1'b1;",
+                  "  end", ""]
+
+    # RESET IN THE FIRST CYCLE
+    lines += ["  logic started_q = 1'b0;", "",
+              "  always_ff @(posedge clk_i) started_q <= 1'b1;", "",
+              "  always_comb begin", "    assume (started_q || !rst_ni);", ""]
+
+    for n, _ in outputs:
+        condition = f"!({read_when[n]}) || " if n in read_when else ""
+        lines.append(f"    assert ({condition}gold_{n} == gate_{n});")
+    for path in sorted(registers):
+        if shared and path.startswith(shared[1] + "."):
+            continue
+        if not registers[path] & registers[register]:
+            lines.append(f"    assert (gold.{path} == gate.{path});")
+    for name in shared_inputs:
+        lines.append(f"    assert (gold.{shared[1]}.{name} == gate.{shared[1]}.{name});")
+    lines.append(f"    assert (!({guard}) || gold.{register} == gate.{register});")
+    lines += ["  end", "", "endmodule", ""]
+    return "\n".join(lines)
+
+
+def prove(row, mutant, name):
+    """Build the miter of the row's mutant and return the sby log and return code."""
+    sby = shutil.which("sby")
+    assert sby and shutil.which("yosys"), "sby or yosys is not installed"
+    workdir = BUILD / name
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    workdir.mkdir(parents=True)
+
+    # Gold and mutated sources, the mutated modules renamed
+    gold = [line.strip() for line in (REPO / FILELIST).read_text().splitlines() if line.strip()]
+    assert row["file"] in gold, f"{row['file']} is not in {FILELIST}"
+    names = []
+    for source in gold:
+        names += re.findall(r"^module\s+(\w+)", (REPO / source).read_text(), re.MULTILINE)
+    rename = re.compile(r"\b(" + "|".join(map(re.escape, names)) + r")\b")
+    gate = []
+    for source in gold:
+        original = (REPO / source).read_text()
+        text = apply_row(original, row) if source == row["file"] else original
+        if source == row["file"]:
+            assert text.split() != original.split(), f"mutant {row['id']} changes nothing"
+        target = workdir / (Path(source).stem + SUFFIX + ".sv")
+        target.write_text(rename.sub(lambda match: match.group(1) + SUFFIX, text))
+        gate.append(target)
+
+    shared, shared_inputs = mutant[6], []
+    if shared:
+        module, instance = shared
+        assert f"module {module}" not in (REPO / row["file"]).read_text(), "shared module mutated"
+        target = workdir / (Path(row["file"]).stem + SUFFIX + ".sv")
+        text = target.read_text()
+        start = text.index(f") {instance} (")
+        end = text.index(");", start)
+        block = text[start:end]
+        shared_inputs = [n for n in re.findall(r"\.(\w+_i)\s*\(", block)
+                         if n not in ("clk_i", "rst_ni")]
+        outputs = re.findall(r"\.(\w+_o)\s*\((\w+)\)", block)
+        block = re.sub(r"\.(\w+_o)(\s*)\((\w+)\)", r".\1\2()", block)
+        assigns = "".join(f"  assign {wire} = ywm_cmd_miter.gold.{instance}.{port};\n"
+                          for port, wire in outputs)
+        footer = text.rindex("endmodule")
+        text = text[:start] + block + text[end:footer] + assigns + "\n" + text[footer:]
+        target.write_text(text)
+
+    ports, registers = design_facts(workdir, gold, mutant[0])
+    # Enumerated inputs need a cast from the miter's plain vectors.
+    header = next((REPO / s).read_text() for s in gold if f"module {mutant[0]}\n" in
+                  (REPO / s).read_text())
+    enums = {name: kind for kind, name in re.findall(r"input\s+(\w+_e)\s+(\w+)\s*,", header)}
+    (workdir / "ywm_cmd_miter.sv").write_text(miter(ports, registers, mutant, enums,
+                                                    shared_inputs))
+
+    sources = [REPO / PACKAGE] + [REPO / s for s in gold] + gate + [workdir / "ywm_cmd_miter.sv"]
+    script = SBY.format(include=REPO / INCLUDE, sources=" ".join(str(s) for s in sources),
+                        depth="depth 1" if shared else "",
+                        engine=SHARED_ENGINE if shared else "abc scorr; pdr")
+    (workdir / "miter.sby").write_text(script)
+    result = subprocess.run([sby, "-f", "miter.sby", "-d", "run"], cwd=workdir,
+                            capture_output=True, text=True, timeout=3000,
+                            env={**os.environ, "TMPDIR": "/tmp"}, check=False)
+    log = result.stdout + result.stderr
+    (workdir / "sby.log").write_text(log)
+    return log, result.returncode
+
+
+@pytest.mark.parametrize("mutant_id", sorted(MUTANTS))
+def test_cmd_mutant_equivalence(mutant_id):
+    row = table_row(mutant_id)
+    assert row["unit"] == "cmd", f"mutant {mutant_id} is not in the command unit"
+    log, returncode = prove(row, MUTANTS[mutant_id], f"formal_cmd_mutant_{mutant_id}")
+    assert returncode == 0, log[-4000:]
+    assert "DONE (PASS, rc=0)" in log, log[-4000:]
+    assert ("engine_0 (abc pdr) returned PASS" in log or
+            "successful proof by k-induction" in log), log[-4000:]
+
+
+def test_cmd_miter_finds_head_reset_value():
+    """Compared in every cycle, the head output of mutant 23 differs, so the miter fails."""
+    row = table_row(23)
+    mutant = MUTANTS[23][:5] + ({}, None)
+    log, returncode = prove(row, mutant, "formal_cmd_mutant_23_every_cycle")
+    assert returncode != 0, log[-4000:]
+    assert "DONE (FAIL" in log, log[-4000:]

@@ -90,14 +90,20 @@ make lint test elab mutants
   The dot unit tests for TF32, FP8, INT8 and FP4 are kept and marked as expected failures.
 - The FP8 GEMM utilization target (80%) cannot be measured until FP8 is built.
 - The full 8 x 8 dot array has not been timed. One unit is about 48,500 cells, so the array is
-  about 3.1 million cells, and `make synth` of it did not complete. Only one unit and a 2 x 2 array
-  were timed.
+  about 3.1 million cells. A hierarchical `make synth` run of it was stopped after about 55 minutes,
+  still in technology mapping of the first units. Only one unit and a 2 x 2 array were timed, and
+  no stage of either misses 3,125 ps.
 - `make pnr` is not set up. The 2 x 2 array (about 182,000 cells) is beyond what the layout flow
   can route on the available machines.
 - The tile-memory operand port has no stall bound when lanes of different DMA and epilogue ports
   keep meeting on one bank. The directed case is kept in the tmem unit test as an expected
   failure.
 - The coverage target (90% of lines and branches, cover points) is not built.
+- Mutation testing: of the 30 drawn faults, 20 are killed by tests and 7 are proved equivalent
+  (`dv/formal/mutants`). Three tdma faults (ids 16, 18 and 20, reset values of registers that are
+  written before they are read) survive and are not yet proved equivalent, so the tdma share of
+  the table is not yet part of `make mutants` in CI. The other units' shares are.
+- The barrier proof covers phase and counts. The burst-accounting proof of tdma is not written.
 - pyuvm is pinned but the testbenches do not use it yet.
 - Byte counts for barriers are 32 bits, so a LOAD box of 4 GiB or more gives a wrong arrival byte
   count.
