@@ -80,7 +80,7 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
             # Small generated functions keep each compiler run within a few GB.
             "--output-split", "20000",
             "--output-split-cfuncs", "2000",
-            "-j", str(min(os.cpu_count() or 2, 4)),
+            "-j", os.environ.get("YWM_BUILD_JOBS", str(min(os.cpu_count() or 2, 4))),
             *extra_args,
         ],
         always=False,
