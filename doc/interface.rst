@@ -744,7 +744,10 @@ MMA payload.
    * - 251:231
      - ``amax_start[3]``
      - Dimension 3, signed
-   * - 255:252
+   * - 252
+     - ``acc_int``
+     - The region holds INT32 words (from INT8 MMAs)
+   * - 255:253
      - reserved
      -
 

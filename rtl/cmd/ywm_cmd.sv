@@ -257,6 +257,7 @@ module ywm_cmd
       store_req_o.epi.scale_base = store_acc.scale_base;
       store_req_o.epi.bias_base = store_acc.bias_base;
       store_req_o.epi.amax_en = store_acc.amax_en;
+      store_req_o.epi.acc_int = store_acc.acc_int;
       store_req_o.amax_tensor = req_amax[Q_STORE];
       store_req_o.amax_start = store_acc.amax_start;
     end else begin

@@ -196,7 +196,8 @@ package ywm_pkg;
   } mma_payload_t;
 
   typedef struct packed {
-    logic [3:0] rsvd;
+    logic [2:0] rsvd;
+    logic acc_int;  // tile holds INT32 words
     logic [NumDims-1:0][CoordWidth-1:0] amax_start;
     logic [TensorIdxWidth-1:0] amax_tensor;
     logic amax_en;
@@ -257,6 +258,7 @@ package ywm_pkg;
     logic [ChunkAddrWidth-1:0] scale_base;
     logic [ChunkAddrWidth-1:0] bias_base;
     logic amax_en;
+    logic acc_int;
   } epi_params_t;
 
   typedef struct packed {
