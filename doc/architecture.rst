@@ -284,9 +284,10 @@ the swizzle and tmem sees bank-resolved requests. Read data returns
 Arbitration is per bank. The operand port asks for up to 64 banks at once
 and is granted all of them or none. The three 4-lane ports (DMA write, DMA
 read, epilogue read) are granted lane by lane. The operand port goes first
-unless a 4-lane request has aged 4 cycles, and among the 4-lane ports aged
-lanes go first, then DMA write, DMA read and epilogue read. Interface gives
-the stall bound.
+unless a lane on one of its banks has waited 4 cycles, and an operand
+request denied once goes ahead of every lane in the next cycle. Among the
+lanes, the one that has waited longest goes first, with ties in the order
+DMA write, DMA read, epilogue read. Interface gives the stall bounds.
 
 Accumulator memory
 ~~~~~~~~~~~~~~~~~~

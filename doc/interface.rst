@@ -1894,42 +1894,50 @@ request until it is granted. Arbitration changes timing only, never data.
 
 Each bank grants in this order of priority:
 
+#. The operand port, if its request was denied in the cycle before.
 #. DMA and epilogue lanes that have waited 4 cycles or more (aged lanes).
 #. The operand port.
 #. The other DMA and epilogue lanes.
 
-Within each group of lanes the order is DMA write lanes 0 to 3, then DMA
-read lanes 0 to 3, then epilogue read lanes 0 to 3. An aged lane on any
+Lanes are ordered by how long their request has waited, the longest first.
+Lanes that have waited equally long go in the fixed order DMA write lanes 0
+to 3, DMA read lanes 0 to 3, epilogue read lanes 0 to 3. A lane that
+arrives later therefore never overtakes a waiting one. An aged lane on any
 bank of an operand request denies the whole operand request in that cycle,
-and the other banks of the request are then free for lanes.
+and the other banks of the request are then free for lanes. The operand
+port is thus denied at most one cycle in a row, and an MMA whose operand
+banks meet no lane issues one step per cycle.
 
 The stall bounds below count from the first cycle a request is presented
-to the cycle it is granted, both included. They hold only under the stated
-condition on the requests of each cycle. They were measured by the tile
-memory unit test (``dv/unit/tmem``, run by ``make test``).
+to the cycle it is granted, both included. The operand bound and the
+general lane bound hold for any traffic. The tighter lane bounds hold while
+the stated condition is met in every cycle of the wait. Each bound is
+checked by a concurrent assertion of ``ywm_tmem`` in every test. The tile
+memory unit test (``dv/unit/tmem``, run by ``make test``) reaches the DMA
+write and epilogue read bounds exactly.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 60
+   :widths: 22 12 66
 
    * - Requester
      - Bound (cycles)
      - Condition
-   * - DMA write lane
-     - 5
-     - In every cycle, the DMA write lanes name distinct banks
-   * - DMA read lane
-     - 6
-     - In every cycle, the lanes of each 4-lane port name distinct banks
-   * - Epilogue read lane
-     - 7
-     - In every cycle, the lanes of each 4-lane port name distinct banks
    * - Operand request
-     - 2, and denied at most once in any 5 cycles
-     - In no cycle do two lanes, of one port or of different ports, name
-       one bank
+     - 2
+     - None
+   * - Any lane
+     - 27
+     - None
+   * - DMA write lane
+     - 8
+     - The lanes of each 4-lane port name distinct banks
+   * - DMA read lane
+     - 8
+     - The lanes of each 4-lane port name distinct banks
+   * - Epilogue read lane
+     - 9
+     - The lanes of each 4-lane port name distinct banks
 
-Outside these conditions there is no bound. Lanes of different ports that
-keep meeting on one bank can deny the operand port indefinitely. This is a
-known issue. Its directed case is in the tile memory unit test and is
-marked there as an expected failure.
+While no two lanes, of one port or of different ports, name one bank, the
+operand port is also denied at most once in any 5 consecutive cycles.

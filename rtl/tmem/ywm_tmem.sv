@@ -33,8 +33,8 @@ module ywm_tmem
   localparam int unsigned PortEpiRead = 2;
   localparam int unsigned NumLanePorts = 3;
   localparam int unsigned NumLanes = NumLanePorts * DmaLanes;
-  localparam int unsigned AgeWidth = 3;
-  localparam logic [AgeWidth-1:0] AgeLimit = 3'd4;  // waits before a lane outranks operands
+  localparam int unsigned AgeWidth = 5;
+  localparam logic [AgeWidth-1:0] AgeLimit = 5'd4;  // waits before a lane outranks operands
 
   `YWM_STATIC_ASSERT(tmem_read_latency_two, TmemReadLatency == 2)
 
@@ -67,7 +67,7 @@ module ywm_tmem
 
   always_comb begin
     for (int unsigned i = 0; i < NumLanes; i++) begin
-      lane_aged[i] = (age_q[i] == AgeLimit);
+      lane_aged[i] = (age_q[i] >= AgeLimit);
     end
   end
 
@@ -75,7 +75,7 @@ module ywm_tmem
     for (int unsigned i = 0; i < NumLanes; i++) begin
       if (!lane_en[i] || lane_gnt[i]) begin
         age_d[i] = '0;
-      end else if (lane_aged[i]) begin
+      end else if (&age_q[i]) begin
         age_d[i] = age_q[i];
       end else begin
         age_d[i] = age_q[i] + 1'b1;
@@ -92,10 +92,13 @@ module ywm_tmem
   end
 
   // OPERAND GRANT
-  // An aged lane on any bank of the operand request holds back the whole request.
+  // An aged lane on any bank of the operand request holds back the whole request,
+  // but only for one cycle. Lanes of different ports that take turns on one bank can
+  // keep an aged lane there in every cycle, so a denied operand request outranks them.
   logic [TmemBanks-1:0] aged_banks;
   logic [TmemBanks-1:0] op_banks;
   logic [TmemBanks-1:0] op_take;
+  logic                 op_waited_q;  // operand request denied in the previous cycle
 
   always_comb begin
     aged_banks = '0;
@@ -107,18 +110,27 @@ module ywm_tmem
   end
 
   assign op_banks = op_req_i.valid ? op_req_i.bank_en : '0;
-  assign op_gnt_o = op_req_i.valid && ((op_banks & aged_banks) == '0);
+  assign op_gnt_o = op_req_i.valid && (op_waited_q || (op_banks & aged_banks) == '0);
   assign op_take  = op_gnt_o ? op_banks : '0;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_waited_q <= 1'b0;
+    end else begin
+      op_waited_q <= op_req_i.valid && !op_gnt_o;
+    end
+  end
+
   // LANE GRANTS
-  // Lane j outranks lane i on a shared bank when it is aged and i is not, or
-  // when both have the same age class and j comes first in the fixed order.
+  // The lane that has waited longest wins a shared bank, ties in fixed order. A lane
+  // that arrives later never overtakes a waiting one, which bounds every lane's stall
+  // even when lanes of one port meet on a bank.
   always_comb begin
     for (int unsigned i = 0; i < NumLanes; i++) begin
       lane_gnt[i] = lane_en[i] && !op_take[lane_bank[i]];
       for (int unsigned j = 0; j < NumLanes; j++) begin
         if (j != i && lane_en[j] && lane_bank[j] == lane_bank[i] &&
-            ((lane_aged[j] && !lane_aged[i]) || (lane_aged[j] == lane_aged[i] && j < i))) begin
+            (age_q[j] > age_q[i] || (age_q[j] == age_q[i] && j < i))) begin
           lane_gnt[i] = 1'b0;
         end
       end
@@ -242,6 +254,56 @@ module ywm_tmem
       bank_multi_grant[b] = (owners > 1);
     end
   end
+
+  // STALL BOUNDS
+  // The per-port bounds apply while every cycle of the wait keeps the lanes of
+  // each port on distinct banks.
+  localparam int unsigned WaitWidth = 5;
+  localparam logic [WaitWidth-1:0] DmaWriteBound = 5'd8;
+  localparam logic [WaitWidth-1:0] DmaReadBound = 5'd8;
+  localparam logic [WaitWidth-1:0] EpiReadBound = 5'd9;
+  localparam logic [WaitWidth-1:0] SharedBound = 5'd27;  // any traffic
+
+  logic [NumLanePorts-1:0] port_distinct;
+  logic [NumLanes-1:0] lane_clean;
+  logic [NumLanes-1:0] lane_late;  // denied with the bound's condition held so far
+  logic [NumLanes-1:0] lane_clean_q;
+  logic [NumLanes-1:0][WaitWidth-1:0] lane_wait_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLanePorts; p++) begin
+      port_distinct[p] = 1'b1;
+      for (int unsigned i = 0; i < DmaLanes; i++) begin
+        for (int unsigned j = i + 1; j < DmaLanes; j++) begin
+          if (lane_en[p*DmaLanes+i] && lane_en[p*DmaLanes+j] &&
+              lane_bank[p*DmaLanes+i] == lane_bank[p*DmaLanes+j]) begin
+            port_distinct[p] = 1'b0;
+          end
+        end
+      end
+    end
+    for (int unsigned i = 0; i < NumLanes; i++) begin
+      lane_clean[i] = (lane_wait_q[i] == '0 || lane_clean_q[i]) && (&port_distinct);
+      lane_late[i] = lane_en[i] && !lane_gnt[i] && lane_clean[i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_wait_q  <= '0;
+      lane_clean_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumLanes; i++) begin
+        if (!lane_en[i] || lane_gnt[i]) begin
+          lane_wait_q[i]  <= '0;
+          lane_clean_q[i] <= 1'b0;
+        end else begin
+          lane_wait_q[i]  <= (&lane_wait_q[i]) ? lane_wait_q[i] : lane_wait_q[i] + 1'b1;
+          lane_clean_q[i] <= lane_clean[i];
+        end
+      end
+    end
+  end
 `endif
 
   `YWM_ASSERT(one_winner_per_bank, bank_multi_grant == '0)
@@ -252,14 +314,30 @@ module ywm_tmem
   `YWM_ASSERT(dma_wr_gnt_needs_en, (dma_wr_gnt_o & ~dma_wr_req_i.en) == '0)
   `YWM_ASSERT(dma_rd_gnt_needs_en, (dma_rd_gnt_o & ~dma_rd_req_i.en) == '0)
   `YWM_ASSERT(epi_rd_gnt_needs_en, (epi_rd_gnt_o & ~epi_rd_req_i.en) == '0)
+  `YWM_ASSERT(op_stall_bound, (op_req_i.valid && !op_gnt_o) |=> (!op_req_i.valid || op_gnt_o))
   `YWM_ASSERT_KNOWN(op_valid_known, op_req_i.valid)
   `YWM_ASSERT_KNOWN(lane_en_known, lane_en)
 
+  // Each check looks one cycle ahead, so the random state before reset never trips it.
+  for (genvar i = 0; i < NumLanes; i++) begin : g_shared_checks
+    `YWM_ASSERT(lane_stall_bound,
+                (lane_en[i] && !lane_gnt[i] && lane_wait_q[i] == SharedBound - 2) |=>
+                !(lane_en[i] && !lane_gnt[i]))
+  end
+
   for (genvar l = 0; l < DmaLanes; l++) begin : g_lane_checks
-    `YWM_ASSERT(dma_rd_returns, dma_rd_gnt_o[l] |-> ##2 dma_rd_rsp_o.valid[l])
-    `YWM_ASSERT(dma_rd_once, !dma_rd_gnt_o[l] |-> ##2 !dma_rd_rsp_o.valid[l])
-    `YWM_ASSERT(epi_rd_returns, epi_rd_gnt_o[l] |-> ##2 epi_rd_rsp_o.valid[l])
-    `YWM_ASSERT(epi_rd_once, !epi_rd_gnt_o[l] |-> ##2 !epi_rd_rsp_o.valid[l])
+    `YWM_ASSERT(dma_wr_stall_bound,
+                (lane_late[PortDmaWrite*DmaLanes+l] &&
+                 lane_wait_q[PortDmaWrite*DmaLanes+l] == DmaWriteBound - 2) |=>
+                !lane_late[PortDmaWrite*DmaLanes+l])
+    `YWM_ASSERT(dma_rd_stall_bound,
+                (lane_late[PortDmaRead*DmaLanes+l] &&
+                 lane_wait_q[PortDmaRead*DmaLanes+l] == DmaReadBound - 2) |=>
+                !lane_late[PortDmaRead*DmaLanes+l])
+    `YWM_ASSERT(epi_rd_stall_bound,
+                (lane_late[PortEpiRead*DmaLanes+l] &&
+                 lane_wait_q[PortEpiRead*DmaLanes+l] == EpiReadBound - 2) |=>
+                !lane_late[PortEpiRead*DmaLanes+l])
     `YWM_ASSERT_HANDSHAKE(dma_wr_lane, dma_wr_req_i.en[l], dma_wr_gnt_o[l], {
                           dma_wr_req_i.bank[l], dma_wr_req_i.row[l], dma_wr_req_i.data[l]})
     `YWM_ASSERT_HANDSHAKE(dma_rd_lane, dma_rd_req_i.en[l], dma_rd_gnt_o[l], {

@@ -14,10 +14,14 @@ BANK_BITS = 6
 ROW_BITS = 8
 
 # Stall bounds in cycles from the first request cycle to the grant cycle, both
-# counted. The lane bounds hold while the lanes of each port name distinct
-# banks, the operand bound while no two lanes of any port share a bank.
-LANE_BOUND = {"dma_wr": 5, "dma_rd": 6, "epi_rd": 7}
+# counted. LANE_BOUND holds while the lanes of each port name distinct banks,
+# SHARED_BOUND and OP_BOUND under any traffic.
+LANE_BOUND = {"dma_wr": 8, "dma_rd": 8, "epi_rd": 9}
+SHARED_BOUND = 27
 OP_BOUND = 2
+# While no two lanes of any ports share a bank, the operand port is denied at
+# most once in any window of this many cycles.
+OP_DENIAL_SPACING = 5
 
 # PACKING
 
@@ -123,6 +127,7 @@ class TmemBench:
         self.worst_op = 0
         self.worst_lane = {p: 0 for p in PORTS}
         self.checked_reads = 0
+        self.last_op_denial = -OP_DENIAL_SPACING
 
     async def start(self):
         self.dut.rst_ni.value = 0
@@ -157,7 +162,7 @@ class TmemBench:
             gnt[port] = [bool((value >> lane) & 1) for lane in range(LANES)]
         return op_gnt, gnt
 
-    async def step(self, op, lanes, check_bounds, check_op_bound=False):
+    async def step(self, op, lanes, check_bounds, check_spacing=False):
         """Drive one cycle, compare grants and responses with the model."""
         dut = self.dut
         self.cycle += 1
@@ -172,7 +177,13 @@ class TmemBench:
 
         _, _, due = self.model.step(op, lanes)
         self.check_responses(due)
-        self.track_waits(op, lanes, op_gnt, gnt, check_bounds, check_op_bound)
+        self.track_waits(op, lanes, op_gnt, gnt, check_bounds)
+        if check_spacing and op is not None and not op_gnt:
+            assert self.cycle - self.last_op_denial >= OP_DENIAL_SPACING, (
+                f"cycle {self.cycle}: operand port denied again {self.cycle - self.last_op_denial} "
+                "cycles after its last denial")
+        if op is not None and not op_gnt:
+            self.last_op_denial = self.cycle
         await RisingEdge(dut.clk_i)
         return op_gnt, gnt
 
@@ -206,13 +217,13 @@ class TmemBench:
                         f"cycle {self.cycle}: {port} lane {lane} data {got:#x}, expected {expected:#x}")
                     self.checked_reads += 1
 
-    def track_waits(self, op, lanes, op_gnt, gnt, check_bounds, check_op_bound):
+    def track_waits(self, op, lanes, op_gnt, gnt, check_bounds):
         if op is not None:
             self.op_wait += 1
             if op_gnt:
                 self.worst_op = max(self.worst_op, self.op_wait)
                 self.op_wait = 0
-            elif check_op_bound:
+            else:
                 assert self.op_wait < OP_BOUND, f"cycle {self.cycle}: operand port waited past its bound"
 
         for port in PORTS:
@@ -228,12 +239,12 @@ class TmemBench:
                     assert waited < LANE_BOUND[port], (
                         f"cycle {self.cycle}: {port} lane {lane} waited past its bound")
                 else:
-                    assert waited < 256, f"cycle {self.cycle}: {port} lane {lane} starved"
+                    assert waited < SHARED_BOUND, (
+                        f"cycle {self.cycle}: {port} lane {lane} waited past the shared bound")
 
     async def run_traffic(self, traffic, cycles):
         """Run traffic for a number of cycles, then let every held request finish."""
         check_bounds = traffic.sharing != "any"
-        check_op_bound = traffic.sharing == "none"
         load, op_load = traffic.load, traffic.op_load
         op_gnt, gnt = False, {p: [False] * LANES for p in PORTS}
         for cycle in range(cycles + 64):
@@ -242,7 +253,8 @@ class TmemBench:
             traffic.next(op_gnt, gnt)
             if cycle >= cycles and not traffic.busy():
                 break
-            op_gnt, gnt = await self.step(traffic.op, traffic.lanes, check_bounds, check_op_bound)
+            op_gnt, gnt = await self.step(traffic.op, traffic.lanes, check_bounds,
+                                          traffic.sharing == "none")
         assert not traffic.busy(), "requests still held after the traffic stopped"
         traffic.load, traffic.op_load = load, op_load
 
@@ -306,11 +318,11 @@ async def random_bounded(dut):
 async def random_shared_lanes(dut):
     """Random traffic with lanes of one port on one bank, checked against the model."""
     rng = random.Random(23)
-    bench = TmemBench(dut, max_cycles=8000)
+    bench = TmemBench(dut, max_cycles=10000)
     await bench.start()
     await fill(bench, rng, range(4), range(2))
     traffic = Traffic(rng)
-    for banks, load in ((range(2), 0.7), (range(4), 1.0), (range(BANKS), 1.0)):
+    for banks, load in ((range(1), 0.9), (range(2), 0.7), (range(4), 1.0), (range(BANKS), 1.0)):
         traffic.configure(banks, range(2), load, 0.7, 64, "any")
         await bench.run_traffic(traffic, 2000)
     await bench.drain()
@@ -327,11 +339,11 @@ async def full_sweep(dut):
     await fill(bench, rng, range(BANKS), range(ROWS))
     idle = {p: [None] * LANES for p in PORTS}
     for row in range(ROWS):
-        await bench.step({b: row for b in range(BANKS)}, idle, True, True)
+        await bench.step({b: row for b in range(BANKS)}, idle, True)
     for row in range(0, ROWS, 2):
         rd = [((4 * row + lane) % BANKS, row) for lane in range(LANES)]
         epi = [((4 * row + 32 + lane) % BANKS, row + 1) for lane in range(LANES)]
-        await bench.step(None, dict(idle, dma_rd=rd, epi_rd=epi), True, True)
+        await bench.step(None, dict(idle, dma_rd=rd, epi_rd=epi), True)
     await bench.drain()
     bench.report()
     assert bench.checked_reads == BANKS * ROWS + ROWS * 4
@@ -355,17 +367,17 @@ async def reset_mid_traffic(dut):
         rd = [(lane, 1) for lane in range(LANES)]
         epi = [(4 + lane, 0) for lane in range(LANES)]
         if round_index % 2 == 0:
-            _, gnt = await bench.step(None, dict(idle, dma_rd=rd, epi_rd=epi), True, True)
+            _, gnt = await bench.step(None, dict(idle, dma_rd=rd, epi_rd=epi), True)
             assert all(gnt["dma_rd"]) and all(gnt["epi_rd"]), "first request after reset not granted"
         else:
             # Lanes wait behind the operand port from the first cycle, so their age starts there.
             lanes = dict(idle, dma_rd=rd, epi_rd=epi)
             for cycle in range(8):
-                _, gnt = await bench.step({b: cycle % 2 for b in range(8)}, lanes, True, True)
+                _, gnt = await bench.step({b: cycle % 2 for b in range(8)}, lanes, True)
                 lanes = {p: [None if gnt[p][l] else lanes[p][l] for l in range(LANES)]
                          for p in PORTS}
             assert bench.worst_lane["epi_rd"] >= 5
-        await bench.step({b: 0 for b in range(8, 16)}, idle, True, True)
+        await bench.step({b: 0 for b in range(8, 16)}, idle, True)
         await bench.drain()
     bench.report()
 
@@ -381,7 +393,7 @@ async def operand_starvation(dut):
     lanes = {p: [None] * LANES for p in PORTS}
     first_request = dict(zip(PORTS, ([7, 4, 8, 3], [3, 11, 7, 8], [8, 7, 6, 10])))
     gnt = {p: [False] * LANES for p in PORTS}
-    worst = 0
+    op_grants = 0
     for cycle in range(300):
         for port in PORTS:
             for lane in range(LANES):
@@ -390,7 +402,25 @@ async def operand_starvation(dut):
                 if lanes[port][lane] is None and cycle >= first_request[port][lane]:
                     data = rng.getrandbits(CHUNK_BITS)
                     lanes[port][lane] = (lane, 0, data) if port == "dma_wr" else (lane, 0)
-        _, gnt = await bench.step(op, lanes, True)
-        worst = max(worst, bench.op_wait)
+        op_gnt, gnt = await bench.step(op, lanes, True)
+        op_grants += op_gnt
     bench.report()
-    assert worst <= 16, f"operand port waited {worst} cycles"
+    assert bench.worst_op == OP_BOUND, f"operand port waited {bench.worst_op} cycles"
+    assert op_grants >= 150, f"operand port granted in only {op_grants} of 300 cycles"
+    assert all(bench.worst_lane[p] > 4 for p in PORTS), "lanes never aged"
+
+
+@cocotb.test()
+async def stall_bounds_reached(dut):
+    """Saturated traffic on two and three banks whose worst lane waits equal the stated bounds."""
+    bench = TmemBench(dut, max_cycles=4000)
+    await bench.start()
+    for seed, banks, port in ((1, 2, "dma_wr"), (9, 3, "epi_rd")):
+        traffic = Traffic(random.Random(seed))
+        traffic.configure(range(banks), range(2), 1.0, 1.0, 64, "ports")
+        bench.worst_lane = {p: 0 for p in PORTS}
+        await bench.run_traffic(traffic, 1500)
+        assert bench.worst_lane[port] == LANE_BOUND[port], (
+            f"{port} worst wait {bench.worst_lane[port]}, bound {LANE_BOUND[port]}")
+    await bench.drain()
+    bench.report()

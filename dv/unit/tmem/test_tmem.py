@@ -14,9 +14,8 @@ TESTS = [
     "random_shared_lanes",
     "full_sweep",
     "reset_mid_traffic",
-    pytest.param("operand_starvation", marks=pytest.mark.xfail(
-        strict=False,
-        reason="operand stall is unbounded when lanes of different ports keep meeting on a bank")),
+    "operand_starvation",
+    "stall_bounds_reached",
 ]
 
 
