@@ -1558,6 +1558,14 @@ What stands after a fault
      - Boxes of the faulting command and of younger started ones. Each byte
        holds its old value or the stored one.
 
+Tensor table entries follow the same rule. A TENSOR younger than the
+faulting command writes its entry when it is dispatched, and it may have
+been dispatched before the fault was found (an AXI error arrives long after
+the faulting command started). Such an entry holds either its old or its new
+value, and which one is free. A younger LOAD or STORE that had started may
+therefore have issued bursts within the box of either entry. Software
+rewrites the table entries it needs after HALT_CLEAR.
+
 A decode error or watchdog fault writes nothing, because the command never
 started. A barrier error is found at retirement, after all the command's
 own writes have landed, so those writes stand, while younger started
