@@ -1,7 +1,9 @@
 // MMA sequencer expanding accepted MMAs into array steps and reporting their completion.
 module ywm_seq
   import ywm_pkg::*;
-(
+#(
+    parameter bit EnFp4 = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -36,6 +38,9 @@ module ywm_seq
   localparam int unsigned MaxUnissued = 3;  // issuing, prefetched and next
   localparam int unsigned MaxUnfetched = 2;
   localparam int unsigned MmaRows = AccRows;
+  localparam int unsigned Parts = 3;
+  localparam int unsigned PartWidth = 2;
+  localparam int unsigned PairWidth = 3;
 
   // Passes per MMA: K over the dense K-slice of the format (32 bytes per row).
   function automatic logic [KWidth-1:0] passes_m1(input fmt_e fmt, input logic [KWidth-1:0] k);
@@ -47,10 +52,12 @@ module ywm_seq
     endcase
   endfunction
 
-  // Sparse A and FP4 block scales need the meta and scale fetches, which are
-  // not built, so such an MMA is refused with ERR_FEATURE.
+  // Sparse A needs the metadata fetch, which is not built, and FP4 needs the
+  // scale fetch, which a build without FP4 leaves out. cmd refuses both
+  // first, and seq still completes such an MMA with ERR_FEATURE rather than
+  // issue it with wrong operands.
   function automatic logic unsupported(input logic sparse, input fmt_e a_fmt, input fmt_e b_fmt);
-    return sparse || (a_fmt == FMT_FP4) || (b_fmt == FMT_FP4);
+    return sparse || (!EnFp4 && ((a_fmt == FMT_FP4) || (b_fmt == FMT_FP4)));
   endfunction
 
   // MMA QUEUE
@@ -220,17 +227,21 @@ module ywm_seq
   end
 
   // FETCH
-  logic                              gnt;
-  logic                              gnt_b;
-  logic                              gnt_half;
-  logic [MmaRows-1:0][BankWidth-1:0] gnt_map;
-  logic                              ret;
-  logic                              ret_b;
-  logic                              ret_half;
-  logic [        1:0]                a_granted;
-  logic [        1:0]                b_granted;
+  logic                                gnt;
+  logic                                gnt_b;
+  logic [PartWidth-1:0]                gnt_part;
+  logic [  MmaRows-1:0][BankWidth-1:0] gnt_map;
+  logic                                ret;
+  logic                                ret_b;
+  logic [PartWidth-1:0]                ret_part;
+  logic                                ret_last;
+  logic [PairWidth-1:0]                ret_pair;
+  logic [    Parts-1:0]                a_granted;
+  logic [    Parts-1:0]                b_granted;
 
-  ywm_seq_fetch u_fetch (
+  ywm_seq_fetch #(
+      .EnFp4(EnFp4)
+  ) u_fetch (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush_q),
@@ -245,44 +256,54 @@ module ywm_seq
       .b_granted_i   (b_granted),
       .gnt_o         (gnt),
       .gnt_b_o       (gnt_b),
-      .gnt_half_o    (gnt_half),
+      .gnt_part_o    (gnt_part),
       .gnt_map_o     (gnt_map),
       .ret_o         (ret),
       .ret_b_o       (ret_b),
-      .ret_half_o    (ret_half),
+      .ret_part_o    (ret_part),
+      .ret_last_o    (ret_last),
+      .ret_pair_o    (ret_pair),
       .idle_o        (fetch_idle)
   );
 
   // OPERAND BUFFERS
-  logic                                   a_valid;
-  logic                                   b_valid;
-  logic                                   take_a;
-  logic                                   take_b;
-  logic [RowBlockWidth-1:0]               row_block;
-  logic [    BlockRows-1:0][StepBits-1:0] step_a;
-  logic [    BlockCols-1:0][StepBits-1:0] step_b;
+  logic                                    a_valid;
+  logic                                    b_valid;
+  logic                                    take_a;
+  logic                                    take_b;
+  logic [RowBlockWidth-1:0]                row_block;
+  logic [    BlockRows-1:0][ StepBits-1:0] step_a;
+  logic [    BlockCols-1:0][ StepBits-1:0] step_b;
+  logic [    BlockRows-1:0][ScaleBits-1:0] step_scale_a;
+  logic [    BlockCols-1:0][ScaleBits-1:0] step_scale_b;
 
-  ywm_seq_opbuf u_opbuf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_q),
-      .gnt_i      (gnt),
-      .gnt_b_i    (gnt_b),
-      .gnt_half_i (gnt_half),
-      .gnt_map_i  (gnt_map),
-      .ret_i      (ret),
-      .ret_b_i    (ret_b),
-      .ret_half_i (ret_half),
-      .ret_data_i (op_rsp_i.data),
-      .a_granted_o(a_granted),
-      .b_granted_o(b_granted),
-      .a_valid_o  (a_valid),
-      .b_valid_o  (b_valid),
-      .take_a_i   (take_a),
-      .take_b_i   (take_b),
-      .row_block_i(row_block),
-      .step_a_o   (step_a),
-      .step_b_o   (step_b)
+  ywm_seq_opbuf #(
+      .EnFp4(EnFp4)
+  ) u_opbuf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_q),
+      .gnt_i         (gnt),
+      .gnt_b_i       (gnt_b),
+      .gnt_part_i    (gnt_part),
+      .gnt_map_i     (gnt_map),
+      .ret_i         (ret),
+      .ret_b_i       (ret_b),
+      .ret_part_i    (ret_part),
+      .ret_last_i    (ret_last),
+      .ret_pair_i    (ret_pair),
+      .ret_data_i    (op_rsp_i.data),
+      .a_granted_o   (a_granted),
+      .b_granted_o   (b_granted),
+      .a_valid_o     (a_valid),
+      .b_valid_o     (b_valid),
+      .take_a_i      (take_a),
+      .take_b_i      (take_b),
+      .row_block_i   (row_block),
+      .step_a_o      (step_a),
+      .step_b_o      (step_b),
+      .step_scale_a_o(step_scale_a),
+      .step_scale_b_o(step_scale_b)
   );
 
   // ISSUE
@@ -301,6 +322,8 @@ module ywm_seq
       .row_block_o   (row_block),
       .step_a_i      (step_a),
       .step_b_i      (step_b),
+      .step_scale_a_i(step_scale_a),
+      .step_scale_b_i(step_scale_b),
       .step_o        (step_o),
       .step_c_o      (step_c_o),
       .step_d_i      (step_d_i),

@@ -2,8 +2,11 @@
 module ywm_seq_fetch
   import ywm_pkg::*;
 #(
+    parameter bit EnFp4 = 1'b1,
     localparam int unsigned MmaRows = AccRows,
-    localparam int unsigned Halves = 2  // chunks per row and K-slice
+    localparam int unsigned Parts = 3,  // two chunk columns and the scale chunk
+    localparam int unsigned PartWidth = 2,
+    localparam int unsigned PairWidth = 3  // scale byte pair within a chunk
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -11,7 +14,7 @@ module ywm_seq_fetch
 
     // MMA UNDER FETCH
     input  logic                  mma_valid_i,
-    // Only the A and B descriptors and the block count are used for fetching.
+    // Only the formats, the tmem descriptors and the block count are used for fetching.
     /* verilator lint_off UNUSEDSIGNAL */
     input  mma_req_t              mma_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -24,63 +27,81 @@ module ywm_seq_fetch
     input  logic         op_rsp_valid_i,
 
     // OPERAND BUFFERS
-    input  logic [ Halves-1:0]                a_granted_i,
-    input  logic [ Halves-1:0]                b_granted_i,
-    output logic                              gnt_o,
-    output logic                              gnt_b_o,
-    output logic                              gnt_half_o,
-    output logic [MmaRows-1:0][BankWidth-1:0] gnt_map_o,    // bank of each row
-    output logic                              ret_o,
-    output logic                              ret_b_o,
-    output logic                              ret_half_o,
-    output logic                              idle_o
+    input  logic [    Parts-1:0]                a_granted_i,
+    input  logic [    Parts-1:0]                b_granted_i,
+    output logic                                gnt_o,
+    output logic                                gnt_b_o,
+    output logic [PartWidth-1:0]                gnt_part_o,
+    output logic [  MmaRows-1:0][BankWidth-1:0] gnt_map_o,    // bank of each row
+    output logic                                ret_o,
+    output logic                                ret_b_o,
+    output logic [PartWidth-1:0]                ret_part_o,
+    output logic                                ret_last_o,   // last part of its unit
+    output logic [PairWidth-1:0]                ret_pair_o,
+    output logic                                idle_o
 );
 
   `include "ywm_assert.svh"
 
+  localparam logic [PartWidth-1:0] PartHalf0 = 2'd0;
+  localparam logic [PartWidth-1:0] PartHalf1 = 2'd1;
+  localparam logic [PartWidth-1:0] PartScale = 2'd2;
+
   // SEQUENCER
-  // Order of requests: per pass the A slice (two chunk columns), then every
-  // B block of the pass (two chunk columns each).
+  // Order of requests: per pass the A unit, then the unit of every B block.
+  // A unit is two chunk columns of its rows, followed for FP4 by the chunk
+  // that holds the rows' scales.
   logic                      unit_b_q;
-  logic                      unit_half_q;
+  logic [     PartWidth-1:0] part_q;
   logic [ ColBlockWidth-1:0] col_block_q;
   logic [        KWidth-1:0] pass_q;
   logic [ChunkAddrWidth-1:0] b_offset_q;  // col_block * 8 * b.stride
+  logic [ChunkAddrWidth-1:0] b_scale_offset_q;  // col_block * 8 * scale_b.stride
+  logic                      scaled;
+  logic                      last_part;
   logic                      f1_load;
   logic                      take;
   logic                      last_col_block;
   logic                      last_pass;
 
+  assign scaled = EnFp4 && (mma_i.a_fmt == FMT_FP4);
+  assign last_part = part_q == (scaled ? PartScale : PartHalf1);
   assign take = mma_valid_i && !flush_i && f1_load;
   assign last_col_block = col_block_q == mma_i.n_blocks_m1;
   assign last_pass = pass_q == passes_m1_i;
-  assign mma_fetched_o = take && unit_b_q && unit_half_q && last_col_block && last_pass;
+  assign mma_fetched_o = take && unit_b_q && last_part && last_col_block && last_pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unit_b_q <= 1'b0;
-      unit_half_q <= 1'b0;
+      part_q <= PartHalf0;
       col_block_q <= '0;
       pass_q <= '0;
       b_offset_q <= '0;
+      b_scale_offset_q <= '0;
     end else if (flush_i) begin
       unit_b_q <= 1'b0;
-      unit_half_q <= 1'b0;
+      part_q <= PartHalf0;
       col_block_q <= '0;
       pass_q <= '0;
       b_offset_q <= '0;
+      b_scale_offset_q <= '0;
     end else if (take) begin
-      unit_half_q <= !unit_half_q;
-      if (unit_half_q) begin
+      if (!last_part) begin
+        part_q <= part_q + 1'b1;
+      end else begin
+        part_q <= PartHalf0;
         if (!unit_b_q) begin
           unit_b_q <= 1'b1;
         end else if (!last_col_block) begin
           col_block_q <= col_block_q + 1'b1;
-          b_offset_q  <= b_offset_q + (mma_i.b.stride << 3);
+          b_offset_q <= b_offset_q + (mma_i.b.stride << 3);
+          b_scale_offset_q <= b_scale_offset_q + (mma_i.scale_b.stride << 3);
         end else begin
           unit_b_q <= 1'b0;
           col_block_q <= '0;
           b_offset_q <= '0;
+          b_scale_offset_q <= '0;
           pass_q <= last_pass ? '0 : pass_q + 1'b1;
         end
       end
@@ -88,14 +109,44 @@ module ywm_seq_fetch
   end
 
   // ROW ADDRESSES
+  // A dense FP4 pass uses scale bytes 2p and 2p + 1, so eight passes share
+  // one scale chunk.
   tmem_desc_t desc;
+  logic [ChunkAddrWidth-1:0] unit_offset;
+  logic [ChunkAddrWidth-1:0] column;
   logic [ChunkAddrWidth-1:0] row_base;
   logic [MmaRows-1:0][BankWidth-1:0] row_bank;
   logic [MmaRows-1:0][BankRowWidth-1:0] row_line;
 
-  assign desc = unit_b_q ? mma_i.b : mma_i.a;
-  assign row_base = desc.base + (unit_b_q ? b_offset_q : '0)
-      + {pass_q[ChunkAddrWidth-2:0], unit_half_q};
+  always_comb begin
+    unique case ({
+      unit_b_q, part_q == PartScale
+    })
+      2'b00: begin
+        desc = mma_i.a;
+        unit_offset = '0;
+      end
+      2'b01: begin
+        desc = mma_i.scale_a;
+        unit_offset = '0;
+      end
+      2'b10: begin
+        desc = mma_i.b;
+        unit_offset = b_offset_q;
+      end
+      default: begin
+        desc = mma_i.scale_b;
+        unit_offset = b_scale_offset_q;
+      end
+    endcase
+    if (part_q == PartScale) begin
+      column = ChunkAddrWidth'(pass_q[KWidth-1:PairWidth]);
+    end else begin
+      column = {pass_q[ChunkAddrWidth-2:0], part_q[0]};
+    end
+  end
+
+  assign row_base = desc.base + unit_offset + column;
 
   always_comb begin
     for (int unsigned row = 0; row < MmaRows; row++) begin
@@ -107,13 +158,15 @@ module ywm_seq_fetch
   end
 
   // STAGE 1
-  logic                                 f1_valid_q;
-  logic                                 f1_b_q;
-  logic                                 f1_half_q;
-  logic [MmaRows-1:0][   BankWidth-1:0] f1_bank_q;
-  logic [MmaRows-1:0][BankRowWidth-1:0] f1_line_q;
-  logic                                 f1_move;
-  logic                                 f2_free;
+  logic                                   f1_valid_q;
+  logic                                   f1_b_q;
+  logic [PartWidth-1:0]                   f1_part_q;
+  logic                                   f1_last_q;
+  logic [PairWidth-1:0]                   f1_pair_q;
+  logic [  MmaRows-1:0][   BankWidth-1:0] f1_bank_q;
+  logic [  MmaRows-1:0][BankRowWidth-1:0] f1_line_q;
+  logic                                   f1_move;
+  logic                                   f2_free;
 
   assign f1_move = f1_valid_q && f2_free && !flush_i;
   assign f1_load = !f1_valid_q || f1_move;
@@ -131,7 +184,9 @@ module ywm_seq_fetch
   always_ff @(posedge clk_i) begin
     if (take) begin
       f1_b_q <= unit_b_q;
-      f1_half_q <= unit_half_q;
+      f1_part_q <= part_q;
+      f1_last_q <= last_part;
+      f1_pair_q <= pass_q[PairWidth-1:0];
       f1_bank_q <= row_bank;
       f1_line_q <= row_line;
     end
@@ -164,7 +219,9 @@ module ywm_seq_fetch
   // STAGE 2
   logic                                   f2_valid_q;
   logic                                   f2_b_q;
-  logic                                   f2_half_q;
+  logic [PartWidth-1:0]                   f2_part_q;
+  logic                                   f2_last_q;
+  logic [PairWidth-1:0]                   f2_pair_q;
   logic [TmemBanks-1:0]                   f2_en_q;
   logic [TmemBanks-1:0][BankRowWidth-1:0] f2_row_q;
   logic [  MmaRows-1:0][   BankWidth-1:0] f2_map_q;
@@ -173,9 +230,9 @@ module ywm_seq_fetch
   logic                                   present;
   logic                                   gnt;
 
-  // A request goes out only into an empty half of the next buffer, and once
+  // A request goes out only into an empty part of the next buffer, and once
   // presented it is held until granted, even through a flush.
-  assign target_busy = f2_b_q ? b_granted_i[f2_half_q] : a_granted_i[f2_half_q];
+  assign target_busy = f2_b_q ? b_granted_i[f2_part_q] : a_granted_i[f2_part_q];
   assign present = f2_valid_q && (presented_q || (!flush_i && !target_busy));
   assign gnt = present && op_gnt_i;
   assign f2_free = !f2_valid_q || gnt;
@@ -197,7 +254,9 @@ module ywm_seq_fetch
   always_ff @(posedge clk_i) begin
     if (f1_move) begin
       f2_b_q <= f1_b_q;
-      f2_half_q <= f1_half_q;
+      f2_part_q <= f1_part_q;
+      f2_last_q <= f1_last_q;
+      f2_pair_q <= f1_pair_q;
       f2_en_q <= scatter_en;
       f2_row_q <= scatter_row;
       f2_map_q <= f1_bank_q;
@@ -210,38 +269,52 @@ module ywm_seq_fetch
 
   assign gnt_o = gnt;
   assign gnt_b_o = f2_b_q;
-  assign gnt_half_o = f2_half_q;
+  assign gnt_part_o = f2_part_q;
   assign gnt_map_o = f2_map_q;
 
   // RETURN PIPE
-  logic [TmemReadLatency-1:0] ret_valid_q;
-  logic [TmemReadLatency-1:0] ret_b_q;
-  logic [TmemReadLatency-1:0] ret_half_q;
+  logic [TmemReadLatency-1:0]                ret_valid_q;
+  logic [TmemReadLatency-1:0]                ret_b_q;
+  logic [TmemReadLatency-1:0][PartWidth-1:0] ret_part_q;
+  logic [TmemReadLatency-1:0]                ret_last_q;
+  logic [TmemReadLatency-1:0][PairWidth-1:0] ret_pair_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ret_valid_q <= '0;
       ret_b_q <= '0;
-      ret_half_q <= '0;
+      ret_part_q <= '0;
+      ret_last_q <= '0;
+      ret_pair_q <= '0;
     end else begin
       ret_valid_q <= {ret_valid_q[TmemReadLatency-2:0], gnt};
       ret_b_q <= {ret_b_q[TmemReadLatency-2:0], f2_b_q};
-      ret_half_q <= {ret_half_q[TmemReadLatency-2:0], f2_half_q};
+      ret_part_q <= {ret_part_q[TmemReadLatency-2:0], f2_part_q};
+      ret_last_q <= {ret_last_q[TmemReadLatency-2:0], f2_last_q};
+      ret_pair_q <= {ret_pair_q[TmemReadLatency-2:0], f2_pair_q};
     end
   end
 
   assign ret_o = ret_valid_q[TmemReadLatency-1];
   assign ret_b_o = ret_b_q[TmemReadLatency-1];
-  assign ret_half_o = ret_half_q[TmemReadLatency-1];
+  assign ret_part_o = ret_part_q[TmemReadLatency-1];
+  assign ret_last_o = ret_last_q[TmemReadLatency-1];
+  assign ret_pair_o = ret_pair_q[TmemReadLatency-1];
   assign idle_o = !present && (ret_valid_q == '0);
 
   // CHECKS
   `YWM_STATIC_ASSERT(tmem_latency_at_least_two, TmemReadLatency >= 2)
+  `YWM_STATIC_ASSERT(pair_fills_chunk, (1 << PairWidth) * 2 * 8 == ChunkWidth)
   `YWM_ASSERT_HANDSHAKE(op_req_hs, op_req_o.valid, op_gnt_i, op_req_o)
   `YWM_ASSERT(op_rsp_when_expected, op_rsp_valid_i == ret_o)
   `YWM_ASSERT(op_req_conflict_free, op_req_o.valid |-> $countones(op_req_o.bank_en)
                                     == (f2_b_q ? BlockCols : MmaRows))
-  `YWM_ASSERT(op_req_into_empty_half, (op_req_o.valid && !presented_q) |-> !target_busy)
+  `YWM_ASSERT(op_req_into_empty_part, (op_req_o.valid && !presented_q) |-> !target_busy)
+  `YWM_ASSERT(part_in_range, op_req_o.valid |-> f2_part_q < PartWidth'(Parts))
   `YWM_ASSERT_KNOWN(op_req_valid_known, op_req_o.valid)
+
+  if (!EnFp4) begin : g_no_scale_check
+    `YWM_ASSERT(no_scale_part, op_req_o.valid |-> (f2_part_q != PartScale))
+  end
 
 endmodule

@@ -16,13 +16,15 @@ module ywm_seq_issue
     output logic                  mma_issued_o,
 
     // OPERAND BUFFERS
-    input  logic                                   a_valid_i,
-    input  logic                                   b_valid_i,
-    output logic                                   take_a_o,
-    output logic                                   take_b_o,
-    output logic [RowBlockWidth-1:0]               row_block_o,
-    input  logic [    BlockRows-1:0][StepBits-1:0] step_a_i,
-    input  logic [    BlockCols-1:0][StepBits-1:0] step_b_i,
+    input  logic                                    a_valid_i,
+    input  logic                                    b_valid_i,
+    output logic                                    take_a_o,
+    output logic                                    take_b_o,
+    output logic [RowBlockWidth-1:0]                row_block_o,
+    input  logic [    BlockRows-1:0][ StepBits-1:0] step_a_i,
+    input  logic [    BlockCols-1:0][ StepBits-1:0] step_b_i,
+    input  logic [    BlockRows-1:0][ScaleBits-1:0] step_scale_a_i,
+    input  logic [    BlockCols-1:0][ScaleBits-1:0] step_scale_b_i,
 
     // ARRAY
     output step_t   step_o,
@@ -166,6 +168,10 @@ module ywm_seq_issue
     step_d.a = step_a_i;
     for (int unsigned col = 0; col < BlockCols; col++) begin
       step_d.b[col][StepBits-1:0] = step_b_i[col];
+    end
+    if (mma_i.a_fmt == FMT_FP4) begin
+      step_d.scale_a = step_scale_a_i;
+      step_d.scale_b = step_scale_b_i;
     end
     step_d.tag.tile = mma_i.tile;
     step_d.tag.row_block = row_block_q;

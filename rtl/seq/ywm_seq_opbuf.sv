@@ -1,9 +1,13 @@
-// Double-buffered A slice and B block registers feeding the array steps.
+// Double-buffered A slice and B block registers, with their FP4 scales, feeding the array steps.
 module ywm_seq_opbuf
   import ywm_pkg::*;
 #(
+    parameter bit EnFp4 = 1'b1,
     localparam int unsigned MmaRows = AccRows,
-    localparam int unsigned Halves  = 2
+    localparam int unsigned Halves = 2,
+    localparam int unsigned Parts = 3,
+    localparam int unsigned PartWidth = 2,
+    localparam int unsigned PairWidth = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -12,93 +16,116 @@ module ywm_seq_opbuf
     // FETCH EVENTS
     input  logic                                 gnt_i,
     input  logic                                 gnt_b_i,
-    input  logic                                 gnt_half_i,
+    input  logic [PartWidth-1:0]                 gnt_part_i,
     input  logic [  MmaRows-1:0][ BankWidth-1:0] gnt_map_i,
     input  logic                                 ret_i,
     input  logic                                 ret_b_i,
-    input  logic                                 ret_half_i,
+    input  logic [PartWidth-1:0]                 ret_part_i,
+    input  logic                                 ret_last_i,
+    input  logic [PairWidth-1:0]                 ret_pair_i,
     input  logic [TmemBanks-1:0][ChunkWidth-1:0] ret_data_i,
-    output logic [   Halves-1:0]                 a_granted_o,
-    output logic [   Halves-1:0]                 b_granted_o,
+    output logic [    Parts-1:0]                 a_granted_o,
+    output logic [    Parts-1:0]                 b_granted_o,
 
     // ISSUE
-    output logic                                   a_valid_o,
-    output logic                                   b_valid_o,
-    input  logic                                   take_a_i,
-    input  logic                                   take_b_i,
-    input  logic [RowBlockWidth-1:0]               row_block_i,
-    output logic [    BlockRows-1:0][StepBits-1:0] step_a_o,
-    output logic [    BlockCols-1:0][StepBits-1:0] step_b_o
+    output logic                                    a_valid_o,
+    output logic                                    b_valid_o,
+    input  logic                                    take_a_i,
+    input  logic                                    take_b_i,
+    input  logic [RowBlockWidth-1:0]                row_block_i,
+    output logic [    BlockRows-1:0][ StepBits-1:0] step_a_o,
+    output logic [    BlockCols-1:0][ StepBits-1:0] step_b_o,
+    output logic [    BlockRows-1:0][ScaleBits-1:0] step_scale_a_o,
+    output logic [    BlockCols-1:0][ScaleBits-1:0] step_scale_b_o
 );
 
   `include "ywm_assert.svh"
 
+  localparam logic [PartWidth-1:0] PartScale = 2'd2;
+  localparam int unsigned PairBits = 16;  // scales of one row in one dense pass
+
   `YWM_STATIC_ASSERT(slice_is_two_chunks, Halves * ChunkWidth == StepBits)
   `YWM_STATIC_ASSERT(slice_rows_one_per_bank, MmaRows == TmemBanks)
+  `YWM_STATIC_ASSERT(pairs_fill_chunk, (1 << PairWidth) * PairBits == ChunkWidth)
 
   // NEXT A SLICE
   // The A slice is kept in bank order with the bank of each row beside it,
   // so rows are picked when a step is formed rather than on arrival.
-  logic [Halves-1:0]                                next_a_granted_q;
-  logic [Halves-1:0]                                next_a_arrived_q;
+  logic [ Parts-1:0]                                next_a_granted_q;
+  logic                                             next_a_full_q;
   logic [Halves-1:0][TmemBanks-1:0][ChunkWidth-1:0] next_a_q;
-  logic [Halves-1:0][  MmaRows-1:0][ BankWidth-1:0] next_a_map_q;
-  logic                                             load_a;
+  logic [ Parts-1:0][  MmaRows-1:0][ BankWidth-1:0] next_a_map_q;
 
   // NEXT B BLOCK
-  logic [Halves-1:0]                                next_b_granted_q;
-  logic [Halves-1:0]                                next_b_arrived_q;
+  logic [ Parts-1:0]                                next_b_granted_q;
+  logic                                             next_b_full_q;
   logic [Halves-1:0][BlockCols-1:0][ChunkWidth-1:0] next_b_q;
-  logic [Halves-1:0][BlockCols-1:0][ BankWidth-1:0] next_b_map_q;
-  logic                                             load_b;
+  logic [ Parts-1:0][BlockCols-1:0][ BankWidth-1:0] next_b_map_q;
 
   // CURRENT
   logic                                             cur_a_valid_q;
   logic [Halves-1:0][TmemBanks-1:0][ChunkWidth-1:0] cur_a_q;
-  logic [Halves-1:0][  MmaRows-1:0][ BankWidth-1:0] cur_a_map_q;
+  logic [ Parts-1:0][  MmaRows-1:0][ BankWidth-1:0] cur_a_map_q;
   logic                                             cur_b_valid_q;
   logic [Halves-1:0][BlockCols-1:0][ChunkWidth-1:0] cur_b_q;
 
-  assign load_a = (&next_a_arrived_q) && (!cur_a_valid_q || take_a_i) && !flush_i;
-  assign load_b = (&next_b_arrived_q) && (!cur_b_valid_q || take_b_i) && !flush_i;
+  // ARRIVAL
+  // The last part of a unit completes it. A scale chunk is short enough to
+  // be loaded straight from the return into the current registers, which
+  // saves the cycle that an FP4 pass at N = 8 has no room for.
+  logic                                             ret_a;
+  logic                                             ret_b;
+  logic                                             ret_scale;
+  logic                                             a_bypass;
+  logic                                             b_bypass;
+  logic                                             load_a;
+  logic                                             load_b;
+
+  assign ret_a = ret_i && !ret_b_i;
+  assign ret_b = ret_i && ret_b_i;
+  assign ret_scale = ret_part_i == PartScale;
+  assign a_bypass = ret_a && ret_last_i && ret_scale;
+  assign b_bypass = ret_b && ret_last_i && ret_scale;
+  assign load_a = (next_a_full_q || a_bypass) && (!cur_a_valid_q || take_a_i) && !flush_i;
+  assign load_b = (next_b_full_q || b_bypass) && (!cur_b_valid_q || take_b_i) && !flush_i;
 
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_a_granted_q <= '0;
-      next_a_arrived_q <= '0;
+      next_a_full_q <= 1'b0;
       next_b_granted_q <= '0;
-      next_b_arrived_q <= '0;
+      next_b_full_q <= 1'b0;
       cur_a_valid_q <= 1'b0;
       cur_b_valid_q <= 1'b0;
     end else if (flush_i) begin
       next_a_granted_q <= '0;
-      next_a_arrived_q <= '0;
+      next_a_full_q <= 1'b0;
       next_b_granted_q <= '0;
-      next_b_arrived_q <= '0;
+      next_b_full_q <= 1'b0;
       cur_a_valid_q <= 1'b0;
       cur_b_valid_q <= 1'b0;
     end else begin
       if (load_a) begin
         next_a_granted_q <= '0;
-        next_a_arrived_q <= '0;
+        next_a_full_q <= 1'b0;
       end else begin
         if (gnt_i && !gnt_b_i) begin
-          next_a_granted_q[gnt_half_i] <= 1'b1;
+          next_a_granted_q[gnt_part_i] <= 1'b1;
         end
-        if (ret_i && !ret_b_i) begin
-          next_a_arrived_q[ret_half_i] <= 1'b1;
+        if (ret_a && ret_last_i) begin
+          next_a_full_q <= 1'b1;
         end
       end
       if (load_b) begin
         next_b_granted_q <= '0;
-        next_b_arrived_q <= '0;
+        next_b_full_q <= 1'b0;
       end else begin
         if (gnt_i && gnt_b_i) begin
-          next_b_granted_q[gnt_half_i] <= 1'b1;
+          next_b_granted_q[gnt_part_i] <= 1'b1;
         end
-        if (ret_i && ret_b_i) begin
-          next_b_arrived_q[ret_half_i] <= 1'b1;
+        if (ret_b && ret_last_i) begin
+          next_b_full_q <= 1'b1;
         end
       end
       if (load_a) begin
@@ -117,17 +144,17 @@ module ywm_seq_opbuf
   // CAPTURE
   always_ff @(posedge clk_i) begin
     if (gnt_i && !gnt_b_i) begin
-      next_a_map_q[gnt_half_i] <= gnt_map_i;
+      next_a_map_q[gnt_part_i] <= gnt_map_i;
     end
     if (gnt_i && gnt_b_i) begin
-      next_b_map_q[gnt_half_i] <= gnt_map_i[BlockCols-1:0];
+      next_b_map_q[gnt_part_i] <= gnt_map_i[BlockCols-1:0];
     end
-    if (ret_i && !ret_b_i) begin
-      next_a_q[ret_half_i] <= ret_data_i;
+    if (ret_a && !ret_scale) begin
+      next_a_q[ret_part_i[0]] <= ret_data_i;
     end
-    if (ret_i && ret_b_i) begin
+    if (ret_b && !ret_scale) begin
       for (int unsigned col = 0; col < BlockCols; col++) begin
-        next_b_q[ret_half_i][col] <= ret_data_i[next_b_map_q[ret_half_i][col]];
+        next_b_q[ret_part_i[0]][col] <= ret_data_i[next_b_map_q[ret_part_i][col]];
       end
     end
     if (load_a) begin
@@ -155,17 +182,76 @@ module ywm_seq_opbuf
     end
   end
 
+  // SCALES
+  // Only the two bytes of the pass are kept from each scale chunk, still in
+  // bank order for A.
+  if (EnFp4) begin : g_scales
+    logic [TmemBanks-1:0][PairBits-1:0] ret_pairs;
+    logic [BlockCols-1:0][PairBits-1:0] ret_b_pairs;
+    logic [TmemBanks-1:0][PairBits-1:0] next_a_scale_q;
+    logic [BlockCols-1:0][PairBits-1:0] next_b_scale_q;
+    logic [TmemBanks-1:0][PairBits-1:0] cur_a_scale_q;
+    logic [BlockCols-1:0][PairBits-1:0] cur_b_scale_q;
+
+    always_comb begin
+      for (int unsigned bank = 0; bank < TmemBanks; bank++) begin
+        ret_pairs[bank] = ret_data_i[bank][ret_pair_i*PairBits+:PairBits];
+      end
+      for (int unsigned col = 0; col < BlockCols; col++) begin
+        ret_b_pairs[col] = ret_pairs[next_b_map_q[PartScale][col]];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ret_a && ret_scale) begin
+        next_a_scale_q <= ret_pairs;
+      end
+      if (ret_b && ret_scale) begin
+        next_b_scale_q <= ret_b_pairs;
+      end
+      if (load_a) begin
+        cur_a_scale_q <= a_bypass ? ret_pairs : next_a_scale_q;
+      end
+      if (load_b) begin
+        cur_b_scale_q <= b_bypass ? ret_b_pairs : next_b_scale_q;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned row = 0; row < BlockRows; row++) begin
+        logic [$clog2(MmaRows)-1:0] slice_row;
+        slice_row = {row_block_i, 3'(row)};
+        step_scale_a_o[row] = ScaleBits'(cur_a_scale_q[cur_a_map_q[PartScale][slice_row]]);
+      end
+      for (int unsigned col = 0; col < BlockCols; col++) begin
+        step_scale_b_o[col] = ScaleBits'(cur_b_scale_q[col]);
+      end
+    end
+  end else begin : g_no_scales
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_scale_inputs;
+    assign unused_scale_inputs = ^{ret_pair_i, cur_a_map_q[PartScale]};
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign step_scale_a_o = '0;
+    assign step_scale_b_o = '0;
+  end
+
   assign a_granted_o = next_a_granted_q;
   assign b_granted_o = next_b_granted_q;
   assign a_valid_o   = cur_a_valid_q;
   assign b_valid_o   = cur_b_valid_q;
 
   // CHECKS
-  `YWM_ASSERT(a_grant_into_free_half, (gnt_i && !gnt_b_i) |-> !next_a_granted_q[gnt_half_i])
-  `YWM_ASSERT(b_grant_into_free_half, (gnt_i && gnt_b_i) |-> !next_b_granted_q[gnt_half_i])
-  `YWM_ASSERT(a_return_was_granted,
-              (ret_i && !ret_b_i && !flush_i) |-> next_a_granted_q[ret_half_i])
-  `YWM_ASSERT(b_return_was_granted, (ret_i && ret_b_i && !flush_i) |-> next_b_granted_q[ret_half_i])
+  `YWM_ASSERT(a_grant_into_free_part, (gnt_i && !gnt_b_i) |-> !next_a_granted_q[gnt_part_i])
+  `YWM_ASSERT(b_grant_into_free_part, (gnt_i && gnt_b_i) |-> !next_b_granted_q[gnt_part_i])
+  `YWM_ASSERT(a_return_was_granted, (ret_a && !flush_i) |-> next_a_granted_q[ret_part_i])
+  `YWM_ASSERT(b_return_was_granted, (ret_b && !flush_i) |-> next_b_granted_q[ret_part_i])
+  `YWM_ASSERT(a_unit_complete,
+              (ret_a && ret_last_i && !flush_i) |-> (next_a_granted_q[0] && next_a_granted_q[1]))
+  `YWM_ASSERT(b_unit_complete,
+              (ret_b && ret_last_i && !flush_i) |-> (next_b_granted_q[0] && next_b_granted_q[1]))
+  `YWM_ASSERT(no_return_into_full, ret_i && !flush_i |-> !(ret_b_i ? next_b_full_q : next_a_full_q))
   `YWM_ASSERT(take_a_of_valid, take_a_i |-> cur_a_valid_q)
   `YWM_ASSERT(take_b_of_valid, take_b_i |-> cur_b_valid_q)
 

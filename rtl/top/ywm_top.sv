@@ -257,7 +257,9 @@ module ywm_top
     .epi_rd_rsp_o (tmem_epi_rd_rsp)
   );
 
-  ywm_seq u_seq (
+  ywm_seq #(
+    .EnFp4(EnFp4)
+  ) u_seq (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
     .mma_req_valid_i(mma_req_valid),

@@ -4,9 +4,12 @@ import os
 import random
 
 import cocotb
+import ml_dtypes
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
+
+from model import formats
 
 CLOCK_NS = 10
 TMEM_LATENCY = int(os.environ.get("YWM_TMEM_READ_LATENCY", "2"))
@@ -18,10 +21,17 @@ STEP_LATENCY = int(os.environ["YWM_STEP_LATENCY"])
 STEP_DELAY = max(1, ACC_LATENCY + 1 - C_LATENCY)
 FORWARDING_AT_N8 = STEP_DELAY + STEP_LATENCY >= 8
 
-FMT_FP16, FMT_BF16, FMT_FP4 = 0, 1, 6
+FMT_FP16, FMT_BF16, FMT_TF32, FMT_E4M3, FMT_E5M2, FMT_INT8, FMT_FP4 = range(7)
+FMT_NAMES = {FMT_FP16: "fp16", FMT_BF16: "bf16", FMT_TF32: "tf32", FMT_E4M3: "e4m3",
+             FMT_E5M2: "e5m2", FMT_INT8: "int8", FMT_FP4: "fp4"}
+ELEMENT_BITS = {FMT_FP16: 16, FMT_BF16: 16, FMT_TF32: 32, FMT_E4M3: 8, FMT_E5M2: 8,
+                FMT_INT8: 8, FMT_FP4: 4}
+STEP_ROW_BYTES = 32
+SCALE_BLOCK = 32
 ERR_NONE, ERR_FEATURE, ERR_SPARSE_IDX, ERR_CANCELLED = 0, 7, 12, 17
 ERR_NAMES = {ERR_NONE: "NONE", ERR_FEATURE: "FEATURE", ERR_SPARSE_IDX: "SPARSE_IDX",
              ERR_CANCELLED: "CANCELLED"}
+EN_FP4 = os.environ.get("YWM_EN_FP4", "1") == "1"
 CHUNKS = 16384
 SWZ_MASK = {0: 0, 1: 1, 2: 3, 3: 7, 4: 15, 5: 31, 6: 63}
 
@@ -88,20 +98,73 @@ def join(values, width):
 # NUMBERS
 
 
+def k_slice(fmt):
+    """Elements of one dense step row: 32 bytes of the format."""
+    return STEP_ROW_BYTES * 8 // ELEMENT_BITS[fmt]
+
+
+NARROW_TYPES = {FMT_FP16: (np.float16, np.uint16), FMT_BF16: (ml_dtypes.bfloat16, np.uint16),
+                FMT_TF32: (np.float32, np.uint32), FMT_E4M3: (ml_dtypes.float8_e4m3fn, np.uint8),
+                FMT_E5M2: (ml_dtypes.float8_e5m2, np.uint8)}
+FP4_VALUES = np.array([formats.to_float("fp4", code) for code in range(16)])
+
+
+def random_values(rng, fmt, rows, k):
+    """Element values whose products and sums stay exact in FP32."""
+    if fmt in (FMT_FP16, FMT_BF16, FMT_TF32):
+        draw = lambda: rng.randint(-3, 3)
+    elif fmt in (FMT_E4M3, FMT_E5M2):
+        draw = lambda: rng.randint(-7, 7) / 2
+    elif fmt == FMT_INT8:
+        draw = lambda: rng.randint(-128, 127)
+    else:
+        draw = lambda: FP4_VALUES[rng.randrange(16)]
+    return np.array([[draw() for _ in range(k)] for _ in range(rows)])
+
+
 def encode(values, fmt):
-    """Integer-valued elements to FP16 or BF16 bit patterns."""
-    if fmt == FMT_FP16:
-        return np.asarray(values, dtype=np.float16).view(np.uint16).astype(np.int64)
-    bits32 = np.asarray(values, dtype=np.float32).view(np.uint32)
-    assert np.all(bits32 & 0xFFFF == 0)
-    return (bits32 >> 16).astype(np.int64)
+    """Element values to codes of the format."""
+    if fmt == FMT_INT8:
+        return np.asarray(values, dtype=np.int64) & 0xFF
+    if fmt == FMT_FP4:
+        lookup = {float(v): code for code, v in enumerate(FP4_VALUES) if code != 8}
+        return np.vectorize(lambda v: lookup[float(v)])(values).astype(np.int64)
+    kind, raw = NARROW_TYPES[fmt]
+    converted = np.asarray(values, dtype=np.float64).astype(kind)
+    assert np.array_equal(converted.astype(np.float64), values), "value not representable"
+    return converted.view(raw).astype(np.int64)
 
 
-def decode(bits, fmt):
-    bits = np.asarray(bits, dtype=np.uint64)
-    if fmt == FMT_FP16:
-        return bits.astype(np.uint16).view(np.float16).astype(np.float64)
-    return (bits.astype(np.uint32) << 16).view(np.float32).astype(np.float64)
+def decode(codes, fmt):
+    """Codes of the format to values (integers for INT8)."""
+    codes = np.asarray(codes, dtype=np.int64)
+    if fmt == FMT_INT8:
+        return ((codes + 128) & 0xFF) - 128
+    if fmt == FMT_FP4:
+        return FP4_VALUES[codes & 0xF]
+    kind, raw = NARROW_TYPES[fmt]
+    return codes.astype(raw).view(kind).astype(np.float64)
+
+
+def pack_rows(codes, fmt):
+    """Rows of element codes to little-endian bytes, the even FP4 element in the low nibble."""
+    codes = np.asarray(codes, dtype=np.int64)
+    bits = ELEMENT_BITS[fmt]
+    if bits == 4:
+        return (codes[:, 0::2] | codes[:, 1::2] << 4).astype(np.uint8)
+    dtype = {8: "<u1", 16: "<u2", 32: "<u4"}[bits]
+    return codes.astype(dtype).view(np.uint8).reshape(codes.shape[0], -1)
+
+
+def unpack_rows(value, rows, row_bits, fmt):
+    """Element codes of a packed [rows][row_bits] field, row 0 in the low bits."""
+    raw = np.frombuffer(value.to_bytes(rows * row_bits // 8, "little"), dtype=np.uint8)
+    raw = raw.reshape(rows, row_bits // 8)[:, :STEP_ROW_BYTES]
+    bits = ELEMENT_BITS[fmt]
+    if bits == 4:
+        return np.stack([raw & 0xF, raw >> 4], axis=-1).reshape(rows, -1).astype(np.int64)
+    dtype = {8: "<u1", 16: "<u2", 32: "<u4"}[bits]
+    return np.ascontiguousarray(raw).view(dtype).astype(np.int64)
 
 
 def fp32_bits(values):
@@ -112,6 +175,17 @@ def fp32_bits(values):
 
 def fp32_values(bits):
     return np.asarray(bits, dtype=np.uint32).view(np.float32).astype(np.float64)
+
+
+def int32_values(bits):
+    return np.asarray(bits, dtype=np.uint32).view(np.int32).astype(np.int64)
+
+
+def block_result(a, b, c_words, is_int):
+    """Words of an 8 x 8 block, A·B^T + C, for exact operands."""
+    if is_int:
+        return (a.astype(np.int64) @ b.astype(np.int64).T + int32_values(c_words)) & 0xFFFFFFFF
+    return fp32_bits(a @ b.T + fp32_values(c_words))
 
 
 # TILE MEMORY
@@ -142,15 +216,27 @@ class Tmem:
         self.next_line = (end + 63) // 64
         return base, stride, mode
 
-    def write_rows(self, desc, bits, owner):
+    def place_scales(self, rng, rows, row_chunks, kind, case2_prob):
+        """Scale rows by the conflict-free rule of A and B, or one chunk apart without swizzle."""
+        if kind == "s1":
+            assert row_chunks == 1
+            return self.place(rng, rows, 1, 0.0, force=(1, 0, rng.randrange(64)))
+        return self.place(rng, rows, row_chunks, case2_prob if rows <= 64 else 0.0,
+                          odd_factor=rng.choice([1, 3]) if rows <= 16 else 1)
+
+    def write_rows(self, desc, row_bytes, owner, rng=None):
+        """Rows of bytes from chunk 0 of each row; a partial last chunk is padded at random."""
         base, stride, mode = desc
-        rows, elems = bits.shape
+        rows, length = row_bytes.shape
         for row in range(rows):
-            for chunk in range(elems // 8):
+            data = bytes(row_bytes[row])
+            if length % 16:
+                data += bytes(rng.randrange(256) for _ in range(16 - length % 16))
+            for chunk in range(len(data) // 16):
                 address = base + row * stride + chunk
                 key = (swizzle_bank(address, mode), address >> 6)
                 assert key not in self.owner, "operand regions overlap"
-                self.data[key] = join([int(x) for x in bits[row, chunk * 8:chunk * 8 + 8]], 16)
+                self.data[key] = int.from_bytes(data[chunk * 16:chunk * 16 + 16], "little")
                 self.owner[key] = owner
 
 
@@ -159,39 +245,73 @@ class Tmem:
 
 class Mma:
     def __init__(self, index, slot, fmt, k, n, col_block, tile, c_zero, rng, tmem,
-                 case2_prob=0.15, unsupported=None, a_layout=None, b_layout=None):
+                 case2_prob=0.15, unsupported=None, a_layout=None, b_layout=None, b_fmt=None,
+                 scale_kind=None, scale_range=1):
         self.index = index
         self.slot = slot
         self.fmt = fmt
+        self.b_fmt = fmt if b_fmt is None else b_fmt
+        self.is_int = fmt == FMT_INT8
         self.k = k
         self.n = n
         self.col_block = col_block
         self.tile = tile
         self.c_zero = c_zero
         self.unsupported = unsupported
-        self.a_val = np.array([[rng.randint(-3, 3) for _ in range(k)] for _ in range(64)])
-        self.b_val = np.array([[rng.randint(-3, 3) for _ in range(k)] for _ in range(n)])
-        self.steps = 8 * (n // 8) * (k // 16)
+        self.a_val = random_values(rng, fmt, 64, k)
+        self.b_val = random_values(rng, self.b_fmt, n, k)
+        self.passes = k // k_slice(fmt)
+        self.steps = 8 * (n // 8) * self.passes
+        self.scale_a = self.scale_b = None
+        self.scale_a_desc = self.scale_b_desc = (0, 0, 0)
+        if fmt == FMT_FP4:
+            blocks = k // SCALE_BLOCK
+            self.scale_a = np.array([[127 + rng.randint(-scale_range, scale_range)
+                                      for _ in range(blocks)] for _ in range(64)])
+            self.scale_b = np.array([[127 + rng.randint(-scale_range, scale_range)
+                                      for _ in range(blocks)] for _ in range(n)])
         if unsupported:
             self.a_desc = self.b_desc = (0, 1, 0)
             return
-        row_chunks = k // 8
+        row_chunks = k * ELEMENT_BITS[fmt] // 128
         self.a_desc = tmem.place(rng, 64, row_chunks, case2_prob / 2, force=a_layout)
         self.b_desc = tmem.place(rng, n, row_chunks, case2_prob,
                                  odd_factor=rng.choice([1, 3]) if n <= 16 else 1,
                                  force=b_layout)
-        tmem.write_rows(self.a_desc, encode(self.a_val, fmt).reshape(64, k), index)
-        tmem.write_rows(self.b_desc, encode(self.b_val, fmt).reshape(n, k), index)
+        tmem.write_rows(self.a_desc, pack_rows(encode(self.a_val, fmt), fmt), index)
+        tmem.write_rows(self.b_desc, pack_rows(encode(self.b_val, self.b_fmt), self.b_fmt), index)
+        if fmt == FMT_FP4:
+            scale_chunks = -(-k // 512)
+            kinds = scale_kind if isinstance(scale_kind, tuple) else (scale_kind, scale_kind)
+            kinds = [kind or rng.choice(["s1", "rule"] if scale_chunks == 1 else ["rule"])
+                     for kind in kinds]
+            self.scale_a_desc = tmem.place_scales(rng, 64, scale_chunks, kinds[0], case2_prob)
+            self.scale_b_desc = tmem.place_scales(rng, n, scale_chunks, kinds[1],
+                                                  2 * case2_prob)
+            tmem.write_rows(self.scale_a_desc, self.scale_a.astype(np.uint8), index, rng)
+            tmem.write_rows(self.scale_b_desc, self.scale_b.astype(np.uint8), index, rng)
+
+    def scaled(self, values, scales):
+        if scales is None:
+            return values
+        factors = np.repeat(2.0 ** (scales - 127), SCALE_BLOCK, axis=1)
+        return values * factors
+
+    def a_real(self):
+        return self.scaled(self.a_val, self.scale_a)
+
+    def b_real(self):
+        return self.scaled(self.b_val, self.scale_b)
 
     def packed(self):
         def desc(d):
             return DESC.pack(base=d[0], stride=d[1], swizzle=d[2])
-        fmt = FMT_FP4 if self.unsupported == "fp4" else self.fmt
-        return MMA_REQ.pack(slot=self.slot, a_fmt=fmt, b_fmt=fmt, k=self.k,
+        return MMA_REQ.pack(slot=self.slot, a_fmt=self.fmt, b_fmt=self.b_fmt, k=self.k,
                             n_blocks_m1=self.n // 8 - 1, col_block=self.col_block,
                             tile=self.tile, c_zero=int(self.c_zero),
                             sparse=int(self.unsupported == "sparse"),
-                            a=desc(self.a_desc), b=desc(self.b_desc))
+                            a=desc(self.a_desc), b=desc(self.b_desc),
+                            scale_a=desc(self.scale_a_desc), scale_b=desc(self.scale_b_desc))
 
 
 def random_mma(rng, tmem, index, **fixed):
@@ -455,31 +575,51 @@ class SeqBench:
         owners = [m for m in self.accepted if m.slot == slot and m.index not in self.done]
         self.check(len(owners) >= 1, f"step of unknown slot {slot}")
         mma = owners[0]
-        self.check(STEP.get(step, "sparse") == 0 and STEP.get(step, "meta") == 0
-                   and STEP.get(step, "scale_a") == 0 and STEP.get(step, "scale_b") == 0,
-                   "dense step carries meta or scales")
-        self.check(STEP.get(step, "a_fmt") == mma.fmt and STEP.get(step, "b_fmt") == mma.fmt,
+        self.check(STEP.get(step, "sparse") == 0 and STEP.get(step, "meta") == 0,
+                   "dense step carries metadata")
+        self.check(STEP.get(step, "a_fmt") == mma.fmt and STEP.get(step, "b_fmt") == mma.b_fmt,
                    "step format")
         count = self.step_count.get(mma.index, 0)
         self.step_count[mma.index] = count + 1
         self.fired.setdefault(mma.index, []).append(self.cycle)
         self.check(TAG.get(tag, "last") == int(count + 1 == mma.steps), "last flag")
-        a_rows = [words(x, 16, 16) for x in words(STEP.get(step, "a"), 8, 256)]
-        b_cols = words(STEP.get(step, "b"), 8, 512)
-        self.check(all(x >> 256 == 0 for x in b_cols), "dense B upper half not zero")
-        b_rows = [words(x, 16, 16) for x in b_cols]
+
+        # position of the step: passes, then column blocks, then row blocks
+        blocks = mma.n // 8
+        pass_index, within = divmod(count, 8 * blocks)
+        col_step, row_block = divmod(within, 8)
+        self.check((TAG.get(tag, "row_block"), TAG.get(tag, "col_block"))
+                   == (row_block, mma.col_block + col_step), "step order")
+
+        b_field = STEP.get(step, "b")
+        self.check(all(x >> 256 == 0 for x in words(b_field, 8, 512)),
+                   "dense B upper half not zero")
+        a = decode(unpack_rows(STEP.get(step, "a"), 8, 256, mma.fmt), mma.fmt)
+        b = decode(unpack_rows(b_field, 8, 512, mma.b_fmt), mma.b_fmt)
+        if mma.fmt == FMT_FP4:
+            rows = slice(row_block * 8, row_block * 8 + 8)
+            cols = slice(col_step * 8, col_step * 8 + 8)
+            blocks_of_pass = slice(2 * pass_index, 2 * pass_index + 2)
+            scale_a = np.array(words(STEP.get(step, "scale_a"), 8, 32))
+            scale_b = np.array(words(STEP.get(step, "scale_b"), 8, 32))
+            got_a = np.stack([scale_a & 0xFF, scale_a >> 8 & 0xFF], axis=1)
+            got_b = np.stack([scale_b & 0xFF, scale_b >> 8 & 0xFF], axis=1)
+            self.check(np.array_equal(got_a, mma.scale_a[rows, blocks_of_pass]),
+                       f"A scales of MMA {mma.index} pass {pass_index} row block {row_block}")
+            self.check(np.array_equal(got_b, mma.scale_b[cols, blocks_of_pass]),
+                       f"B scales of MMA {mma.index} pass {pass_index} column step {col_step}")
+            a = mma.scaled(a, got_a)
+            b = mma.scaled(b, got_b)
         err = self.inject is not None and self.inject == (mma.index, count)
         self.c_due[self.cycle + C_LATENCY] = {
-            "mma": mma, "tag": tag, "err": err, "issue": self.cycle,
-            "a": decode(np.array(a_rows), mma.fmt), "b": decode(np.array(b_rows), mma.fmt)}
+            "mma": mma, "tag": tag, "err": err, "issue": self.cycle, "a": a, "b": b}
 
     def finish_step(self, due, step_c):
+        c_words = np.array(words(STEP_C.get(step_c, "data"), 64, 32)).reshape(8, 8)
         if STEP_C.get(step_c, "zero"):
-            c = np.zeros((8, 8))
-        else:
-            c = fp32_values(words(STEP_C.get(step_c, "data"), 64, 32)).reshape(8, 8)
-        result = due["a"] @ due["b"].T + c
-        due["data"] = [int(x) for x in fp32_bits(result).reshape(64)]
+            self.check(not c_words.any(), "zero C carries data")
+        result = block_result(due["a"], due["b"], c_words, due["mma"].is_int)
+        due["data"] = [int(x) for x in result.reshape(64)]
         self.d_due[due["issue"] + STEP_LATENCY] = due
 
     def take_done(self, slot, err):
@@ -537,15 +677,15 @@ class SeqBench:
 
 
 def expected_tiles(initial, mmas, results, known0=None):
-    """GEMM model of the done MMAs in order; cells of faulted MMAs become unknown."""
-    values = initial.astype(np.float64).copy()
+    """Accumulator words after the done MMAs in order; cells of faulted MMAs become unknown."""
+    values = np.asarray(initial, dtype=np.int64).copy()
     known = np.ones(values.shape, dtype=bool) if known0 is None else known0.copy()
     for mma in mmas:
         err = results.get(mma.index)
         cols = slice(mma.col_block * 8, mma.col_block * 8 + mma.n)
         if err == ERR_NONE:
-            c = np.zeros((64, mma.n)) if mma.c_zero else values[mma.tile, :, cols]
-            values[mma.tile, :, cols] = mma.a_val @ mma.b_val.T + c
+            c = np.zeros((64, mma.n), dtype=np.int64) if mma.c_zero else values[mma.tile, :, cols]
+            values[mma.tile, :, cols] = block_result(mma.a_real(), mma.b_real(), c, mma.is_int)
             if mma.c_zero:
                 known[mma.tile, :, cols] = True
         elif err in (ERR_SPARSE_IDX, "partial"):
@@ -559,23 +699,23 @@ async def check_tiles(bench, initial, mmas, partial=()):
         if results.get(index) != ERR_NONE:
             results[index] = "partial"
     values, known = expected_tiles(initial, mmas, results)
-    got = fp32_values(bench.acc)
+    got = bench.acc
     bad = np.argwhere(known & (got != values))
     assert len(bad) == 0, f"{len(bad)} accumulator words differ, first at {bad[0]}: " \
-        f"got {got[tuple(bad[0])]}, expected {values[tuple(bad[0])]}"
+        f"got {got[tuple(bad[0])]:#010x}, expected {values[tuple(bad[0])]:#010x}"
     return int(known.sum())
 
 
 def initial_acc(rng):
     values = np.array([rng.randint(-8, 8) for _ in range(2 * 64 * 256)], dtype=np.float32)
-    return values.reshape(2, 64, 256)
+    return values.reshape(2, 64, 256).view(np.uint32).astype(np.int64)
 
 
 async def setup(dut, seed, max_cycles, **kwargs):
     rng = random.Random(seed)
     bench = SeqBench(dut, rng, max_cycles, **kwargs)
     init = initial_acc(rng)
-    bench.acc = init.view(np.uint32).astype(np.int64)
+    bench.acc = init.copy()
     await bench.start()
     return bench, rng, init
 
@@ -707,17 +847,18 @@ async def abort_mid_run(dut):
 
 @cocotb.test()
 async def unsupported_formats(dut):
-    """Sparse and FP4 MMAs complete with ERR_FEATURE and fetch nothing."""
+    """Sparse MMAs, and FP4 MMAs in a build without FP4, complete with ERR_FEATURE unfetched."""
     bench, rng, init = await setup(dut, 18, 4000)
     first = [Mma(0, 0, FMT_FP16, 16, 8, 0, 0, True, rng, bench.tmem),
              Mma(1, 1, FMT_FP16, 64, 8, 1, 0, False, rng, bench.tmem, unsupported="sparse"),
              Mma(2, 2, FMT_FP16, 16, 8, 2, 0, True, rng, bench.tmem)]
     await bench.run(first)
     assert [bench.done[i] for i in range(3)] == [ERR_NONE, ERR_FEATURE, ERR_CANCELLED]
-    second = [Mma(3, 3, FMT_FP16, 64, 8, 4, 1, True, rng, bench.tmem, unsupported="fp4"),
+    second = [Mma(3, 3, FMT_FP4, 64, 8, 4, 1, True, rng, bench.tmem,
+                  unsupported=None if EN_FP4 else "fp4"),
               Mma(4, 4, FMT_FP16, 16, 8, 5, 1, True, rng, bench.tmem)]
     await bench.run(second)
-    assert bench.done[3] == ERR_FEATURE
+    assert bench.done[3] == (ERR_NONE if EN_FP4 else ERR_FEATURE)
     third = [Mma(5, 5, FMT_BF16, 16, 16, 6, 1, True, rng, bench.tmem)]
     await bench.run(third)
     assert bench.done[5] == ERR_NONE
@@ -763,15 +904,19 @@ async def real_acc_with_epilogue(dut):
                  bench.tmem, case2_prob=0.0) for i in range(6)]
     await bench.run(chain)
     mmas += chain
+    # INT8 on FP32 words: the words go through acc and forwarding unchanged
+    int_chain = [Mma(len(mmas) + i, (len(mmas) + i) % 32, FMT_INT8, 64, 8, 20, 0, False, rng,
+                     bench.tmem, case2_prob=0.0) for i in range(6)]
+    await bench.run(int_chain)
+    mmas += int_chain
     assert all(bench.done[m.index] == ERR_NONE for m in mmas)
     assert bench.refused > 20, "the epilogue never took the accumulator from the sequencer"
     assert bench.forwards >= 8 * 5 or not FORWARDING_AT_N8
     bench.epi_prob = 0.6
     values, known = expected_tiles(np.zeros((2, 64, 256)), mmas, bench.done,
                                    np.zeros((2, 64, 256), dtype=bool))
-    got = fp32_values(bench.acc)
     assert known[:, :, :64].all()
-    assert not np.any(known & (got != values)), "accumulator differs from the GEMM model"
+    assert not np.any(known & (bench.acc != values)), "accumulator differs from the GEMM model"
     for tile in range(2):
         for row in range(64):
             for seg in range(8):
@@ -801,3 +946,164 @@ async def sparse_fault_on_last_step(dut):
     await bench.run(later)
     assert all(bench.done[m.index] == ERR_NONE for m in later)
     await check_tiles(bench, init, mmas + later)
+
+
+# FORMATS AND OPERAND RATE
+
+FORMAT_PAIRS = [(FMT_FP16, FMT_FP16), (FMT_BF16, FMT_BF16), (FMT_TF32, FMT_TF32),
+                (FMT_E4M3, FMT_E4M3), (FMT_E5M2, FMT_E5M2), (FMT_E4M3, FMT_E5M2),
+                (FMT_E5M2, FMT_E4M3), (FMT_INT8, FMT_INT8), (FMT_FP4, FMT_FP4)]
+
+
+def built_pairs():
+    return [pair for pair in FORMAT_PAIRS if EN_FP4 or pair[0] != FMT_FP4]
+
+
+def pair_name(mma):
+    if mma.fmt == mma.b_fmt:
+        return FMT_NAMES[mma.fmt]
+    return f"{FMT_NAMES[mma.fmt]}x{FMT_NAMES[mma.b_fmt]}"
+
+
+class IntColumns:
+    """Accumulator columns holding INT32 words. A float MMA there starts from C = 0."""
+
+    def __init__(self):
+        self.columns = np.zeros((2, 256), dtype=bool)
+
+    def c_zero(self, fmt, tile, col_block, n, wanted):
+        cols = slice(col_block * 8, col_block * 8 + n)
+        needed = fmt != FMT_INT8 and bool(self.columns[tile, cols].any())
+        self.columns[tile, cols] = fmt == FMT_INT8
+        return wanted or needed
+
+
+def idle_cycles(bench, mmas):
+    """Cycles without a step between the first and the last step of the MMAs."""
+    fired = sorted(cycle for mma in mmas for cycle in bench.fired[mma.index])
+    return fired[-1] - fired[0] + 1 - len(fired)
+
+
+@cocotb.test()
+async def k_walk_formats(dut):
+    """Every format walks K in passes of its K-slice, 32 bytes of each operand row per pass."""
+    bench, rng, init = await setup(dut, 25, 30000)
+    ints = IntColumns()
+    mmas = []
+    for a_fmt, b_fmt in built_pairs():
+        bench.tmem = Tmem()
+        batch = []
+        for passes, n in ((1, 8), (3, 16), (5, 24)):
+            col_block = rng.randrange(0, 32 - n // 8 + 1)
+            tile = rng.randrange(2)
+            c_zero = ints.c_zero(a_fmt, tile, col_block, n, rng.random() < 0.3)
+            batch.append(Mma(len(mmas) + len(batch), (len(mmas) + len(batch)) % 32, a_fmt,
+                             passes * k_slice(a_fmt), n, col_block, tile, c_zero, rng,
+                             bench.tmem, b_fmt=b_fmt))
+        await bench.run(batch)
+        mmas += batch
+        for mma in batch:
+            assert bench.done[mma.index] == ERR_NONE
+            assert bench.step_count[mma.index] == 8 * (mma.n // 8) * (mma.k // k_slice(a_fmt))
+    await check_tiles(bench, init, mmas)
+
+
+@cocotb.test()
+async def fp4_scale_descriptors(dut):
+    """FP4 scales from S = 1 and from A/B-rule descriptors, at N = 8 and 256, at full rate."""
+    if not EN_FP4:
+        dut._log.info("FP4 is left out of this build, nothing to fetch")
+        return
+    bench, rng, init = await setup(dut, 27, 20000)
+    cases = [(8, 64, ("s1", "s1")), (8, 576, ("rule", "rule")), (8, 128, ("s1", "rule")),
+             (8, 512, ("rule", "s1")), (256, 128, ("s1", "s1")), (256, 576, ("rule", "rule")),
+             (256, 64, ("rule", "s1"))]
+    mmas = []
+    for n, k, kinds in cases:
+        bench.tmem = Tmem()
+        layouts = {}
+        if n == 256:
+            # full-K rows of 256 B operands fill half of tmem, so no swizzle-64 strides
+            stride = max(2, 1 << (k * 4 // 128 - 1).bit_length())
+            layouts = {"a_layout": (stride, stride.bit_length() - 1, 0),
+                       "b_layout": (stride, stride.bit_length() - 1, 0)}
+        mma = Mma(len(mmas), len(mmas), FMT_FP4, k, n, 0 if n == 256 else rng.randrange(32),
+                  len(mmas) % 2, rng.random() < 0.5, rng, bench.tmem, scale_kind=kinds,
+                  **layouts)
+        await bench.run([mma])
+        mmas.append(mma)
+        idle = idle_cycles(bench, [mma])
+        dut._log.info("FP4 N=%d K=%d scales %s: A %s, B %s, %d steps, %d idle", n, k, kinds,
+                      mma.scale_a_desc, mma.scale_b_desc, mma.steps, idle)
+        assert bench.done[mma.index] == ERR_NONE
+        assert idle == 0, f"{idle} idle array cycles in FP4 N={n} K={k}"
+    await check_tiles(bench, init, mmas)
+
+
+@cocotb.test()
+async def full_rate_formats(dut):
+    """Long MMAs and 1-pass chains of every format issue one step per cycle, no idle cycle."""
+    bench, rng, init = await setup(dut, 26, 60000)
+    ints = IntColumns()
+    mmas = []
+    report = []
+    for a_fmt, b_fmt in built_pairs():
+        for n, passes, count in ((8, 12, 1), (24, 4, 1), (256, 2, 1), (8, 1, 8)):
+            bench.tmem = Tmem()
+            batch = []
+            for index in range(count):
+                col_block = 0 if n == 256 else (index * 3) % 32 if count > 1 else \
+                    rng.randrange(32 - n // 8 + 1)
+                tile = (len(mmas) + index) % 2
+                c_zero = ints.c_zero(a_fmt, tile, col_block, n, index == 0 and count == 1)
+                batch.append(Mma(len(mmas) + index, (len(mmas) + index) % 32, a_fmt,
+                                 passes * k_slice(a_fmt), n, col_block, tile, c_zero, rng,
+                                 bench.tmem, b_fmt=b_fmt, case2_prob=0.0 if n == 256 else 0.15))
+            await bench.run(batch)
+            mmas += batch
+            # the first MMA of a chain is handed over alone, so the chain is timed from
+            # the second MMA's hand-over on
+            timed = batch if count == 1 else batch[1:]
+            idle = idle_cycles(bench, timed)
+            report.append(f"{pair_name(batch[0])} N={n} passes={passes} x{count}: {idle}")
+            assert all(bench.done[m.index] == ERR_NONE for m in batch)
+            assert idle == 0, f"{idle} idle array cycles: {report[-1]}"
+    dut._log.info("idle array cycles per case: %s", "; ".join(report))
+    await check_tiles(bench, init, mmas)
+
+
+@cocotb.test()
+async def chained_fp4_k64_n8(dut):
+    """Chained FP4 MMAs of one pass on one block column: scales, forwarding, 8 cycles each."""
+    if not EN_FP4:
+        dut._log.info("FP4 is left out of this build")
+        return
+    bench, rng, init = await setup(dut, 28, 3000)
+    mmas = [Mma(i, i, FMT_FP4, 64, 8, 11, 0, i == 0, rng, bench.tmem, case2_prob=0.0)
+            for i in range(16)]
+    await bench.run(mmas)
+    await check_tiles(bench, init, mmas)
+    idle = idle_cycles(bench, mmas[1:])
+    per_mma = (bench.fired[mmas[-1].index][0] - bench.fired[mmas[1].index][0]) / (len(mmas) - 2)
+    dut._log.info("chained FP4 K=64 N=8: %.2f cycles per MMA, %d idle cycles, %d forwards",
+                  per_mma, idle, bench.forwards)
+    assert per_mma == 8 and idle == 0
+
+
+@cocotb.test()
+async def int8_words_opaque(dut):
+    """INT8 MMAs carry any 32-bit word through C reads and forwarding, and c_zero is integer 0."""
+    bench, rng, init = await setup(dut, 29, 4000)
+    specials = [0x7FC00000, 0x80000000, 0x7FFFFFFF, 0xFFFFFFFF, 0x7F800000, 0xFF800001]
+    for tile, col_block, n in ((1, 5, 8), (0, 6, 16)):
+        region = [[rng.choice(specials) if rng.random() < 0.3 else rng.getrandbits(32)
+                   for _ in range(n)] for _ in range(64)]
+        init[tile, :, col_block * 8:col_block * 8 + n] = region
+    bench.acc = init.copy()
+    mmas = [Mma(i, i, FMT_INT8, 32 * rng.randint(1, 2), 8, 5, 1, i == 4, rng, bench.tmem,
+                case2_prob=0.0) for i in range(8)]
+    mmas.append(Mma(8, 8, FMT_INT8, 96, 16, 6, 0, False, rng, bench.tmem))
+    await bench.run(mmas)
+    assert all(bench.done[m.index] == ERR_NONE for m in mmas)
+    assert bench.forwards > 0 or not FORWARDING_AT_N8
+    await check_tiles(bench, init, mmas)

@@ -15,7 +15,12 @@ FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/seq/ywm_seq.f"]
 SEED = 2
 TESTS = ["single_mma", "chained_k16_n8", "chained_two_tiles", "random_backpressure",
          "ready_drops_on_chain", "sparse_index_fault", "sparse_fault_on_last_step",
-         "abort_mid_run", "unsupported_formats", "reset_mid_traffic"]
+         "abort_mid_run", "unsupported_formats", "reset_mid_traffic", "k_walk_formats",
+         "fp4_scale_descriptors", "full_rate_formats", "chained_fp4_k64_n8",
+         "int8_words_opaque"]
+# The build without FP4 drops the scale registers, so its own tests check the
+# other formats and the refusal of FP4.
+NO_FP4_TESTS = ["unsupported_formats", "k_walk_formats", "full_rate_formats"]
 JOINED_TOP = "ywm_seq_acc_tb"
 JOINED_FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/seq/ywm_seq.f",
                     "rtl/acc/ywm_acc.f"]
@@ -46,6 +51,17 @@ def runner():
 def test_seq(runner, testcase):
     ywm_build.run(runner, "seq", TOP, "tb_seq", HERE, testcase=testcase, seed=SEED,
                   extra_env=timing_env())
+
+
+@pytest.fixture(scope="module")
+def no_fp4_runner():
+    return ywm_build.build("seq_no_fp4", TOP, FILELISTS, parameters={"EnFp4": 0})
+
+
+@pytest.mark.parametrize("testcase", NO_FP4_TESTS)
+def test_seq_no_fp4(no_fp4_runner, testcase):
+    ywm_build.run(no_fp4_runner, "seq_no_fp4", TOP, "tb_seq", HERE, testcase=testcase,
+                  seed=SEED, extra_env={**timing_env(), "YWM_EN_FP4": "0"})
 
 
 @pytest.fixture(scope="module")
