@@ -219,6 +219,37 @@ pass issues, the next pass's A slice and B blocks are fetched into the
 second buffer, and the next MMA's first operands are fetched during the
 last pass of the current one.
 
+Every format reads 32 bytes of each operand row per pass, so only the number
+of passes (K over the K-slice) depends on the format, and the formats travel
+with the step for opc to unpack. Fetching goes by units, one per A slice and
+one per B block:
+
+* two reads of one chunk column each (chunks 2p and 2p + 1 of pass p), 64
+  chunks for A and 8 for a B block;
+* for FP4, one more read of the scale chunk ⌊p/8⌋ of the same rows, from
+  which the pass keeps bytes 2p and 2p + 1 as the scales of its two 32-element
+  blocks.
+
+The operand port takes one read per cycle. At N = 8 a pass lasts 8 cycles
+and needs four reads, or six with FP4 scales. A unit may enter the second
+buffer only once the previous unit of its kind has moved on to the operand
+register, and its data are usable four cycles after the grant of its last
+read, which leaves five cycles for the six reads. To recover the cycle, the
+scale chunk is read last and its two bytes per row go into the operand
+register in the cycle they return. The scale registers are small (two bytes
+per row), so this bypass costs little, and an FP4 pass at N = 8 issues
+without a bubble. A build without FP4 leaves the scale registers out.
+
+The step carries the scales as ywm_pkg::step_t gives them. Byte *i* of
+scale_a[r] is the E8M0 byte of scale block *i* of the step for A row *r* of
+the block, and byte *i* of scale_b[c] that of B column *c*. A dense FP4
+step uses bytes 0 and 1. Other formats set the scale fields to zero, and
+opc ignores them there.
+
+acc words are opaque to seq. C reads, forwarding and ``c_zero`` (integer 0
+for INT8, the same word as +0.0) treat every word as 32 bits, so INT8 needs
+nothing of its own in seq or acc.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80

@@ -963,15 +963,33 @@ B (0 to N − 1) starts at chunk b.base + j·b.stride and holds the K elements
 of output column *j*. Elements are contiguous from element 0, little
 endian, with TF32 held as FP32 words and two FP4 elements per byte (the
 even element in bits 3:0). A row holds row_chunks = K·w/128 chunks for
-element width *w* bits, half that for a sparse A. Each descriptor must
-satisfy
+element width *w* bits (32 for TF32), half that for a sparse A. Each
+descriptor must satisfy
 
     base + (rows − 1)·stride + row_chunks ≤ 16384
 
-with 64 rows for A and N rows for B.
+with 64 rows for A and N rows for B. A dense step takes 32 bytes of each
+row, so the step covering elements *s*·K-slice to (*s* + 1)·K-slice − 1
+reads bytes 32\ *s* to 32\ *s* + 31 of it.
 
-The sparsity metadata and block-scale descriptors are defined when
-sparsity and FP4 are built.
+An FP4 MMA takes the E8M0 block scales of its operands from the
+``scale_a`` and ``scale_b`` descriptors.
+
+* Row *r* of the A scales (0 to 63) starts at chunk
+  scale_a.base + r·scale_a.stride, and row *j* of the B scales (0 to N − 1)
+  at scale_b.base + j·scale_b.stride.
+* A scale row holds K/32 bytes, contiguous from byte 0 of its first chunk.
+  Byte *i* scales elements 32\ *i* to 32\ *i* + 31 of the A or B row with
+  the same index. The remaining bytes of its last chunk are ignored.
+* A scale row occupies row_chunks = ⌈K/512⌉ chunks, and each scale
+  descriptor must satisfy the range rule above with 64 rows for A and N rows
+  for B (``ERR_TMEM_RANGE``).
+* An FP4 MMA whose scale_a.stride or scale_b.stride is 0 has no scales and
+  faults with ``ERR_FORMAT``.
+
+The value of a scale byte and the NaN code 0xFF are given in Numerics.
+Other formats ignore the scale descriptors. The sparsity metadata
+descriptor is defined when sparsity is built.
 
 Conflict-free operand reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -990,6 +1008,11 @@ Every other descriptor is rejected with
 SWZ_16, for example). Rows are always a multiple of 32 bytes, so S = 1
 never holds a row.
 
+A scale descriptor is accepted under the same rule with the row_chunks of a
+scale row. When row_chunks = 1 it is also accepted with S = 1 and mode
+none, because 64 consecutive chunks sit in 64 different banks. Other scale
+descriptors are rejected with ``ERR_ALIGN``.
+
 As an example, take an FP16 A with K = 64. Each row is 128 bytes, which is
 8 chunks, so the stride is 8 chunks and the mode SWZ_8. The LOAD that
 writes A uses the same tmem descriptor (base 0, stride 8, mode SWZ_8)
@@ -1004,8 +1027,13 @@ Accumulator
 ~~~~~~~~~~~
 
 acc holds two tiles of 64 × 256 32-bit words. MMAs write FP32 words, or
-INT32 words for INT8. Accumulator memory is not cleared by reset, so the
-first MMA into a region normally sets ``c_zero``.
+INT32 words for INT8, with INT32 wrapping. Accumulator memory is not cleared
+by reset, so the first MMA into a region normally sets ``c_zero``.
+
+acc does not record which kind of word a cell holds. A C read returns the
+stored 32 bits, which an INT8 MMA takes as INT32 and every other format as
+FP32, so a region switched between INT8 and the float formats should be
+started with ``c_zero``.
 
 MMA issue
 ~~~~~~~~~
@@ -1014,11 +1042,35 @@ The MMA engine fetches an MMA's operands only after the MMA has been handed
 to it, so never before the MMA's wait is met. It holds up to three MMAs
 that are not fully issued (see Timing) and fetches the next MMA's first
 operands while the current one issues. With ``c_zero`` set, the C term of
-the first step is +0 whatever the region holds.
+the first step is +0 whatever the region holds. For INT8 this is integer 0,
+which is the same word.
 
-Chained MMAs with K = 16 and N = 8 on one tile issue at 8 cycles per MMA,
-with no idle array cycle between them. This was measured by the sequencer
-unit test (``chained_k16_n8`` in ``dv/unit/seq``, run by ``make test``).
+An MMA issues N·K/K-slice steps. While every operand read is granted at
+once and no C read waits for the epilogue, the steps of an MMA issue in
+consecutive cycles in every format and at every N, FP4 with its scales
+included, and an MMA handed over in time starts in the cycle after the
+last step of the one before. Chained MMAs with K = 16 and N = 8 on one tile
+thus issue at 8 cycles per MMA, with no idle array cycle between them, and
+so do chained FP4 MMAs with K = 64 and N = 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case (sequencer unit test, ``dv/unit/seq``)
+     - Idle array cycles measured by ``make test``
+   * - ``full_rate_formats``: every format and E4M3 with E5M2, N = 8 with
+       12 passes, N = 24 with 4, N = 256 with 2, and 8 one-pass MMAs at
+       N = 8
+     - 0 in every case
+   * - ``fp4_scale_descriptors``: FP4 at N = 8 and 256, scales with S = 1
+       and by the rule of A and B
+     - 0 in every case
+   * - ``chained_k16_n8``: 24 FP16 and BF16 MMAs, K = 16, N = 8, one block
+       column
+     - 0, 8 cycles per MMA
+   * - ``chained_fp4_k64_n8``: 16 FP4 MMAs, K = 64, N = 8, one block column
+     - 0, 8 cycles per MMA
 
 
 Store from the accumulator

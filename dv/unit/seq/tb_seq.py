@@ -771,6 +771,7 @@ async def chained_k16_n8(dut):
     if FORWARDING_AT_N8:
         assert bench.forwards >= 8 * 20
     assert max(steady) <= 1, f"more than one idle array cycle between chained MMAs: {gaps}"
+    assert per_mma == 8, f"chained MMAs at {per_mma:.2f} cycles each, not 8"
 
 
 @cocotb.test()
