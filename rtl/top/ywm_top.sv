@@ -2,76 +2,76 @@
 module ywm_top
   import ywm_pkg::*;
 #(
-  parameter int unsigned Rows = 8,
-  parameter int unsigned Cols = 8,
-  parameter bit EnSparse = 1'b1,
-  parameter bit EnFp4 = 1'b1,
-  parameter bit EnFp8Out = 1'b1
+    parameter int unsigned Rows = 8,
+    parameter int unsigned Cols = 8,
+    parameter bit EnSparse = 1'b1,
+    parameter bit EnFp4 = 1'b1,
+    parameter bit EnFp8Out = 1'b1
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // COMMAND PORT
-  input  logic                    cmd_valid_i,
-  output logic                    cmd_ready_o,
-  input  logic [CmdWidth-1:0]     cmd_data_i,
-  output logic [FreeWidth-1:0]    cmd_free_load_o,
-  output logic [FreeWidth-1:0]    cmd_free_mma_o,
-  output logic [FreeWidth-1:0]    cmd_free_store_o,
+    // COMMAND PORT
+    input  logic                 cmd_valid_i,
+    output logic                 cmd_ready_o,
+    input  logic [ CmdWidth-1:0] cmd_data_i,
+    output logic [FreeWidth-1:0] cmd_free_load_o,
+    output logic [FreeWidth-1:0] cmd_free_mma_o,
+    output logic [FreeWidth-1:0] cmd_free_store_o,
 
-  // APB4 TARGET
-  input  logic                    psel_i,
-  input  logic                    penable_i,
-  input  logic                    pwrite_i,
-  input  logic [ApbAddrWidth-1:0] paddr_i,
-  input  logic [ApbDataWidth-1:0] pwdata_i,
-  input  logic [3:0]              pstrb_i,
-  input  logic [2:0]              pprot_i,
-  output logic                    pready_o,
-  output logic [ApbDataWidth-1:0] prdata_o,
-  output logic                    pslverr_o,
+    // APB4 TARGET
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic [ApbDataWidth-1:0] pwdata_i,
+    input  logic [             3:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
+    output logic                    pready_o,
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pslverr_o,
 
-  // AXI4 MANAGER
-  output logic [AxiIdWidth-1:0]   m_axi_awid_o,
-  output logic [AxiAddrWidth-1:0] m_axi_awaddr_o,
-  output logic [7:0]              m_axi_awlen_o,
-  output logic [2:0]              m_axi_awsize_o,
-  output logic [1:0]              m_axi_awburst_o,
-  output logic                    m_axi_awlock_o,
-  output logic [3:0]              m_axi_awcache_o,
-  output logic [2:0]              m_axi_awprot_o,
-  output logic [3:0]              m_axi_awqos_o,
-  output logic                    m_axi_awvalid_o,
-  input  logic                    m_axi_awready_i,
-  output logic [AxiDataWidth-1:0] m_axi_wdata_o,
-  output logic [AxiStrbWidth-1:0] m_axi_wstrb_o,
-  output logic                    m_axi_wlast_o,
-  output logic                    m_axi_wvalid_o,
-  input  logic                    m_axi_wready_i,
-  input  logic [AxiIdWidth-1:0]   m_axi_bid_i,
-  input  logic [1:0]              m_axi_bresp_i,
-  input  logic                    m_axi_bvalid_i,
-  output logic                    m_axi_bready_o,
-  output logic [AxiIdWidth-1:0]   m_axi_arid_o,
-  output logic [AxiAddrWidth-1:0] m_axi_araddr_o,
-  output logic [7:0]              m_axi_arlen_o,
-  output logic [2:0]              m_axi_arsize_o,
-  output logic [1:0]              m_axi_arburst_o,
-  output logic                    m_axi_arlock_o,
-  output logic [3:0]              m_axi_arcache_o,
-  output logic [2:0]              m_axi_arprot_o,
-  output logic [3:0]              m_axi_arqos_o,
-  output logic                    m_axi_arvalid_o,
-  input  logic                    m_axi_arready_i,
-  input  logic [AxiIdWidth-1:0]   m_axi_rid_i,
-  input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
-  input  logic [1:0]              m_axi_rresp_i,
-  input  logic                    m_axi_rlast_i,
-  input  logic                    m_axi_rvalid_i,
-  output logic                    m_axi_rready_o,
+    // AXI4 MANAGER
+    output logic [  AxiIdWidth-1:0] m_axi_awid_o,
+    output logic [AxiAddrWidth-1:0] m_axi_awaddr_o,
+    output logic [             7:0] m_axi_awlen_o,
+    output logic [             2:0] m_axi_awsize_o,
+    output logic [             1:0] m_axi_awburst_o,
+    output logic                    m_axi_awlock_o,
+    output logic [             3:0] m_axi_awcache_o,
+    output logic [             2:0] m_axi_awprot_o,
+    output logic [             3:0] m_axi_awqos_o,
+    output logic                    m_axi_awvalid_o,
+    input  logic                    m_axi_awready_i,
+    output logic [AxiDataWidth-1:0] m_axi_wdata_o,
+    output logic [AxiStrbWidth-1:0] m_axi_wstrb_o,
+    output logic                    m_axi_wlast_o,
+    output logic                    m_axi_wvalid_o,
+    input  logic                    m_axi_wready_i,
+    input  logic [  AxiIdWidth-1:0] m_axi_bid_i,
+    input  logic [             1:0] m_axi_bresp_i,
+    input  logic                    m_axi_bvalid_i,
+    output logic                    m_axi_bready_o,
+    output logic [  AxiIdWidth-1:0] m_axi_arid_o,
+    output logic [AxiAddrWidth-1:0] m_axi_araddr_o,
+    output logic [             7:0] m_axi_arlen_o,
+    output logic [             2:0] m_axi_arsize_o,
+    output logic [             1:0] m_axi_arburst_o,
+    output logic                    m_axi_arlock_o,
+    output logic [             3:0] m_axi_arcache_o,
+    output logic [             2:0] m_axi_arprot_o,
+    output logic [             3:0] m_axi_arqos_o,
+    output logic                    m_axi_arvalid_o,
+    input  logic                    m_axi_arready_i,
+    input  logic [  AxiIdWidth-1:0] m_axi_rid_i,
+    input  logic [AxiDataWidth-1:0] m_axi_rdata_i,
+    input  logic [             1:0] m_axi_rresp_i,
+    input  logic                    m_axi_rlast_i,
+    input  logic                    m_axi_rvalid_i,
+    output logic                    m_axi_rready_o,
 
-  // INTERRUPT
-  output logic                    irq_o
+    // INTERRUPT
+    output logic irq_o
 );
 
   `include "ywm_assert.svh"
@@ -82,9 +82,9 @@ module ywm_top
   logic rst_n;
 
   ywm_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   // INTERCONNECT
@@ -166,169 +166,169 @@ module ywm_top
 
   // UNITS
   ywm_cmd #(
-    .Rows    (Rows),
-    .Cols    (Cols),
-    .EnSparse(EnSparse),
-    .EnFp4   (EnFp4),
-    .EnFp8Out(EnFp8Out)
+      .Rows    (Rows),
+      .Cols    (Cols),
+      .EnSparse(EnSparse),
+      .EnFp4   (EnFp4),
+      .EnFp8Out(EnFp8Out)
   ) u_cmd (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .cmd_valid_i      (cmd_valid_i),
-    .cmd_ready_o      (cmd_ready_o),
-    .cmd_data_i       (cmd_data_i),
-    .cmd_free_o       (cmd_free),
-    .apb_req_i        (apb_req),
-    .apb_rsp_o        (apb_rsp),
-    .load_req_valid_o (load_req_valid),
-    .load_req_ready_i (load_req_ready),
-    .load_req_o       (load_req),
-    .load_done_i      (load_done),
-    .mma_req_valid_o  (mma_req_valid),
-    .mma_req_ready_i  (mma_req_ready),
-    .mma_req_o        (mma_req),
-    .mma_done_i       (mma_done),
-    .store_req_valid_o(store_req_valid),
-    .store_req_ready_i(store_req_ready),
-    .store_req_o      (store_req),
-    .store_done_i     (store_done),
-    .abort_o          (queue_abort),
-    .bar_init_o       (bar_init),
-    .bar_arrive_o     (bar_arrive),
-    .bar_arrive_err_i (bar_arrive_err),
-    .bar_phase_i      (bar_phase),
-    .bar_select_o     (bar_select),
-    .bar_status_i     (bar_status),
-    .irq_o            (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_data_i       (cmd_data_i),
+      .cmd_free_o       (cmd_free),
+      .apb_req_i        (apb_req),
+      .apb_rsp_o        (apb_rsp),
+      .load_req_valid_o (load_req_valid),
+      .load_req_ready_i (load_req_ready),
+      .load_req_o       (load_req),
+      .load_done_i      (load_done),
+      .mma_req_valid_o  (mma_req_valid),
+      .mma_req_ready_i  (mma_req_ready),
+      .mma_req_o        (mma_req),
+      .mma_done_i       (mma_done),
+      .store_req_valid_o(store_req_valid),
+      .store_req_ready_i(store_req_ready),
+      .store_req_o      (store_req),
+      .store_done_i     (store_done),
+      .abort_o          (queue_abort),
+      .bar_init_o       (bar_init),
+      .bar_arrive_o     (bar_arrive),
+      .bar_arrive_err_i (bar_arrive_err),
+      .bar_phase_i      (bar_phase),
+      .bar_select_o     (bar_select),
+      .bar_status_i     (bar_status),
+      .irq_o            (irq_o)
   );
 
   ywm_bar u_bar (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .init_i      (bar_init),
-    .arrive_i    (bar_arrive),
-    .arrive_err_o(bar_arrive_err),
-    .phase_o     (bar_phase),
-    .select_i    (bar_select),
-    .status_o    (bar_status)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .init_i      (bar_init),
+      .arrive_i    (bar_arrive),
+      .arrive_err_o(bar_arrive_err),
+      .phase_o     (bar_phase),
+      .select_i    (bar_select),
+      .status_o    (bar_status)
   );
 
   ywm_tdma u_tdma (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .load_req_valid_i (load_req_valid),
-    .load_req_ready_o (load_req_ready),
-    .load_req_i       (load_req),
-    .load_done_o      (load_done),
-    .load_abort_i     (queue_abort[Q_LOAD]),
-    .store_req_valid_i(store_req_valid),
-    .store_req_ready_o(store_req_ready),
-    .store_req_i      (store_req),
-    .store_done_o     (store_done),
-    .store_abort_i    (queue_abort[Q_STORE]),
-    .tmem_wr_req_o    (tmem_dma_wr_req),
-    .tmem_wr_gnt_i    (tmem_dma_wr_gnt),
-    .tmem_rd_req_o    (tmem_dma_rd_req),
-    .tmem_rd_gnt_i    (tmem_dma_rd_gnt),
-    .tmem_rd_rsp_i    (tmem_dma_rd_rsp),
-    .epi_req_valid_o  (epi_req_valid),
-    .epi_req_ready_i  (epi_req_ready),
-    .epi_req_o        (epi_req),
-    .epi_beat_valid_i (epi_beat_valid),
-    .epi_beat_ready_o (epi_beat_ready),
-    .epi_beat_i       (epi_beat),
-    .axi_req_o        (axi_req),
-    .axi_rsp_i        (axi_rsp)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .load_req_valid_i (load_req_valid),
+      .load_req_ready_o (load_req_ready),
+      .load_req_i       (load_req),
+      .load_done_o      (load_done),
+      .load_abort_i     (queue_abort[Q_LOAD]),
+      .store_req_valid_i(store_req_valid),
+      .store_req_ready_o(store_req_ready),
+      .store_req_i      (store_req),
+      .store_done_o     (store_done),
+      .store_abort_i    (queue_abort[Q_STORE]),
+      .tmem_wr_req_o    (tmem_dma_wr_req),
+      .tmem_wr_gnt_i    (tmem_dma_wr_gnt),
+      .tmem_rd_req_o    (tmem_dma_rd_req),
+      .tmem_rd_gnt_i    (tmem_dma_rd_gnt),
+      .tmem_rd_rsp_i    (tmem_dma_rd_rsp),
+      .epi_req_valid_o  (epi_req_valid),
+      .epi_req_ready_i  (epi_req_ready),
+      .epi_req_o        (epi_req),
+      .epi_beat_valid_i (epi_beat_valid),
+      .epi_beat_ready_o (epi_beat_ready),
+      .epi_beat_i       (epi_beat),
+      .axi_req_o        (axi_req),
+      .axi_rsp_i        (axi_rsp)
   );
 
   ywm_tmem u_tmem (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .op_req_i     (tmem_op_req),
-    .op_gnt_o     (tmem_op_gnt),
-    .op_rsp_o     (tmem_op_rsp),
-    .dma_wr_req_i (tmem_dma_wr_req),
-    .dma_wr_gnt_o (tmem_dma_wr_gnt),
-    .dma_rd_req_i (tmem_dma_rd_req),
-    .dma_rd_gnt_o (tmem_dma_rd_gnt),
-    .dma_rd_rsp_o (tmem_dma_rd_rsp),
-    .epi_rd_req_i (tmem_epi_rd_req),
-    .epi_rd_gnt_o (tmem_epi_rd_gnt),
-    .epi_rd_rsp_o (tmem_epi_rd_rsp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .op_req_i    (tmem_op_req),
+      .op_gnt_o    (tmem_op_gnt),
+      .op_rsp_o    (tmem_op_rsp),
+      .dma_wr_req_i(tmem_dma_wr_req),
+      .dma_wr_gnt_o(tmem_dma_wr_gnt),
+      .dma_rd_req_i(tmem_dma_rd_req),
+      .dma_rd_gnt_o(tmem_dma_rd_gnt),
+      .dma_rd_rsp_o(tmem_dma_rd_rsp),
+      .epi_rd_req_i(tmem_epi_rd_req),
+      .epi_rd_gnt_o(tmem_epi_rd_gnt),
+      .epi_rd_rsp_o(tmem_epi_rd_rsp)
   );
 
   ywm_seq #(
-    .EnFp4(EnFp4)
+      .EnFp4(EnFp4)
   ) u_seq (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .mma_req_valid_i(mma_req_valid),
-    .mma_req_ready_o(mma_req_ready),
-    .mma_req_i      (mma_req),
-    .mma_done_o     (mma_done),
-    .mma_abort_i    (queue_abort[Q_MMA]),
-    .op_req_o       (tmem_op_req),
-    .op_gnt_i       (tmem_op_gnt),
-    .op_rsp_i       (tmem_op_rsp),
-    .step_o         (step),
-    .step_c_o       (step_c),
-    .step_d_i       (step_d),
-    .acc_rd_req_o   (acc_mma_rd_req),
-    .acc_rd_ready_i (acc_mma_rd_ready),
-    .acc_rd_rsp_i   (acc_mma_rd_rsp),
-    .acc_wr_o       (acc_mma_wr)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .mma_req_valid_i(mma_req_valid),
+      .mma_req_ready_o(mma_req_ready),
+      .mma_req_i      (mma_req),
+      .mma_done_o     (mma_done),
+      .mma_abort_i    (queue_abort[Q_MMA]),
+      .op_req_o       (tmem_op_req),
+      .op_gnt_i       (tmem_op_gnt),
+      .op_rsp_i       (tmem_op_rsp),
+      .step_o         (step),
+      .step_c_o       (step_c),
+      .step_d_i       (step_d),
+      .acc_rd_req_o   (acc_mma_rd_req),
+      .acc_rd_ready_i (acc_mma_rd_ready),
+      .acc_rd_rsp_i   (acc_mma_rd_rsp),
+      .acc_wr_o       (acc_mma_wr)
   );
 
   ywm_opc #(
-    .EnSparse(EnSparse),
-    .EnFp4   (EnFp4)
+      .EnSparse(EnSparse),
+      .EnFp4   (EnFp4)
   ) u_opc (
-    .clk_i (clk_i),
-    .rst_ni(rst_n),
-    .step_i(step),
-    .opc_o (opc_out)
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .step_i(step),
+      .opc_o (opc_out)
   );
 
   ywm_dot_array #(
-    .Rows(Rows),
-    .Cols(Cols)
+      .Rows(Rows),
+      .Cols(Cols)
   ) u_dot_array (
-    .clk_i (clk_i),
-    .rst_ni(rst_n),
-    .opc_i (opc_out),
-    .c_i   (step_c),
-    .d_o   (step_d)
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .opc_i (opc_out),
+      .c_i   (step_c),
+      .d_o   (step_d)
   );
 
   ywm_acc u_acc (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .mma_rd_req_i  (acc_mma_rd_req),
-    .mma_rd_ready_o(acc_mma_rd_ready),
-    .mma_rd_rsp_o  (acc_mma_rd_rsp),
-    .mma_wr_i      (acc_mma_wr),
-    .epi_rd_req_i  (acc_epi_rd_req),
-    .epi_rd_ready_o(acc_epi_rd_ready),
-    .epi_rd_rsp_o  (acc_epi_rd_rsp)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .mma_rd_req_i  (acc_mma_rd_req),
+      .mma_rd_ready_o(acc_mma_rd_ready),
+      .mma_rd_rsp_o  (acc_mma_rd_rsp),
+      .mma_wr_i      (acc_mma_wr),
+      .epi_rd_req_i  (acc_epi_rd_req),
+      .epi_rd_ready_o(acc_epi_rd_ready),
+      .epi_rd_rsp_o  (acc_epi_rd_rsp)
   );
 
   ywm_epi #(
-    .EnFp8Out(EnFp8Out)
+      .EnFp8Out(EnFp8Out)
   ) u_epi (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .req_valid_i    (epi_req_valid),
-    .req_ready_o    (epi_req_ready),
-    .req_i          (epi_req),
-    .acc_rd_req_o   (acc_epi_rd_req),
-    .acc_rd_ready_i (acc_epi_rd_ready),
-    .acc_rd_rsp_i   (acc_epi_rd_rsp),
-    .tmem_rd_req_o  (tmem_epi_rd_req),
-    .tmem_rd_gnt_i  (tmem_epi_rd_gnt),
-    .tmem_rd_rsp_i  (tmem_epi_rd_rsp),
-    .beat_valid_o   (epi_beat_valid),
-    .beat_ready_i   (epi_beat_ready),
-    .beat_o         (epi_beat)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .req_valid_i   (epi_req_valid),
+      .req_ready_o   (epi_req_ready),
+      .req_i         (epi_req),
+      .acc_rd_req_o  (acc_epi_rd_req),
+      .acc_rd_ready_i(acc_epi_rd_ready),
+      .acc_rd_rsp_i  (acc_epi_rd_rsp),
+      .tmem_rd_req_o (tmem_epi_rd_req),
+      .tmem_rd_gnt_i (tmem_epi_rd_gnt),
+      .tmem_rd_rsp_i (tmem_epi_rd_rsp),
+      .beat_valid_o  (epi_beat_valid),
+      .beat_ready_i  (epi_beat_ready),
+      .beat_o        (epi_beat)
   );
 
   // AXI PORTS
