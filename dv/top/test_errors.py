@@ -41,8 +41,46 @@ ERROR_TESTS = [
     "reset_during_mmas",
 ]
 
+DECODE_TESTS = [
+    "reserved_opcode",
+    "reserved_queue",
+    "tensor_in_mma_queue",
+    "copy_reserved_element_size",
+    "copy_extent_not_aligned",
+    "copy_box_size_not_aligned",
+    "copy_box_start_not_aligned",
+    "copy_zero_box_size",
+    "copy_box_of_4_gib",
+    "copy_past_tile_memory",
+    "mma_format",
+    "mma_k_not_a_multiple",
+    "mma_columns_past_tile",
+    "mma_feature_not_built",
+    "mma_past_tile_memory",
+    "mma_conflict_free_rule",
+    "fp4_scale_stride_zero",
+    "fp4_scale_past_tile_memory",
+    "fp4_scale_conflict_free_rule",
+    "store_acc_reserved_format",
+    "store_acc_element_size",
+    "store_acc_columns_past_tile",
+    "store_acc_feature_not_built",
+    "store_acc_amax_element_size",
+    "barrier_init_zero_arrivals",
+    "mma_rule_order",
+    "store_acc_rule_order",
+]
+
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "copy_box_of_4_gib": "neither the design nor the model faults a box of 2^32 bytes or "
+                         "more with ERR_BOX yet",
+    "fp4_scale_stride_zero": "neither the design nor the model faults an FP4 MMA without "
+                             "scales with ERR_FORMAT yet",
+    "fp4_scale_past_tile_memory": "not built yet",
+    "fp4_scale_conflict_free_rule": "not built yet",
+    "store_acc_amax_element_size": "not built yet",
+}
 
 
 def cocotb_outcomes(xml_path):
@@ -106,3 +144,13 @@ def error_run(top_runner):
 @pytest.mark.parametrize("testcase", [case(name) for name in ERROR_TESTS])
 def test_errors(error_run, testcase):
     error_run.check(testcase)
+
+
+@pytest.fixture(scope="module")
+def decode_run(top_runner):
+    return ModuleRun(top_runner, "tb_errors_decode")
+
+
+@pytest.mark.parametrize("testcase", [case(name) for name in DECODE_TESTS])
+def test_decode_errors(decode_run, testcase):
+    decode_run.check(testcase)
