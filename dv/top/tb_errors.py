@@ -293,9 +293,24 @@ async def load_error_under_traffic(dut, seed, resp, where):
     model = begin(env)
     await write(env, REG_IRQ_ENABLE, IRQ_ALL)
 
+    busy_at_error = []
+
+    async def note_error_beat():
+        while True:
+            await RisingEdge(dut.clk)
+            if (int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)
+                    and int(dut.m_axi_rresp.value)):
+                busy_at_error.append((int(dut.cmd_free_mma.value),
+                                      int(dut.cmd_free_store.value)))
+
     async def body():
         faults.reads.append((beat, beat + 16, resp))
+        cocotb.start_soon(note_error_beat())
         await drain(env, builder.stream)
+        assert len(busy_at_error) == 1, f"{len(busy_at_error)} error beats"
+        free_mma, free_store = busy_at_error[0]
+        assert free_mma < 32 and free_store < 32, (
+            f"error beat with {32 - free_mma} MMAs and {32 - free_store} stores queued")
         errors = [event for event in env.axi.error_events if event[0] == "read"]
         assert [event[2] for event in errors] == [beat], f"error beats {errors}"
         [record] = model.error_history
