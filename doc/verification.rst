@@ -113,6 +113,12 @@ fails it.
        and bubbled steps through the array
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
+   * - ``dv/top/test_errors.py``
+     - The error-path tests listed below (``tb_errors.py``,
+       ``tb_errors_decode.py``) on the default build
+   * - ``dv/top/test_builds.py``
+     - One short test per reduced build (``tb_builds.py``), each on its own
+       Verilator build
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/mutants``
@@ -192,6 +198,76 @@ to ``axi_error_mid_load_other_queues_drain``. Subnormal products cancelling
 to zero are in ``directed_corners`` of the dot unit test and in the model's
 numerics tests. E4M3 against E5M2 specials and duplicate 2:4 indices need
 formats and sparsity that are not built yet.
+
+Error paths
+~~~~~~~~~~~
+
+The error-path tests use the same environment and checks as the other
+top-level tests. Each one also reads the error log word by word (queue,
+opcode, code, sequence number, all 40 detail bits and the unlisted bits,
+which must be zero) and compares IRQ_STATUS with the bits that the model's
+retirements imply. The tests of one file run in a single simulator process,
+and a test that the process did not reach is run again on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``load_slverr_*_beat``, ``load_decerr_*_beat``
+     - SLVERR and DECERR on the first, a middle and the last beat of a LOAD
+       while MMAs and stores are queued. The older LOAD stands (read back by
+       a STORE), the younger one is cancelled, the log detail is the beat
+       address, and the load queue runs again after HALT_CLEAR.
+   * - ``store_error_mid_burst_store``, ``store_error_mid_burst_store_acc``
+     - An error response on a write burst in the middle of a STORE and of
+       a STORE_ACC. The detail is the burst's AWADDR, the older store
+       stands, and the store runs again after HALT_CLEAR.
+   * - ``barrier_arrival_uninitialized``
+     - A LOAD, an MMA and a STORE arriving on barriers never initialized.
+       Their own writes stand and are read back through later stores.
+   * - ``barrier_count_and_byte_overshoot``
+     - An arrival with no arrivals left and one bringing too many bytes.
+       Neither is applied.
+   * - ``barrier_init_while_phase_open``
+     - BARRIER_INIT of a half-counted barrier restarts it, and a waiter
+       sees only the completion of the new phase.
+   * - ``watchdog_load_queue``, ``watchdog_mma_queue``,
+       ``watchdog_store_queue``
+     - Expiry in each queue while the other two run, the halt, commands
+       accepted and cancelled while halted (a TENSOR and a BARRIER_INIT
+       without effect), HALT_CLEAR and a job after it
+   * - ``watchdog_limit_lowered_while_waiting``
+     - A head that has waited longer than a new limit faults within 8 cycles
+   * - ``error_log_full``
+     - Eighteen faults on a 16-record log, the overflow count, the oldest
+       records kept, the error bit set by a lost record, and a pop making
+       room for one more
+   * - ``interrupt_bits_enable_and_clear``
+     - Every IRQ_STATUS bit from its event, masked by IRQ_ENABLE, cleared one
+       at a time, and no retirement bit from a cancelled command
+   * - ``interrupt_event_in_clear_cycle``
+     - A retirement, a queue going empty and a fault, each cleared one cycle
+       before, in and after the cycle of its event
+   * - ``reset_during_loads``, ``reset_during_stores``,
+       ``reset_during_store_acc``, ``reset_during_mmas``
+     - Reset with each kind of traffic in flight, a command and an APB write
+       held through the release and completing at the third edge, register
+       and barrier reset values, tensor entries reset to zero, and a job
+   * - One test per row of Validation in ``tb_errors_decode.py``
+     - Each broken rule alone, with a legal neighbour where the rule has a
+       boundary, the rule order of MMA and STORE_ACC, and the rows of the
+       FP4 scale descriptors and of the largest box
+
+A decode case waits on a barrier that nothing initializes. A command that
+breaks a rule faults at once, and a legal one ends through the watchdog, so
+no decode case moves any data. Every case also asks for an arrival, which
+must not be applied, and the command queued behind it must be cancelled.
+
+The reduced-build tests check BUILD, that the left-out feature's commands
+fault with ``ERR_FEATURE`` after the format and shape rules, and that a
+small FP16 and BF16 job matches the model.
 
 Targets
 -------
@@ -284,6 +360,17 @@ failure with its reason, so it does not fail CI.
    * - ``random_other_formats``, ``directed_other_formats``,
        ``fp4_block_masking`` (dot unit)
      - TF32, FP8, INT8 and FP4 products are not built
+   * - ``copy_box_of_4_gib`` (top)
+     - A LOAD or STORE whose box holds 2\ :sup:`32` bytes or more passes
+       validation. The model does not apply this rule either.
+   * - ``fp4_scale_stride_zero`` (top)
+     - An FP4 MMA with a scale stride of 0 faults with ``ERR_FEATURE`` or
+       ``ERR_SHAPE`` instead of ``ERR_FORMAT``. The model does not apply
+       this rule either.
+   * - ``fp4_scale_past_tile_memory``, ``fp4_scale_conflict_free_rule``,
+       ``store_acc_amax_element_size`` (top)
+     - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the absolute
+       maximum are left out.
 
 Not covered yet
 ---------------
@@ -300,6 +387,15 @@ Not covered yet
   maximum are not built. Only raw STORE_ACC is tested against the RTL.
 * The tmem operand-port stall has no bound when lanes of different ports
   keep meeting on one bank (the known issue above).
+* Faults of two queues recorded in one cycle, and a fault meeting ERR_POP
+  on a full log, are not tested at the top level, because the cycle of a
+  fault cannot be steered from the ports.
+* The watchdog tests bound a head's retirement at the limit below and at
+  16 cycles past it above, since the cycle in which a command becomes the
+  head is not specified.
+* A TENSOR younger than a faulting command can take effect before the
+  fault is seen, but the model cancels it. The error-path tests therefore
+  write table entries ahead of any faulting command.
 * The AXI checker does not check the constant AxCACHE, AxPROT, AxLOCK and
   AxQOS values, nor that the first W beat of a burst follows its AW.
 * ``make synth`` of the full array has not been completed. One dot unit and

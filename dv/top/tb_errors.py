@@ -708,6 +708,8 @@ async def watchdog_limit_lowered_while_waiting(dut):
         for _ in range(400):
             await RisingEdge(dut.clk)
         assert watch.rises[cm.Q_STORE] == [], "the head retired under the default limit"
+        status = await read(env, REG_QSTATUS)
+        assert status >> 16 & 7 == 0b100, f"QSTATUS {status:#x} while the store head waits"
         await write(env, REG_WDOG_LIMIT0 + 4 * cm.Q_STORE, 100)
         written = watch.edge
         model.settle()
