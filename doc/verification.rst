@@ -220,6 +220,9 @@ and a test that the process did not reach is run again on its own.
        while MMAs and stores are queued. The older LOAD stands (read back by
        a STORE), the younger one is cancelled, the log detail is the beat
        address, and the load queue runs again after HALT_CLEAR.
+   * - ``younger_tensor_after_read_error``
+     - As above with the younger LOAD's TENSOR behind the faulting LOAD, so
+       its entry holds either value
    * - ``store_error_mid_burst_store``, ``store_error_mid_burst_store_acc``
      - An error response on a write burst in the middle of a STORE and of
        a STORE_ACC. The detail is the burst's AWADDR, the older store
@@ -360,6 +363,9 @@ failure with its reason, so it does not fail CI.
    * - ``random_other_formats``, ``directed_other_formats``,
        ``fp4_block_masking`` (dot unit)
      - TF32, FP8, INT8 and FP4 products are not built
+   * - ``younger_tensor_after_read_error`` (top)
+     - The model cancels a younger TENSOR outright, so the box checker
+       rejects the bursts of a younger LOAD that used the new entry
    * - ``copy_box_of_4_gib`` (top)
      - A LOAD or STORE whose box holds 2\ :sup:`32` bytes or more passes
        validation. The model does not apply this rule either.
@@ -393,9 +399,10 @@ Not covered yet
 * The watchdog tests bound a head's retirement at the limit below and at
   16 cycles past it above, since the cycle in which a command becomes the
   head is not specified.
-* A TENSOR younger than a faulting command can take effect before the
-  fault is seen, but the model cancels it. The error-path tests therefore
-  write table entries ahead of any faulting command.
+* A TENSOR younger than a faulting command may or may not have written
+  its entry (Interface, What stands after a fault). Only
+  ``younger_tensor_after_read_error`` exercises this. The other error-path
+  tests write their table entries ahead of any faulting command.
 * The AXI checker does not check the constant AxCACHE, AxPROT, AxLOCK and
   AxQOS values, nor that the first W beat of a burst follows its AW.
 * ``make synth`` of the full array has not been completed. One dot unit and

@@ -251,8 +251,12 @@ def acc_out(builder, index, address, tile, col_block, n, wait=None, arrive=None)
 READ_ERROR_BEATS = {"first": 0, "middle": 4096 + 5 * 64, "last": 8192 - 64}
 
 
-async def load_error_under_traffic(dut, seed, resp, where):
-    """A LOAD gets an error response on one beat while MMAs and stores run."""
+async def load_error_under_traffic(dut, seed, resp, where, younger_tensor_late=False):
+    """A LOAD gets an error response on one beat while MMAs and stores run.
+
+    With younger_tensor_late, the younger LOAD's TENSOR follows the faulting LOAD, so its
+    entry may or may not be written when the fault is found.
+    """
     faults = AxiFaults()
     timing = MemoryTiming(read_latency=(10, 40), r_stall=0.2, w_stall=0.1)
     env = await start(dut, seed, timing, faults)
@@ -275,7 +279,8 @@ async def load_error_under_traffic(dut, seed, resp, where):
     builder.sync(idle=True)
 
     for index, item in ((2, older), (3, victim), (4, younger)):
-        load_tensor_for(builder, item, index)
+        if index < 4 or not younger_tensor_late:
+            load_tensor_for(builder, item, index)
     acc_tensor(builder, 1, 0x1900_0000, 256)
     store_tensor_for(builder, older, 3, 0x1A00_0000)
 
@@ -287,6 +292,8 @@ async def load_error_under_traffic(dut, seed, resp, where):
                            arrive=mma_done if index == 3 else None))
     load_rows(builder, older, 2, arrive=older_done)
     load_rows(builder, victim, 3, arrive=victim_done)
+    if younger_tensor_late:
+        load_tensor_for(builder, younger, 4)
     load_rows(builder, younger, 4)
     acc_rows(builder, 1, 0, 0, 256, wait=(mma_done, 0))
     store_rows(builder, older, 3, wait=(older_done, 0))
@@ -347,6 +354,13 @@ load_slverr_last_beat = read_error_test(2, "last", 103)
 load_decerr_first_beat = read_error_test(3, "first", 104)
 load_decerr_middle_beat = read_error_test(3, "middle", 105)
 load_decerr_last_beat = read_error_test(3, "last", 106)
+
+
+@cocotb.test()
+async def younger_tensor_after_read_error(dut):
+    """A TENSOR behind a LOAD that gets a read error may already have written its entry, so
+    the cancelled LOAD behind it may read either box."""
+    await load_error_under_traffic(dut, 107, 2, "middle", younger_tensor_late=True)
 
 
 # AXI WRITE ERRORS

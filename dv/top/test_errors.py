@@ -23,6 +23,7 @@ ERROR_TESTS = [
     "load_decerr_first_beat",
     "load_decerr_middle_beat",
     "load_decerr_last_beat",
+    "younger_tensor_after_read_error",
     "store_error_mid_burst_store",
     "store_error_mid_burst_store_acc",
     "barrier_arrival_uninitialized",
@@ -73,6 +74,8 @@ DECODE_TESTS = [
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
 KNOWN_ISSUES = {
+    "younger_tensor_after_read_error": "the model does not model the younger TENSOR choice "
+                                       "yet",
     "copy_box_of_4_gib": "neither the design nor the model faults a box of 2^32 bytes or "
                          "more with ERR_BOX yet",
     "fp4_scale_stride_zero": "neither the design nor the model faults an FP4 MMA without "
