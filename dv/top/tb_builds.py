@@ -5,7 +5,7 @@ import stimulus as st
 from env import REG_BUILD
 from model import commands as cm
 from tb_errors import read, sync_pages
-from tb_errors_decode import (BF16, E4M3, E5M2, FP16, FP4, RSVD, desc, fp4_mma, mma,
+from tb_errors_decode import (BF16, E4M3, E5M2, FP16, RSVD, desc, fp4_mma, mma,
                               narrow_mma, run_cases, store_acc)
 
 BUILD_DEFAULT = 0x8807

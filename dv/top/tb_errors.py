@@ -7,7 +7,7 @@ from env import (Env, MemoryTiming, REG_BAR_PHASES, REG_BAR_RELOAD, REG_BAR_RELO
                  REG_BAR_SELECT, REG_BAR_STATUS, REG_BAR_BYTES, REG_ERR_DATA0, REG_ERR_POP,
                  REG_ERR_STATUS, REG_FREE, REG_HALT_CLEAR, REG_ID, REG_IRQ_ENABLE,
                  REG_IRQ_STATUS, REG_POINTERS0, REG_QSTATUS, REG_RETIRED0, REG_WDOG_LIMIT0,
-                 Sync, watchdog)
+                 watchdog)
 from model import commands as cm
 from model.engine import AxiFaults
 
