@@ -2,9 +2,9 @@ import cocotb
 import numpy as np
 
 import stimulus as st
-from env import REG_BUILD
+from env import REG_BUILD, REG_WDOG_LIMIT0
 from model import commands as cm
-from tb_errors import read, sync_pages
+from tb_errors import WDOG_DEFAULT, read, sync_pages, write
 from tb_errors_decode import (BF16, E4M3, E5M2, FP16, RSVD, desc, fp4_mma, mma,
                               narrow_mma, run_cases, store_acc)
 
@@ -19,6 +19,9 @@ def job_then(seed, left_out):
         want = BUILD_DEFAULT & ~FEATURE_BITS[left_out]
         assert build & 0xFF07 == want, f"BUILD {build:#x}, expected {want:#x}"
 
+        # the cases ran with a short watchdog limit, which the job's waits would outlast
+        for queue in range(3):
+            await write(env, REG_WDOG_LIMIT0 + 4 * queue, WDOG_DEFAULT)
         faults = len(env.model.error_history)
         rng = np.random.default_rng(seed)
         job = st.Builder(next_bar=10)
