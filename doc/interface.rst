@@ -1165,10 +1165,8 @@ still expected cannot complete, and the next arrival on it fails with
 ``ERR_BAR_COUNT``.
 
 Byte counts are 32 bits wide, in the completion of a LOAD as well as in the
-barrier. A LOAD's box bytes are counted modulo 2\ :sup:`32`, so a box of
-4 GiB or more brings a wrong byte count to its barrier. This is a known
-limit, and software must keep the box of a LOAD that arrives on a barrier
-below 4 GiB (at most 2\ :sup:`32` − 1 bytes).
+barrier. A box of 2\ :sup:`32` bytes or more is rejected at validation with
+``ERR_BOX``, so the count that a LOAD brings is always exact.
 
 Arrivals from the three queues can land in one cycle. They are applied in
 the order load, MMA, store, each against the state left by the one before,
@@ -1306,7 +1304,8 @@ commands, which of several broken rules is logged is free.
      - extent[0]·e, box_size[0]·e or box_start[0]·e not a multiple of 16
      - ``ERR_ALIGN``
    * - LOAD, STORE
-     - Any box_size is 0
+     - Any box_size is 0, or box_size[0]·box_size[1]·box_size[2]·box_size[3]·e
+       ≥ 2\ :sup:`32`
      - ``ERR_BOX``
    * - LOAD, STORE
      - Box rows reach past the end of tmem
@@ -1315,7 +1314,11 @@ commands, which of several broken rules is logged is free.
      - Reserved format, or formats that differ other than E4M3 with E5M2
      - ``ERR_FORMAT``
    * - MMA
-     - K = 0, or K not a multiple of the K-slice (doubled when sparse)
+     - FP4 with ``scale_a.stride`` or ``scale_b.stride`` = 0
+     - ``ERR_FORMAT``
+   * - MMA
+     - K = 0, or K not a multiple of the K-slice of the format (see Matrix
+       multiply), doubled when sparse
      - ``ERR_SHAPE``
    * - MMA
      - col_block·8 + N > 256
@@ -1327,10 +1330,11 @@ commands, which of several broken rules is logged is free.
      - ``sparse`` set, or a format other than FP16 and BF16 (not built yet)
      - ``ERR_FEATURE``
    * - MMA
-     - A or B rows reach past the end of tmem
+     - A or B rows, or with FP4 the scale rows, reach past the end of tmem
      - ``ERR_TMEM_RANGE``
    * - MMA
-     - A or B descriptor outside the conflict-free rule
+     - A or B descriptor, or with FP4 a scale descriptor, outside the
+       conflict-free rule
      - ``ERR_ALIGN``
    * - STORE_ACC
      - Reserved output format
@@ -1395,7 +1399,7 @@ Error codes
      - Feature left out of the build
    * - 8
      - ``ERR_BOX``
-     - Zero box size
+     - Zero box size, or a box of 4 GiB or more
    * - 9
      - ``ERR_BAR_INIT``
      - BARRIER_INIT with zero arrivals

@@ -223,6 +223,7 @@ enum ywm_err {
 #define YWM_SACC_AMAX_EN_LSB       164u
 #define YWM_SACC_AMAX_TENSOR_LSB   165u
 #define YWM_SACC_AMAX_START_LSB(d) (168u + 21u * (unsigned)(d))
+#define YWM_SACC_ACC_INT_LSB       252u
 
 #define YWM_BINIT_BAR_LSB          32u
 #define YWM_BINIT_ARRIVALS_LSB     37u
@@ -289,6 +290,7 @@ typedef struct {
   uint32_t bias_base;
   unsigned amax_en;
   unsigned amax_tensor;
+  unsigned acc_int;
   int32_t amax_start[4];
 } ywm_store_acc_t;
 
@@ -421,6 +423,7 @@ static inline void ywm_pack_store_acc(uint32_t cmd[8], const ywm_sync_t *sync,
   ywm_cmd_put(cmd, YWM_SACC_BIAS_BASE_LSB, 14u, store->bias_base);
   ywm_cmd_put(cmd, YWM_SACC_AMAX_EN_LSB, 1u, store->amax_en);
   ywm_cmd_put(cmd, YWM_SACC_AMAX_TENSOR_LSB, 3u, store->amax_tensor);
+  ywm_cmd_put(cmd, YWM_SACC_ACC_INT_LSB, 1u, store->acc_int);
 }
 
 static inline void ywm_pack_barrier_init(uint32_t cmd[8], unsigned qsel, const ywm_sync_t *sync,

@@ -6,7 +6,9 @@ module ywm_cmd
     parameter int unsigned Cols = 8,
     parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1,
-    parameter bit EnFp8Out = 1'b1
+    parameter bit EnFp8Out = 1'b1,
+    // Set only by the unit testbench, to check the rules of features not built yet.
+    parameter bit BuildAll = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -119,7 +121,8 @@ module ywm_cmd
         .Queue   (queue_e'(q)),
         .EnSparse(EnSparse),
         .EnFp4   (EnFp4),
-        .EnFp8Out(EnFp8Out)
+        .EnFp8Out(EnFp8Out),
+        .BuildAll(BuildAll)
     ) u_queue (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),

@@ -4,7 +4,9 @@ module ywm_cmd_decode
 #(
     parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1,
-    parameter bit EnFp8Out = 1'b1
+    parameter bit EnFp8Out = 1'b1,
+    // Set only by the unit testbench, to check the rules of features not built yet.
+    parameter bit BuildAll = 1'b0
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -20,6 +22,7 @@ module ywm_cmd_decode
     output logic   [2:0] copy_align_o,  // box misaligned, per element size code
     output logic         copy_box_o,
     output logic   [2:0] copy_range_o,  // tmem range exceeded, per element size code
+    output logic   [2:0] copy_huge_o,   // box of 4 GiB or more, per element size code
     output esize_e       acc_esize_o,   // element size the output format needs
     output logic         acc_format_o,
     output logic         acc_shape_o,
@@ -52,11 +55,33 @@ module ywm_cmd_decode
     endcase
   endfunction
 
-  // Formats whose operand path is built. The others, sparsity and the
-  // epilogue arithmetic fault with ERR_FEATURE rather than return
+  // BUILT SET
+  // Datapaths are switched on here one by one as they are integrated. A command
+  // that needs one still off faults with ERR_FEATURE rather than return
   // unspecified results.
+  localparam bit BuiltTf32 = 1'b0;
+  localparam bit BuiltE4m3 = 1'b0;
+  localparam bit BuiltE5m2 = 1'b0;
+  localparam bit BuiltInt8 = 1'b0;
+  localparam bit BuiltFp4 = 1'b0;
+  localparam bit BuiltSparse = 1'b0;
+  localparam bit BuiltEpilogue = 1'b0;  // output formats other than raw, ReLU, scale, bias
+  localparam bit BuiltAmax = 1'b0;
+
+  localparam bit HasSparse = BuiltSparse || BuildAll;
+  localparam bit HasEpilogue = BuiltEpilogue || BuildAll;
+  localparam bit HasAmax = BuiltAmax || BuildAll;
+
   function automatic logic format_built(input fmt_e fmt);
-    return fmt == FMT_FP16 || fmt == FMT_BF16;
+    unique case (fmt)
+      FMT_FP16, FMT_BF16: return 1'b1;
+      FMT_TF32: return BuiltTf32 || BuildAll;
+      FMT_E4M3: return BuiltE4m3 || BuildAll;
+      FMT_E5M2: return BuiltE5m2 || BuildAll;
+      FMT_INT8: return BuiltInt8 || BuildAll;
+      FMT_FP4: return BuiltFp4 || BuildAll;
+      default: return 1'b0;
+    endcase
   endfunction
 
   function automatic logic conflict_free(input tmem_desc_t desc,
@@ -72,6 +97,13 @@ module ywm_cmd_decode
     end
     wide_ok = desc.stride[5:0] == '0 && desc.stride[6] && desc.swizzle == SWZ_64;
     return (pow2_ok || wide_ok) && (row_chunks <= {1'b0, desc.stride});
+  endfunction
+
+  // A scale row of one chunk may also sit in consecutive unswizzled chunks.
+  function automatic logic scale_conflict_free(input tmem_desc_t desc,
+                                               input logic [ChunkAddrWidth:0] row_chunks);
+    return conflict_free(desc, row_chunks) ||
+        (desc.stride == ChunkAddrWidth'(1) && desc.swizzle == SWZ_NONE && row_chunks == 15'd1);
   endfunction
 
   // STAGE 1: HEADER, FLAGS, FIRST PRODUCTS
@@ -121,6 +153,13 @@ module ywm_cmd_decode
   assign size3_stride_sat = (size3_stride_full > 26'(SizeSaturation)) ? SizeSaturation :
       size3_stride_full[15:0];
 
+  // copy box size products toward the 4 GiB limit
+  logic [23:0] box01_1;
+  logic [23:0] box23_1;
+
+  assign box01_1 = copy1.box_size[0] * copy1.box_size[1];
+  assign box23_1 = copy1.box_size[2] * copy1.box_size[3];
+
   // MMA shape and format
   logic mma_format_bad1;
   logic mma_k_bad1;
@@ -128,19 +167,23 @@ module ywm_cmd_decode
   logic mma_feature_bad1;
   logic [2:0] k_shift1;
   logic [21:0] b_span1;
+  logic [21:0] scale_b_span1;
 
   always_comb begin
     mma_format_bad1 = mma1.a_fmt == FMT_RSVD || mma1.b_fmt == FMT_RSVD ||
         !(mma1.a_fmt == mma1.b_fmt ||
           (mma1.a_fmt == FMT_E4M3 && mma1.b_fmt == FMT_E5M2) ||
-          (mma1.a_fmt == FMT_E5M2 && mma1.b_fmt == FMT_E4M3));
+          (mma1.a_fmt == FMT_E5M2 && mma1.b_fmt == FMT_E4M3)) ||
+        ((mma1.a_fmt == FMT_FP4 || mma1.b_fmt == FMT_FP4) &&
+         (mma1.scale_a.stride == '0 || mma1.scale_b.stride == '0));
     k_shift1 = slice_shift(mma1.a_fmt) + 3'(mma1.sparse);
     mma_k_bad1 = mma1.k == '0 || (mma1.k & ((16'd1 << k_shift1) - 16'd1)) != '0;
     mma_n_bad1 = ({1'b0, mma1.col_block} + {1'b0, mma1.n_blocks_m1}) > 6'd31;
     mma_feature_bad1 = (mma1.sparse && !EnSparse) ||
         ((mma1.a_fmt == FMT_FP4 || mma1.b_fmt == FMT_FP4) && !EnFp4) ||
-        mma1.sparse || !format_built(mma1.a_fmt) || !format_built(mma1.b_fmt);
+        (mma1.sparse && !HasSparse) || !format_built(mma1.a_fmt) || !format_built(mma1.b_fmt);
     b_span1 = {mma1.n_blocks_m1, 3'b111} * mma1.b.stride;
+    scale_b_span1 = {mma1.n_blocks_m1, 3'b111} * mma1.scale_b.stride;
   end
 
   // STORE_ACC output format
@@ -150,8 +193,9 @@ module ywm_cmd_decode
 
   always_comb begin
     acc_format1  = 1'b0;
-    acc_feature1 = acc1.out_fmt != OUT_RAW || acc1.relu || acc1.scale_en || acc1.bias_en ||
-        acc1.amax_en;
+    acc_feature1 = (!HasEpilogue &&
+                    (acc1.out_fmt != OUT_RAW || acc1.relu || acc1.scale_en || acc1.bias_en)) ||
+        (!HasAmax && acc1.amax_en);
     unique case (acc1.out_fmt)
       OUT_RAW, OUT_FP32:  acc_esize1 = ESZ_4;
       OUT_FP16, OUT_BF16: acc_esize1 = ESZ_2;
@@ -175,6 +219,9 @@ module ywm_cmd_decode
   logic mma_n_bad2_q;
   logic mma_feature_bad2_q;
   logic [21:0] b_span2_q;
+  logic [21:0] scale_b_span2_q;
+  logic [23:0] box01_2_q;
+  logic [23:0] box23_2_q;
   logic acc_format2_q;
   logic acc_feature2_q;
   esize_e acc_esize2_q;
@@ -190,6 +237,9 @@ module ywm_cmd_decode
       mma_n_bad2_q <= 1'b0;
       mma_feature_bad2_q <= 1'b0;
       b_span2_q <= '0;
+      scale_b_span2_q <= '0;
+      box01_2_q <= '0;
+      box23_2_q <= '0;
       acc_format2_q <= 1'b0;
       acc_feature2_q <= 1'b0;
       acc_esize2_q <= ESZ_1;
@@ -203,6 +253,9 @@ module ywm_cmd_decode
       mma_n_bad2_q <= mma_n_bad1;
       mma_feature_bad2_q <= mma_feature_bad1;
       b_span2_q <= b_span1;
+      scale_b_span2_q <= scale_b_span1;
+      box01_2_q <= box01_1;
+      box23_2_q <= box23_1;
       acc_format2_q <= acc_format1;
       acc_feature2_q <= acc_feature1;
       acc_esize2_q <= acc_esize1;
@@ -226,10 +279,16 @@ module ywm_cmd_decode
   logic [ChunkAddrWidth:0] b_row_chunks2;
   logic [SpanWidth-1:0] a_end2;
   logic [SpanWidth-1:0] b_end2;
+  logic [ChunkAddrWidth:0] scale_row_chunks2;
+  logic [SpanWidth-1:0] scale_a_end2;
+  logic [SpanWidth-1:0] scale_b_end2;
+  logic mma_fp4_2;
   logic mma_range_bad2;
   logic mma_conflict2;
   logic [2:0] copy_align2;
   logic copy_box2;
+  logic [35:0] box_low2;
+  logic [35:0] box_high2;
 
   always_comb begin
     copy_prod2 = size12_q * size3_stride_q;
@@ -239,8 +298,21 @@ module ywm_cmd_decode
     a_end2 = SpanWidth'(mma2.a.base) + (SpanWidth'(mma2.a.stride) << 6) -
         SpanWidth'(mma2.a.stride) + SpanWidth'(a_row_chunks2);
     b_end2 = SpanWidth'(mma2.b.base) + SpanWidth'(b_span2_q) + SpanWidth'(b_row_chunks2);
-    mma_range_bad2 = a_end2 > TmemChunks || b_end2 > TmemChunks;
-    mma_conflict2 = !conflict_free(mma2.a, a_row_chunks2) || !conflict_free(mma2.b, b_row_chunks2);
+
+    // FP4 block scales, one byte per 32 elements of K
+    mma_fp4_2 = mma2.a_fmt == FMT_FP4;
+    scale_row_chunks2 = 15'((17'(mma2.k) + 17'd511) >> 9);
+    scale_a_end2 = SpanWidth'(mma2.scale_a.base) + (SpanWidth'(mma2.scale_a.stride) << 6) -
+        SpanWidth'(mma2.scale_a.stride) + SpanWidth'(scale_row_chunks2);
+    scale_b_end2 = SpanWidth'(mma2.scale_b.base) + SpanWidth'(scale_b_span2_q) +
+        SpanWidth'(scale_row_chunks2);
+
+    mma_range_bad2 = a_end2 > TmemChunks || b_end2 > TmemChunks ||
+        (mma_fp4_2 && (scale_a_end2 > TmemChunks || scale_b_end2 > TmemChunks));
+    mma_conflict2 = !conflict_free(mma2.a, a_row_chunks2) ||
+        !conflict_free(mma2.b, b_row_chunks2) ||
+        (mma_fp4_2 && (!scale_conflict_free(mma2.scale_a, scale_row_chunks2) ||
+                       !scale_conflict_free(mma2.scale_b, scale_row_chunks2)));
 
     copy_align2[ESZ_1] = copy2.box_size[0][3:0] != '0 || copy2.box_start[0][3:0] != '0;
     copy_align2[ESZ_2] = copy2.box_size[0][2:0] != '0 || copy2.box_start[0][2:0] != '0;
@@ -249,6 +321,9 @@ module ywm_cmd_decode
     for (int d = 0; d < NumDims; d++) begin
       if (copy2.box_size[d] == '0) copy_box2 = 1'b1;
     end
+
+    box_low2  = box01_2_q * box23_2_q[11:0];
+    box_high2 = box01_2_q * box23_2_q[23:12];
   end
 
   err_e mma_err2;
@@ -279,6 +354,8 @@ module ywm_cmd_decode
   logic [31:0] copy_prod3_q;
   logic [2:0] copy_align3_q;
   logic copy_box3_q;
+  logic [35:0] box_low3_q;
+  logic [35:0] box_high3_q;
   esize_e acc_esize3_q;
   logic acc_format3_q;
   logic acc_shape3_q;
@@ -290,6 +367,8 @@ module ywm_cmd_decode
       copy_prod3_q <= '0;
       copy_align3_q <= '0;
       copy_box3_q <= 1'b0;
+      box_low3_q <= '0;
+      box_high3_q <= '0;
       acc_esize3_q <= ESZ_1;
       acc_format3_q <= 1'b0;
       acc_shape3_q <= 1'b0;
@@ -299,6 +378,8 @@ module ywm_cmd_decode
       copy_prod3_q <= copy_prod2;
       copy_align3_q <= copy_align2;
       copy_box3_q <= copy_box2;
+      box_low3_q <= box_low2;
+      box_high3_q <= box_high2;
       acc_esize3_q <= acc_esize2_q;
       acc_format3_q <= acc_format2_q;
       acc_shape3_q <= acc_shape2;
@@ -311,8 +392,18 @@ module ywm_cmd_decode
   copy_payload_t copy3;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [2:0] copy_range3;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the bits from 2^30 up decide
+  logic [47:0] box_elements3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] copy_huge3;
 
   assign copy3 = copy_payload_t'(stage3_cmd_i.payload);
+
+  // Box bytes are 2^32 or more once the element count reaches 2^(32 - log2 e).
+  assign box_elements3 = 48'(box_low3_q) + {box_high3_q, 12'h000};
+  assign copy_huge3[ESZ_1] = box_elements3[47:32] != '0;
+  assign copy_huge3[ESZ_2] = box_elements3[47:31] != '0;
+  assign copy_huge3[ESZ_4] = box_elements3[47:30] != '0;
 
   always_comb begin
     logic [SpanWidth-1:0] start_end;
@@ -332,6 +423,7 @@ module ywm_cmd_decode
       copy_align_o <= '0;
       copy_box_o <= 1'b0;
       copy_range_o <= '0;
+      copy_huge_o <= '0;
       acc_esize_o <= ESZ_1;
       acc_format_o <= 1'b0;
       acc_shape_o <= 1'b0;
@@ -341,6 +433,7 @@ module ywm_cmd_decode
       copy_align_o <= copy_align3_q;
       copy_box_o <= copy_box3_q;
       copy_range_o <= copy_range3;
+      copy_huge_o <= copy_huge3;
       acc_esize_o <= acc_esize3_q;
       acc_format_o <= acc_format3_q;
       acc_shape_o <= acc_shape3_q;

@@ -5,7 +5,8 @@ module ywm_cmd_queue
     parameter queue_e Queue = Q_LOAD,
     parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1,
-    parameter bit EnFp8Out = 1'b1
+    parameter bit EnFp8Out = 1'b1,
+    parameter bit BuildAll = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -150,6 +151,7 @@ module ywm_cmd_queue
   logic [2:0] copy_align;
   logic copy_box;
   logic [2:0] copy_range;
+  logic [2:0] copy_huge;
   esize_e acc_esize;
   logic acc_format;
   logic acc_shape;
@@ -158,7 +160,8 @@ module ywm_cmd_queue
   ywm_cmd_decode #(
       .EnSparse(EnSparse),
       .EnFp4   (EnFp4),
-      .EnFp8Out(EnFp8Out)
+      .EnFp8Out(EnFp8Out),
+      .BuildAll(BuildAll)
   ) u_decode (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -172,6 +175,7 @@ module ywm_cmd_queue
       .copy_align_o (copy_align),
       .copy_box_o   (copy_box),
       .copy_range_o (copy_range),
+      .copy_huge_o  (copy_huge),
       .acc_esize_o  (acc_esize),
       .acc_format_o (acc_format),
       .acc_shape_o  (acc_shape),
@@ -249,9 +253,11 @@ module ywm_cmd_queue
   // Size code 3 is a format error, padded here so the index stays in range.
   logic [3:0] align_by_size;
   logic [3:0] range_by_size;
+  logic [3:0] huge_by_size;
 
   assign align_by_size = {1'b1, copy_align};
   assign range_by_size = {1'b1, copy_range};
+  assign huge_by_size = {1'b1, copy_huge};
 
   always_comb begin
     head_err = pre_err;
@@ -260,7 +266,7 @@ module ywm_cmd_queue
         OP_LOAD, OP_STORE: begin
           if (head_tensor.esize == 2'd3) head_err = ERR_FORMAT;
           else if (head_extent_bad || align_by_size[head_tensor.esize]) head_err = ERR_ALIGN;
-          else if (copy_box) head_err = ERR_BOX;
+          else if (copy_box || huge_by_size[head_tensor.esize]) head_err = ERR_BOX;
           else if (range_by_size[head_tensor.esize]) head_err = ERR_TMEM_RANGE;
         end
         OP_STORE_ACC: begin

@@ -30,7 +30,7 @@ COPY_PAYLOAD = ([("rsvd", 58), ("tmem", TMEM)] + array("box_size", 4, 12)
 MMA_PAYLOAD = [("rsvd", 34), ("scale_b", TMEM), ("scale_a", TMEM), ("meta", TMEM), ("b", TMEM),
                ("a", TMEM), ("sparse", 1), ("c_zero", 1), ("tile", 1), ("col_block", 5),
                ("n_blocks_m1", 5), ("k", 16), ("b_fmt", 3), ("a_fmt", 3)]
-ACC_PAYLOAD = ([("rsvd", 4)] + array("amax_start", 4, 21)
+ACC_PAYLOAD = ([("rsvd", 3), ("acc_int", 1)] + array("amax_start", 4, 21)
                + [("amax_tensor", 3), ("amax_en", 1), ("bias_base", 14), ("scale_base", 14),
                   ("bias_en", 1), ("scale_en", 1), ("relu", 1), ("out_fmt", 3),
                   ("n_blocks_m1", 5), ("col_block", 5), ("tile", 1)]
@@ -43,7 +43,8 @@ TENSOR_DESC = [("esize", 2), ("base", 36)] + array("extent", 4, 20) + array("str
 BOX = array("start", 4, 21) + array("size", 4, 12)
 LOAD_REQ = [("slot", 5), ("tensor", TENSOR_DESC), ("box", BOX), ("tmem", TMEM)]
 EPI = [("tile", 1), ("col_block", 5), ("n_blocks_m1", 5), ("out_fmt", 3), ("relu", 1),
-       ("scale_en", 1), ("bias_en", 1), ("scale_base", 14), ("bias_base", 14), ("amax_en", 1)]
+       ("scale_en", 1), ("bias_en", 1), ("scale_base", 14), ("bias_base", 14), ("amax_en", 1),
+       ("acc_int", 1)]
 STORE_REQ = ([("slot", 5), ("from_acc", 1), ("tensor", TENSOR_DESC), ("box", BOX), ("tmem", TMEM),
               ("epi", EPI), ("amax_tensor", TENSOR_DESC)] + array("amax_start", 4, 21))
 MMA_REQ = [("slot", 5), ("a_fmt", 3), ("b_fmt", 3), ("k", 16), ("n_blocks_m1", 5),

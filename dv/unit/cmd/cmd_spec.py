@@ -1,15 +1,17 @@
 """Command routing, validation and request contents, written from the interface rules."""
 
-from cmd_fields import (BARRIER_INIT, BF16, E4M3, E5M2, FMT_RSVD, FP4, FP16, LOAD, MMA, NOP,
-                        OUT_E4M3, OUT_E5M2, OUT_RAW, Q_LOAD, Q_MMA, Q_RSVD, Q_STORE, STORE, STORE_ACC, TENSOR,
-                        header, payload)
+from cmd_fields import (BARRIER_INIT, BF16, E4M3, E5M2, FMT_RSVD, FP4, FP16, INT8, LOAD, MMA, NOP,
+                        OUT_E4M3, OUT_E5M2, OUT_RAW, Q_LOAD, Q_MMA, Q_RSVD, Q_STORE, STORE, STORE_ACC,
+                        TENSOR, TF32, header, payload)
 
 TMEM_CHUNKS = 16384
 ESIZE_BYTES = {0: 1, 1: 2, 2: 4}
 FORMAT_BITS = {0: 16, 1: 16, 2: 32, 3: 8, 4: 8, 5: 8, 6: 4}
 FORMAT_SLICE = {0: 16, 1: 16, 2: 8, 3: 32, 4: 32, 5: 32, 6: 64}
 OUT_ESIZE = {0: 2, 1: 2, 2: 1, 3: 1, 4: 0, 5: 0}
+# Features built so far, and everything with build["AllBuilt"] set.
 BUILT_FORMATS = (FP16, BF16)
+ALL_FORMATS = (FP16, BF16, TF32, E4M3, E5M2, INT8, FP4)
 
 
 def route(beat):
@@ -45,6 +47,15 @@ def conflict_free(desc, row_chunks):
     return (power or wide) and row_chunks <= stride
 
 
+def scale_conflict_free(desc, row_chunks):
+    return conflict_free(desc, row_chunks) or (
+        desc["stride"] == 1 and desc["swizzle"] == 0 and row_chunks == 1)
+
+
+def in_tmem(desc, rows, row_chunks):
+    return desc["base"] + (rows - 1) * desc["stride"] + row_chunks <= TMEM_CHUNKS
+
+
 def validate(beat, tables, build):
     """Decode error name of a command at dispatch, or NONE."""
     hdr = header(beat)
@@ -66,7 +77,7 @@ def validate(beat, tables, build):
                 or (signed(fields["box_start0"]) * size) % 16:
             return "ALIGN"
         sizes = [fields[f"box_size{d}"] for d in range(4)]
-        if 0 in sizes:
+        if 0 in sizes or sizes[0] * sizes[1] * sizes[2] * sizes[3] * size >= 1 << 32:
             return "BOX"
         rows = sizes[1] * sizes[2] * sizes[3]
         tmem = fields["tmem"]
@@ -83,9 +94,8 @@ def validate(beat, tables, build):
             return "SHAPE"
         if out in (OUT_E4M3, OUT_E5M2) and not build["EnFp8Out"]:
             return "FEATURE"
-        # Only the raw output path of the epilogue is built.
-        if out != OUT_RAW or fields["relu"] or fields["scale_en"] or fields["bias_en"] \
-                or fields["amax_en"]:
+        if not build["AllBuilt"] and (out != OUT_RAW or fields["relu"] or fields["scale_en"]
+                                      or fields["bias_en"] or fields["amax_en"]):
             return "FEATURE"
         if fields["amax_en"] and table[fields["amax_tensor"]]["esize"] != 2:
             return "FORMAT"
@@ -95,21 +105,30 @@ def validate(beat, tables, build):
         a, b = fields["a_fmt"], fields["b_fmt"]
         if FMT_RSVD in (a, b) or not (a == b or {a, b} == {E4M3, E5M2}):
             return "FORMAT"
+        if FP4 in (a, b) and 0 in (fields["scale_a"]["stride"], fields["scale_b"]["stride"]):
+            return "FORMAT"
         k, n = fields["k"], (fields["n_blocks_m1"] + 1) * 8
         slice_k = FORMAT_SLICE[a] * (2 if fields["sparse"] else 1)
         if k == 0 or k % slice_k or fields["col_block"] * 8 + n > 256:
             return "SHAPE"
         if (fields["sparse"] and not build["EnSparse"]) or (FP4 in (a, b) and not build["EnFp4"]):
             return "FEATURE"
-        # Only the FP16 and BF16 operand paths are built, without sparsity.
-        if fields["sparse"] or a not in BUILT_FORMATS or b not in BUILT_FORMATS:
+        built = ALL_FORMATS if build["AllBuilt"] else BUILT_FORMATS
+        if (fields["sparse"] and not build["AllBuilt"]) or a not in built or b not in built:
             return "FEATURE"
         a_chunks = k * FORMAT_BITS[a] // 8 // (2 if fields["sparse"] else 1) // 16
         b_chunks = k * FORMAT_BITS[b] // 8 // 16
-        if fields["a"]["base"] + 63 * fields["a"]["stride"] + a_chunks > TMEM_CHUNKS \
-                or fields["b"]["base"] + (n - 1) * fields["b"]["stride"] + b_chunks > TMEM_CHUNKS:
+        scale_chunks = -(-k // 512)
+        fp4 = a == FP4
+        if not in_tmem(fields["a"], 64, a_chunks) or not in_tmem(fields["b"], n, b_chunks):
+            return "TMEM_RANGE"
+        if fp4 and not (in_tmem(fields["scale_a"], 64, scale_chunks)
+                        and in_tmem(fields["scale_b"], n, scale_chunks)):
             return "TMEM_RANGE"
         if not conflict_free(fields["a"], a_chunks) or not conflict_free(fields["b"], b_chunks):
+            return "ALIGN"
+        if fp4 and not (scale_conflict_free(fields["scale_a"], scale_chunks)
+                        and scale_conflict_free(fields["scale_b"], scale_chunks)):
             return "ALIGN"
         return "NONE"
 
@@ -150,7 +169,7 @@ def expected_request(beat, tables, slot):
                        tmem=fields["tmem"],
                        epi={key: 0 for key in ("tile", "col_block", "n_blocks_m1", "out_fmt",
                                                "relu", "scale_en", "bias_en", "scale_base",
-                                               "bias_base", "amax_en")},
+                                               "bias_base", "amax_en", "acc_int")},
                        amax_tensor=zero_tensor,
                        **{f"amax_start{d}": 0 for d in range(4)})
     else:
@@ -159,7 +178,8 @@ def expected_request(beat, tables, slot):
                        tmem={"swizzle": 0, "stride": 0, "base": 0},
                        epi={key: fields[key] for key in ("tile", "col_block", "n_blocks_m1",
                                                          "out_fmt", "relu", "scale_en", "bias_en",
-                                                         "scale_base", "bias_base", "amax_en")},
+                                                         "scale_base", "bias_base", "amax_en",
+                                                         "acc_int")},
                        amax_tensor=tables[Q_STORE][fields["amax_tensor"]],
                        **{f"amax_start{d}": fields[f"amax_start{d}"] for d in range(4)})
     return request

@@ -9,13 +9,15 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 from cmd_fields import (ARRIVE, BARRIER_INIT, DONE, E4M3, E5M2, ERR, FP4, FP16, INT8, LOAD,
-                        LOAD_REQ, MMA, MMA_REQ, NOP, OUT_E4M3, OUT_FP16, OUT_FP32, OUT_RAW, Q_LOAD,
+                        LOAD_REQ, MMA, MMA_REQ, NOP, OUT_E4M3, OUT_E5M2, OUT_FP16, OUT_FP32, OUT_RAW, Q_LOAD,
                         Q_MMA, Q_RSVD, Q_STORE, STORE, STORE_ACC, STORE_REQ, SWZ_8, SWZ_64,
                         TENSOR, TF32, command, header, pack, payload, unpack)
 from cmd_spec import empty_tables, expected_request, load_bytes, route, tensor_entry, validate
 
 BUILD = {name: int(os.environ.get(f"YWM_{name.upper()}", "1"))
          for name in ("EnSparse", "EnFp4", "EnFp8Out")}
+# The testbench can switch on every feature that is not built yet.
+BUILD["AllBuilt"] = int(os.environ.get("YWM_BUILDALL", "0"))
 
 # REGISTER MAP
 ID, VERSION, BUILD_REG, QSTATUS, FREE = 0x000, 0x004, 0x008, 0x010, 0x014
@@ -47,22 +49,33 @@ def copy_cmd(opcode, tensor=0, sizes=(64, 4, 1, 1), starts=(0, 0, 0, 0), base=0,
 
 
 def mma_cmd(a_fmt=FP16, b_fmt=FP16, k=64, n_blocks_m1=7, col_block=0, sparse=0, a=None, b=None,
-            **hdr):
+            scale_a=None, scale_b=None, **hdr):
     a = a or {"base": 0, "stride": 8, "swizzle": SWZ_8}
     b = b or {"base": 1024, "stride": 8, "swizzle": SWZ_8}
     fields = {"a_fmt": a_fmt, "b_fmt": b_fmt, "k": k, "n_blocks_m1": n_blocks_m1,
               "col_block": col_block, "sparse": sparse, "tile": 1, "c_zero": 1, "a": a, "b": b,
               "meta": {"base": 5, "stride": 1, "swizzle": 0},
-              "scale_a": {"base": 6, "stride": 2, "swizzle": 1},
-              "scale_b": {"base": 7, "stride": 3, "swizzle": 2}}
+              "scale_a": scale_a or {"base": 6, "stride": 2, "swizzle": 1},
+              "scale_b": scale_b or {"base": 7, "stride": 3, "swizzle": 2}}
     return command(MMA, fields, **hdr)
 
 
+def fp4_cmd(k=128, n_blocks_m1=7, scale_a=None, scale_b=None, b=None, **kwargs):
+    """FP4 MMA with rows of K/2 bytes and one-chunk scale rows that meet every rule."""
+    stride = max(k // 32, 2)
+    mode = stride.bit_length() - 1
+    return mma_cmd(a_fmt=FP4, b_fmt=FP4, k=k, n_blocks_m1=n_blocks_m1,
+                   a={"base": 0, "stride": stride, "swizzle": mode},
+                   b=b or {"base": 4096, "stride": stride, "swizzle": mode},
+                   scale_a=scale_a or {"base": 12288, "stride": 1, "swizzle": 0},
+                   scale_b=scale_b or {"base": 12352, "stride": 1, "swizzle": 0}, **kwargs)
+
+
 def acc_cmd(tensor=1, out_fmt=OUT_RAW, n_blocks_m1=3, col_block=0, amax_en=0, amax_tensor=0,
-            relu=0, scale_en=0, bias_en=0, **hdr):
+            relu=0, scale_en=0, bias_en=0, acc_int=0, **hdr):
     fields = {"tensor": tensor, "out_fmt": out_fmt, "n_blocks_m1": n_blocks_m1,
               "col_block": col_block, "tile": 1, "relu": relu, "scale_en": scale_en,
-              "bias_en": bias_en,
+              "bias_en": bias_en, "acc_int": acc_int,
               "scale_base": 100, "bias_base": 200, "amax_en": amax_en, "amax_tensor": amax_tensor,
               "box_start0": 8, "box_start1": 3, "box_start2": 2, "box_start3": 1,
               "amax_start0": 4, "amax_start1": 5, "amax_start2": 6, "amax_start3": 7}
@@ -428,13 +441,14 @@ async def routing_and_requests(dut):
     await issue(copy_cmd(STORE, tensor=5, sizes=(32, 16, 1, 1), starts=(4, -1, 0, 0), base=7,
                          stride=16, swizzle=3))
     await issue(acc_cmd(tensor=5, out_fmt=OUT_RAW, n_blocks_m1=3))
+    await issue(acc_cmd(tensor=5, out_fmt=OUT_RAW, n_blocks_m1=7, col_block=4, acc_int=1))
     await issue(mma_cmd(k=64, n_blocks_m1=31))
     await issue(nop_cmd(Q_MMA))
     await issue(nop_cmd(Q_STORE))
     await issue(nop_cmd(Q_RSVD))  # faults in the load queue
     await issue(tensor_cmd(1, qsel=Q_LOAD))
     await issue(copy_cmd(LOAD, tensor=1, sizes=(32, 1, 1, 1)))
-    for q, count in ((Q_LOAD, 5), (Q_MMA, 2), (Q_STORE, 5)):
+    for q, count in ((Q_LOAD, 5), (Q_MMA, 2), (Q_STORE, 6)):
         await env.wait_retired(q, count)
     check_requests(env, Q_STORE, sent[Q_STORE], snapshot)
     check_requests(env, Q_MMA, sent[Q_MMA], snapshot)
@@ -651,6 +665,16 @@ VALIDATION_CASES = [
     ("store_ok", copy_cmd(STORE, tensor=1, sizes=(128, 2, 1, 1))),
     ("store_align", copy_cmd(STORE, tensor=1, sizes=(24, 2, 1, 1))),
     ("store_range", copy_cmd(STORE, tensor=1, sizes=(64, 200, 1, 1), base=15000, stride=8)),
+    ("load_4gib_bytes", copy_cmd(LOAD, tensor=1, sizes=(1024, 1024, 1024, 4), stride=0)),
+    ("load_under_4gib_bytes", copy_cmd(LOAD, tensor=1, sizes=(1024, 1024, 1024, 3), stride=0)),
+    ("load_4gib_words", copy_cmd(LOAD, tensor=4, sizes=(1024, 1024, 1024, 1), stride=0)),
+    ("load_under_4gib_words", copy_cmd(LOAD, tensor=4, sizes=(64, 1, 4095, 4095), stride=0)),
+    ("load_over_4gib_words", copy_cmd(LOAD, tensor=4, sizes=(68, 1, 4095, 4095), stride=0)),
+    ("load_huge", copy_cmd(LOAD, tensor=1, sizes=(4080, 4095, 4095, 4095), stride=0)),
+    ("store_4gib_halves", copy_cmd(STORE, tensor=2, sizes=(2048, 1024, 1024, 1), stride=0)),
+    ("store_under_4gib_halves", copy_cmd(STORE, tensor=2, sizes=(2048, 1023, 1024, 1),
+                                         stride=0)),
+    ("store_4gib_zero_size", copy_cmd(STORE, tensor=4, sizes=(1024, 1024, 0, 4), stride=0)),
     ("acc_ok", acc_cmd(tensor=4, out_fmt=OUT_FP32)),
     ("acc_raw_ok", acc_cmd(tensor=4)),
     ("acc_relu_not_built", acc_cmd(tensor=4, relu=1)),
@@ -664,6 +688,9 @@ VALIDATION_CASES = [
     ("acc_shape", acc_cmd(tensor=4, n_blocks_m1=8, col_block=24)),
     ("acc_shape_edge_ok", acc_cmd(tensor=4, n_blocks_m1=7, col_block=24)),
     ("acc_fp8", acc_cmd(tensor=1, out_fmt=OUT_E4M3)),
+    ("acc_e5m2", acc_cmd(tensor=1, out_fmt=OUT_E5M2, relu=1, scale_en=1)),
+    ("acc_int_raw_ok", acc_cmd(tensor=4, acc_int=1)),
+    ("acc_int_fp16", acc_cmd(tensor=2, out_fmt=OUT_FP16, acc_int=1, bias_en=1)),
     ("acc_amax", acc_cmd(tensor=4, amax_en=1, amax_tensor=1)),
     ("acc_amax_ok", acc_cmd(tensor=4, amax_en=1, amax_tensor=4)),
     ("mma_ok", mma_cmd()),
@@ -677,6 +704,41 @@ VALIDATION_CASES = [
     ("mma_k_sparse", mma_cmd(k=48, sparse=1)),
     ("mma_sparse_ok", mma_cmd(k=64, sparse=1)),
     ("mma_fp4", mma_cmd(a_fmt=FP4, b_fmt=FP4, k=128)),
+    ("mma_fp4_ok", fp4_cmd()),
+    ("mma_fp4_wide_ok", fp4_cmd(k=1024, scale_a={"base": 2, "stride": 2, "swizzle": 1},
+                                scale_b={"base": 8000, "stride": 64, "swizzle": 6})),
+    ("mma_fp4_scale_a_stride0", fp4_cmd(scale_a={"base": 12288, "stride": 0, "swizzle": 0})),
+    ("mma_fp4_scale_b_stride0", fp4_cmd(scale_b={"base": 12352, "stride": 0, "swizzle": 0})),
+    ("mma_fp4_stride0_before_k", fp4_cmd(k=32, scale_a={"base": 0, "stride": 0, "swizzle": 0})),
+    ("mma_fp4_stride0_before_n", fp4_cmd(col_block=31, n_blocks_m1=1,
+                                         scale_b={"base": 0, "stride": 0, "swizzle": 0})),
+    ("mma_fp4_k", fp4_cmd(k=96)),
+    ("mma_fp4_scale_a_range", fp4_cmd(scale_a={"base": 16384 - 63, "stride": 1, "swizzle": 0})),
+    ("mma_fp4_scale_a_edge_ok", fp4_cmd(scale_a={"base": 16384 - 64, "stride": 1,
+                                                 "swizzle": 0})),
+    ("mma_fp4_scale_b_range", fp4_cmd(n_blocks_m1=31, scale_b={"base": 16384 - 255, "stride": 1,
+                                                               "swizzle": 0})),
+    ("mma_fp4_scale_b_edge_ok", fp4_cmd(n_blocks_m1=31, scale_b={"base": 16384 - 256,
+                                                                 "stride": 1, "swizzle": 0})),
+    ("mma_fp4_scale_b_span_range", fp4_cmd(n_blocks_m1=15, scale_b={"base": 16384 - 254,
+                                                                    "stride": 2, "swizzle": 1})),
+    ("mma_fp4_scale_wide_range", fp4_cmd(k=1024, scale_a={"base": 16384 - 64 * 63 - 1,
+                                                          "stride": 64, "swizzle": 6})),
+    ("mma_fp4_scale_a_align", fp4_cmd(scale_a={"base": 0, "stride": 2, "swizzle": 0})),
+    ("mma_fp4_scale_b_align", fp4_cmd(scale_b={"base": 1, "stride": 2, "swizzle": 1})),
+    ("mma_fp4_scale_row_fit", fp4_cmd(k=1024, scale_a={"base": 0, "stride": 1, "swizzle": 0})),
+    ("mma_fp4_scale_even_wide", fp4_cmd(scale_b={"base": 0, "stride": 128, "swizzle": 6})),
+    ("mma_fp4_range_before_align", fp4_cmd(
+        b={"base": 16384 - 4 * 63, "stride": 4, "swizzle": 2},
+        scale_a={"base": 0, "stride": 3, "swizzle": 0})),
+    ("mma_tf32_ok", mma_cmd(a_fmt=TF32, b_fmt=TF32, k=32,
+                            a={"base": 0, "stride": 8, "swizzle": SWZ_8},
+                            b={"base": 1024, "stride": 8, "swizzle": SWZ_8})),
+    ("mma_int8_ok", mma_cmd(a_fmt=INT8, b_fmt=INT8, k=128)),
+    ("mma_e5m2_ok", mma_cmd(a_fmt=E5M2, b_fmt=E5M2, k=32)),
+    ("mma_fp8_range", mma_cmd(a_fmt=E4M3, b_fmt=E5M2, k=256,
+                              a={"base": 16384 - 16 * 63 - 15, "stride": 16, "swizzle": 4})),
+    ("mma_int8_sparse_ok", mma_cmd(a_fmt=INT8, b_fmt=INT8, k=128, sparse=1)),
     ("mma_n", mma_cmd(col_block=30, n_blocks_m1=2)),
     ("mma_range_a", mma_cmd(a={"base": 16384 - 8 * 63, "stride": 8, "swizzle": SWZ_8})),
     ("mma_range_b", mma_cmd(b={"base": 16384 - 64 * 8 + 1, "stride": 8, "swizzle": SWZ_8})),
