@@ -1,4 +1,4 @@
-// Accumulator memory holding two FP32 tiles in row-skewed 1R1W register-file banks.
+// Accumulator memory holding two tiles of 32-bit words in row-skewed 1R1W register-file banks.
 module ywm_acc
   import ywm_pkg::*;
 (
@@ -19,7 +19,7 @@ module ywm_acc
 
   `include "ywm_assert.svh"
 
-  // Two FP32 words share one 64-bit bank entry. A bank is named
+  // Two words share one 64-bit bank entry. A bank is named
   // {tile, pair[5], row[2:0] ^ pair[4:2], pair[1:0]} and the entry is
   // {row, pair[6]}, so an 8 x 8 block and a 32-word row segment each touch
   // distinct banks.
