@@ -373,6 +373,7 @@ class StoreAcc(Command):
     amax_en: bool = False
     amax_tensor: int = 0
     amax_start: list = field(default_factory=lambda: [0, 0, 0, 0])
+    acc_int: bool = False  # region holds INT32 words
 
     def pack_payload(self, writer):
         writer.put(self.tensor, 3)
@@ -389,6 +390,7 @@ class StoreAcc(Command):
         writer.put(self.amax_en, 1)
         writer.put(self.amax_tensor, 3)
         writer.put_array(self.amax_start, COORD_WIDTH)
+        writer.put(self.acc_int, 1)
 
     def unpack_payload(self, reader):
         self.tensor = reader.get(3)
@@ -406,6 +408,7 @@ class StoreAcc(Command):
         self.amax_tensor = reader.get(3)
         self.amax_start = [to_signed(s, COORD_WIDTH)
                            for s in reader.get_array(NUM_DIMS, COORD_WIDTH)]
+        self.acc_int = bool(reader.get(1))
 
 
 @dataclass

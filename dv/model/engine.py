@@ -5,7 +5,7 @@ import numpy as np
 
 from . import commands as cm
 from .formats import FINITE, INF, NAN, ZERO, decode
-from .numerics import fused_step
+from .numerics import abs_max, epilogue as epilogue_word, fused_step, int32_to_fp32
 
 # GEOMETRY
 NUM_QUEUES = 3
@@ -25,10 +25,15 @@ PAGE_BYTES = 4096
 
 SLICE = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 8, cm.FMT_E4M3: 32,
          cm.FMT_E5M2: 32, cm.FMT_INT8: 32, cm.FMT_FP4: 64}
+SCALE_BLOCK = 32
+SCALE_NAN = 0xFF
+MAX_BOX_BYTES = 1 << 32
 ELEMENT_BITS = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 32, cm.FMT_E4M3: 8,
                 cm.FMT_E5M2: 8, cm.FMT_INT8: 8, cm.FMT_FP4: 4}
 OUT_BYTES = {cm.OUT_RAW: 4, cm.OUT_FP32: 4, cm.OUT_FP16: 2, cm.OUT_BF16: 2,
              cm.OUT_E4M3: 1, cm.OUT_E5M2: 1}
+OUT_NAMES = {cm.OUT_FP32: "fp32", cm.OUT_FP16: "fp16", cm.OUT_BF16: "bf16",
+             cm.OUT_E4M3: "e4m3", cm.OUT_E5M2: "e5m2"}
 
 # BUILT FEATURES
 # Commands that need a path the hardware does not have yet fault with ERR_FEATURE. Widen
@@ -298,6 +303,29 @@ def _bit_length(values):
     return exps - too_long
 
 
+def _tf32_round(bits):
+    """Vector form of numerics.tf32_round on FP32 bit patterns."""
+    bits = bits.astype(np.int64) & 0xFFFFFFFF
+    special = (bits & 0x7F800000) == 0x7F800000
+    rounded = (bits + 0x0FFF + ((bits >> 13) & 1)) & 0xFFFFE000
+    return np.where(special, bits, rounded)
+
+
+def _decode_operands(fmt, codes):
+    if fmt == "tf32":
+        cls, sign, mant, exp, norm = _decode_fp32(_tf32_round(codes))
+        # rounded values have 13 trailing zero bits, dropped to keep products short
+        return cls, sign, mant >> 13, np.where(cls == 1, exp + 13, exp), norm
+    return tuple(t[codes] for t in _decode_arrays(fmt))
+
+
+def _scale_exponents(scales, products):
+    """Per-element scale exponents and NaN flags of E8M0 scale rows, shape (rows, blocks)."""
+    scales = np.asarray(scales, dtype=np.int64)
+    per_element = np.repeat(scales, products // scales.shape[1], axis=1)
+    return per_element - 127, (scales == SCALE_NAN).any(axis=1)
+
+
 def _decode_fp32(bits):
     bits = bits.astype(np.int64)
     sign = (bits >> 31) & 1
@@ -332,10 +360,11 @@ def _round_fp32(total, lsb):
     return value.view(np.uint32) | (sign << 31)
 
 
-def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits):
+def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits, a_scales=None, b_scales=None):
     """Fused steps of a whole block: a (rows, P), b (cols, P) codes, c (rows, cols) FP32 bits.
 
-    Follows the same contract as numerics.fused_step, element for element.
+    FP4 takes E8M0 scales of shape (rows, P/32) and (cols, P/32). Follows the same
+    contract as numerics.fused_step, element for element.
     """
     rows, products = a_codes.shape
     cols = b_codes.shape[0]
@@ -347,8 +376,16 @@ def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits):
         total = a_values @ b_values.T + c_bits.astype(np.int64)
         return (total & 0xFFFFFFFF).astype(np.uint32)
 
-    a_cls, a_sign, a_mant, a_exp, a_norm = (t[a_codes] for t in _decode_arrays(a_fmt))
-    b_cls, b_sign, b_mant, b_exp, b_norm = (t[b_codes] for t in _decode_arrays(b_fmt))
+    a_cls, a_sign, a_mant, a_exp, a_norm = _decode_operands(a_fmt, a_codes)
+    b_cls, b_sign, b_mant, b_exp, b_norm = _decode_operands(b_fmt, b_codes)
+    a_nan_scale = np.zeros(rows, bool)
+    b_nan_scale = np.zeros(cols, bool)
+    if a_fmt == "fp4":
+        shift, a_nan_scale = _scale_exponents(a_scales, products)
+        a_exp, a_norm = a_exp + shift, a_norm + shift
+    if b_fmt == "fp4":
+        shift, b_nan_scale = _scale_exponents(b_scales, products)
+        b_exp, b_norm = b_exp + shift, b_norm + shift
     a_cls, a_sign, a_mant, a_exp, a_norm = (t[:, None, :] for t in (a_cls, a_sign, a_mant,
                                                                      a_exp, a_norm))
     b_cls, b_sign, b_mant, b_exp, b_norm = (t[None, :, :] for t in (b_cls, b_sign, b_mant,
@@ -360,7 +397,7 @@ def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits):
     p_nan = (a_cls == 3) | (b_cls == 3) | ((a_cls == 2) & (b_cls == 0)) | (
         (a_cls == 0) & (b_cls == 2))
     p_inf = ((a_cls == 2) | (b_cls == 2)) & ~p_nan
-    nan = p_nan.any(axis=2) | (c_cls == 3)
+    nan = p_nan.any(axis=2) | (c_cls == 3) | a_nan_scale[:, None] | b_nan_scale[None, :]
     inf_pos = (p_inf & (p_sign == 0)).any(axis=2) | ((c_cls == 2) & (c_sign == 0))
     inf_neg = (p_inf & (p_sign == 1)).any(axis=2) | ((c_cls == 2) & (c_sign == 1))
 
@@ -600,6 +637,8 @@ class Engine:
             return cm.ERR_ALIGN, 0
         if any(size == 0 for size in command.size):
             return cm.ERR_BOX, 0
+        if int(np.prod(command.size, dtype=object)) * esize >= MAX_BOX_BYTES:
+            return cm.ERR_BOX, 0
         rows = int(np.prod(command.size[1:]))
         row_chunks = command.size[0] * esize // CHUNK_BYTES
         if command.tmem.base + (rows - 1) * command.tmem.stride + row_chunks > TMEM_CHUNKS:
@@ -615,6 +654,9 @@ class Engine:
         if cm.FMT_RSVD in formats or not (command.a_fmt == command.b_fmt or (
                 command.a_fmt in fp8 and command.b_fmt in fp8)):
             return cm.ERR_FORMAT, 0
+        fp4 = command.a_fmt == cm.FMT_FP4
+        if fp4 and (command.scale_a.stride == 0 or command.scale_b.stride == 0):
+            return cm.ERR_FORMAT, 0
         step = SLICE[command.a_fmt] * (2 if command.sparse else 1)
         if command.k == 0 or command.k % step:
             return cm.ERR_SHAPE, 0
@@ -626,13 +668,17 @@ class Engine:
         if (command.sparse and not self.sparse_built) or not set(formats) <= self.built_formats:
             return cm.ERR_FEATURE, 0
         a_elements = command.k // 2 if command.sparse else command.k
-        checks = ((command.a, ACC_ROWS, self._row_chunks(command.a_fmt, a_elements)),
-                  (command.b, command.n, self._row_chunks(command.b_fmt, command.k)))
-        for desc, rows, row_chunks in checks:
+        checks = [(command.a, ACC_ROWS, self._row_chunks(command.a_fmt, a_elements), False),
+                  (command.b, command.n, self._row_chunks(command.b_fmt, command.k), False)]
+        if fp4:
+            scale_chunks = scale_row_chunks(command.k)
+            checks += [(command.scale_a, ACC_ROWS, scale_chunks, True),
+                       (command.scale_b, command.n, scale_chunks, True)]
+        for desc, rows, row_chunks, _ in checks:
             if desc.base + (rows - 1) * desc.stride + row_chunks > TMEM_CHUNKS:
                 return cm.ERR_TMEM_RANGE, 0
-        for desc, rows, row_chunks in checks:
-            if not conflict_free(desc, row_chunks):
+        for desc, rows, row_chunks, scales in checks:
+            if not conflict_free(desc, row_chunks, scales):
                 return cm.ERR_ALIGN, 0
         return cm.ERR_NONE, 0
 
@@ -754,20 +800,55 @@ class Engine:
         err, detail = self._write_global(queue, seq, writes)
         return err, detail, 0, ()
 
+    def _epilogue_vector(self, base, n):
+        """N FP32 words of a scale or bias vector, contiguous and unswizzled from chunk base."""
+        chunks = n * 4 // CHUNK_BYTES
+        if base + chunks > TMEM_CHUNKS:
+            raise ModelError(f"epilogue vector at chunk {base:#x} reaches past tile memory")
+        return [int(word) for word in self.tmem.read(base, chunks, cm.SWZ_NONE).view("<u4")]
+
     def _store_acc(self, queue, seq, command):
-        if command.out_fmt != cm.OUT_RAW or command.amax_en:
-            raise NotImplementedError("only the raw STORE_ACC is modelled so far")
         entry = self.tables[1][command.tensor]
         columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
         if not self.acc_defined[command.tile, :, columns].all():
             raise ModelError("STORE_ACC reads an accumulator region never written")
         words = self.acc[command.tile, :, columns]
+        raw = command.out_fmt == cm.OUT_RAW
+        scales = self._epilogue_vector(command.scale_base, command.n) if command.scale_en else None
+        biases = self._epilogue_vector(command.bias_base, command.n) if command.bias_en else None
+        out_bytes = OUT_BYTES[command.out_fmt]
+        dtype = {4: "<u4", 2: "<u2", 1: "u1"}[out_bytes]
         self._store_footprint(queue, seq, command)
+
         writes = []
+        seen = []  # values entering the absolute maximum
         for row, (lo, hi), address in box_rows(entry, command.start, [command.n, ACC_ROWS, 1, 1]):
             if address is None:
                 continue
-            writes.append((address, words[row, lo:hi].astype("<u4").view(np.uint8).copy()))
+            if raw:
+                values = [int(word) for word in words[row, lo:hi]]
+                outputs = values
+                if command.acc_int:
+                    values = [int32_to_fp32(word) for word in values]
+            else:
+                outputs, values = [], []
+                for column in range(lo, hi):
+                    out, value = epilogue_word(
+                        int(words[row, column]),
+                        None if scales is None else scales[column],
+                        None if biases is None else biases[column],
+                        command.relu, OUT_NAMES[command.out_fmt], command.acc_int)
+                    outputs.append(out)
+                    values.append(value)
+            seen += values
+            writes.append((address, np.asarray(outputs, dtype=dtype).view(np.uint8).copy()))
+
+        if command.amax_en:
+            amax_entry = self.tables[1][command.amax_tensor]
+            for _, _, address in box_rows(amax_entry, command.amax_start, [1, 1, 1, 1]):
+                if address is not None:
+                    amax = np.asarray([abs_max(seen)], dtype="<u4").view(np.uint8).copy()
+                    writes.append((address, amax))
         err, detail = self._write_global(queue, seq, writes)
         return err, detail, 0, ()
 
@@ -786,13 +867,26 @@ class Engine:
                 out[row] = data[:elements * bits // 8].view(f"<u{bits // 8}")
         return out
 
+    def scale_rows(self, desc, rows, k):
+        """E8M0 scale bytes of rows, shape (rows, K/32): byte i scales elements 32i to 32i+31."""
+        chunks = scale_row_chunks(k)
+        out = np.zeros((rows, k // SCALE_BLOCK), dtype=np.int64)
+        for row in range(rows):
+            data = self.tmem.read(desc.base + row * desc.stride, chunks, desc.swizzle)
+            out[row] = data[:k // SCALE_BLOCK]
+        return out
+
     def _mma(self, command):
-        if command.sparse or cm.FMT_FP4 in (command.a_fmt, command.b_fmt):
-            raise NotImplementedError("sparse and FP4 operand layouts are not modelled yet")
+        if command.sparse:
+            raise NotImplementedError("the sparse operand layout is not modelled yet")
         a_name = cm.FMT_NAMES[command.a_fmt]
         b_name = cm.FMT_NAMES[command.b_fmt]
         a_codes = self.operand_codes(command.a, ACC_ROWS, command.a_fmt, command.k)
         b_codes = self.operand_codes(command.b, command.n, command.b_fmt, command.k)
+        a_scales = b_scales = None
+        if command.a_fmt == cm.FMT_FP4:
+            a_scales = self.scale_rows(command.scale_a, ACC_ROWS, command.k)
+            b_scales = self.scale_rows(command.scale_b, command.n, command.k)
         columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
         if command.c_zero:
             acc = np.zeros((ACC_ROWS, command.n), dtype=np.uint32)
@@ -802,26 +896,32 @@ class Engine:
             acc = self.acc[command.tile, :, columns].copy()
 
         step = SLICE[command.a_fmt]
-        vector = self.fast and command.a_fmt != cm.FMT_TF32
+        blocks = step // SCALE_BLOCK
         for first in range(0, command.k, step):
             a_slice = a_codes[:, first:first + step]
             b_slice = b_codes[:, first:first + step]
-            if vector:
-                acc = fused_block(a_name, b_name, a_slice, b_slice, acc)
+            scales = (None, None)
+            if a_scales is not None:
+                block = first // SCALE_BLOCK
+                scales = (a_scales[:, block:block + blocks], b_scales[:, block:block + blocks])
+            if self.fast:
+                acc = fused_block(a_name, b_name, a_slice, b_slice, acc, *scales)
             else:
-                acc = self.scalar_block(a_name, b_name, a_slice, b_slice, acc)
+                acc = self.scalar_block(a_name, b_name, a_slice, b_slice, acc, *scales)
         self.acc[command.tile, :, columns] = acc
         self.acc_defined[command.tile, :, columns] = True
         return cm.ERR_NONE, 0, 0, ()
 
     @staticmethod
-    def scalar_block(a_name, b_name, a_slice, b_slice, acc):
+    def scalar_block(a_name, b_name, a_slice, b_slice, acc, a_scales=None, b_scales=None):
         out = np.zeros_like(acc)
         for row in range(a_slice.shape[0]):
             a_row = [int(x) for x in a_slice[row]]
+            row_scales = None if a_scales is None else [int(x) for x in a_scales[row]]
             for col in range(b_slice.shape[0]):
-                out[row, col] = fused_step(a_name, b_name, a_row,
-                                           [int(x) for x in b_slice[col]], int(acc[row, col]))
+                col_scales = None if b_scales is None else [int(x) for x in b_scales[col]]
+                out[row, col] = fused_step(a_name, b_name, a_row, [int(x) for x in b_slice[col]],
+                                           int(acc[row, col]), row_scales, col_scales)
         return out
 
     # RESULTS
@@ -832,9 +932,20 @@ class Engine:
         return self.barriers[bar]
 
 
-def conflict_free(desc, row_chunks):
-    """Operand descriptor rule: power-of-two stride with its own swizzle, or odd multiple of 64."""
+def scale_row_chunks(k):
+    """Chunks of one E8M0 scale row: K/32 bytes, one per 32 logical K positions."""
+    return -(-k // (SCALE_BLOCK * CHUNK_BYTES))
+
+
+def conflict_free(desc, row_chunks, scales=False):
+    """Operand descriptor rule: power-of-two stride with its own swizzle, or odd multiple of 64.
+
+    A scale row of one chunk may also sit at stride 1 without swizzle, since 64
+    consecutive chunks fall in 64 banks.
+    """
     stride = desc.stride
+    if scales and stride == 1 and row_chunks == 1 and desc.swizzle == cm.SWZ_NONE:
+        return True
     if stride in (2, 4, 8, 16, 32, 64) and desc.base % stride == 0 and (
             desc.swizzle == stride.bit_length() - 1):
         return row_chunks <= stride

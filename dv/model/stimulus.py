@@ -1,7 +1,10 @@
 """Random operands for fused steps with exponents spread over a chosen number of binades."""
 
-from .formats import FORMATS
-from .numerics import PRODUCTS, SCALE_BLOCK
+import ml_dtypes
+import numpy as np
+
+from .formats import FORMATS, to_float
+from .numerics import PRODUCTS, SCALE_BLOCK, tf32_round
 
 # normalized exponent range of one operand, subnormals included
 EXP_RANGE = {
@@ -120,3 +123,62 @@ def element_width(fmt):
     if fmt in ("tf32", "fp32"):
         return 32
     return 8 if fmt == "int8" else FORMATS[fmt].bits
+
+
+# EXACT OPERANDS
+EXACT_VALUES = {
+    "tf32": [float(v) for v in range(-16, 17)],
+    "e4m3": [float(v) for v in range(-16, 17)],
+    "e5m2": [-8.0, -6.0, -4.0, -3.0, -2.0, -1.0, 0.0, 1.0, 2.0, 3.0, 4.0, 6.0, 8.0],
+    "fp4": [-6.0, -4.0, -3.0, -2.0, -1.0, 0.0, 1.0, 2.0, 3.0, 4.0, 6.0],
+    "int8": [float(v) for v in range(-128, 128)],
+}
+
+
+def exact_codes(rng, fmt, shape):
+    """Codes of small values whose products and sums FP32 holds exactly (numpy Generator)."""
+    values = rng.choice(EXACT_VALUES[fmt], size=shape)
+    return values_to_codes(fmt, values)
+
+
+def values_to_codes(fmt, values):
+    values = np.asarray(values, dtype=np.float64)
+    if fmt == "int8":
+        return values.astype(np.int64) & 0xFF
+    if fmt == "tf32":
+        return values.astype(np.float32).view(np.uint32).astype(np.int64)
+    dtype = {"fp16": np.float16, "bf16": ml_dtypes.bfloat16, "e4m3": ml_dtypes.float8_e4m3fn,
+             "e5m2": ml_dtypes.float8_e5m2, "fp4": ml_dtypes.float4_e2m1fn}[fmt]
+    codes = values.astype(dtype).view(np.uint16 if fmt in ("fp16", "bf16") else np.uint8)
+    return codes.astype(np.int64) & (0xF if fmt == "fp4" else 0xFFFF)
+
+
+def codes_to_values(fmt, codes):
+    """float64 values of element codes, TF32 after its rounding to 10 fraction bits."""
+    codes = np.asarray(codes, dtype=np.int64)
+    if fmt == "int8":
+        return np.where(codes >= 128, codes - 256, codes).astype(np.float64)
+    if fmt == "tf32":
+        bits = np.array([tf32_round(int(code)) for code in codes.ravel()], dtype=np.uint32)
+        return bits.view(np.float32).astype(np.float64).reshape(codes.shape)
+    return np.vectorize(lambda code: to_float(fmt, int(code)), otypes=[np.float64])(codes)
+
+
+def operand_bytes(fmt, codes):
+    """Rows of K element codes as tile-memory bytes: little endian, two FP4 elements per
+    byte with the even element in bits 3:0."""
+    codes = np.asarray(codes, dtype=np.int64)
+    if fmt == "fp4":
+        return ((codes[:, 0::2] & 0xF) | ((codes[:, 1::2] & 0xF) << 4)).astype(np.uint8)
+    width = element_width(fmt) // 8
+    dtype = {1: np.uint8, 2: "<u2", 4: "<u4"}[width]
+    return np.ascontiguousarray(codes.astype(dtype)).view(np.uint8).reshape(codes.shape[0], -1)
+
+
+def scale_bytes(scales):
+    """E8M0 scale rows (rows, K/32) padded to whole 16-byte chunks."""
+    scales = np.asarray(scales, dtype=np.uint8)
+    width = -(-scales.shape[1] // 16) * 16
+    out = np.zeros((scales.shape[0], width), dtype=np.uint8)
+    out[:, :scales.shape[1]] = scales
+    return out

@@ -313,6 +313,8 @@ def test_decode_errors():
 # FEATURES NOT BUILT YET
 OPERAND_A = cm.TmemDesc(0, 4, cm.SWZ_4)
 OPERAND_B = cm.TmemDesc(4096, 4, cm.SWZ_4)
+FP4_SCALES = dict(scale_a=cm.TmemDesc(8192, 1, cm.SWZ_NONE),
+                  scale_b=cm.TmemDesc(8320, 1, cm.SWZ_NONE))
 FULL_BUILD = dict(built_formats=set(cm.FMT_NAMES), sparse_built=True, epilogue_raw_only=False)
 
 
@@ -347,7 +349,9 @@ def store_acc_tables(engine):
 ])
 def test_mma_not_built_faults_with_feature(a_fmt, b_fmt, k, sparse):
     engine = Engine()
-    command = cm.Mma(a_fmt=a_fmt, b_fmt=b_fmt, k=k, sparse=sparse, a=OPERAND_A, b=OPERAND_B)
+    scales = FP4_SCALES if a_fmt == cm.FMT_FP4 else {}
+    command = cm.Mma(a_fmt=a_fmt, b_fmt=b_fmt, k=k, sparse=sparse, a=OPERAND_A, b=OPERAND_B,
+                     **scales)
     assert dispatch_error(engine, command) == (cm.ERR_FEATURE, 0)
     assert [r.status for r in engine.retirements[cm.Q_MMA]] == ["fault"]
     assert not engine.acc_defined.any()
@@ -392,7 +396,8 @@ def test_mma_feature_rule_order():
 
 
 def test_reduced_builds_keep_their_feature_faults():
-    fp4 = cm.Mma(a_fmt=cm.FMT_FP4, b_fmt=cm.FMT_FP4, k=64, a=OPERAND_A, b=OPERAND_B)
+    fp4 = cm.Mma(a_fmt=cm.FMT_FP4, b_fmt=cm.FMT_FP4, k=64, a=OPERAND_A, b=OPERAND_B,
+                 **FP4_SCALES)
     sparse = cm.Mma(k=32, sparse=True, a=OPERAND_A, b=OPERAND_B)
     assert Engine(en_fp4=False, **FULL_BUILD)._validate(cm.Q_MMA, fp4)[0] == cm.ERR_FEATURE
     assert Engine(en_sparse=False, **FULL_BUILD)._validate(cm.Q_MMA, sparse)[0] == cm.ERR_FEATURE

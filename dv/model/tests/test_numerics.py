@@ -8,7 +8,8 @@ import pytest
 from model import formats
 from model.formats import bf16_bits, decode, decode_fields, fp16_bits, fp32_bits
 from model.numerics import (
-    FLOAT_FORMATS, PRODUCTS, SCALE_BLOCK, WINDOW_BITS, SparseIndexError, error_bound, evaluate,
+    FLOAT_FORMATS, PRODUCTS, SCALE_BLOCK, WINDOW_BITS, SparseIndexError, collect_terms,
+    error_bound, evaluate,
     exact_rounded, exact_step, fp32_round, fp32_value, fused_step, sparse_dense, sparse_select,
     step_emax, tf32_round)
 from model.stimulus import pack, random_step
@@ -425,3 +426,58 @@ def test_accuracy_check_sees_a_miss():
     assert (fused, rounded, emax) == (ONE, ONE + 1, 0)
     bound = error_bound("bf16", "bf16", a, b, ONE)
     assert bound == 18 * Fraction(1, 2**48) + Fraction(1, 2**24)
+
+
+# EXACT SUMS
+STEP_PAIRS = [("fp16", "fp16"), ("bf16", "bf16"), ("tf32", "tf32"), ("e4m3", "e4m3"),
+              ("e5m2", "e5m2"), ("e4m3", "e5m2"), ("e5m2", "e4m3"), ("fp4", "fp4")]
+
+
+def mixed_step(rng, a_fmt, b_fmt, spread):
+    a, _, c, scales_a, scales_b = random_step(rng, a_fmt, spread=spread)
+    _, b, _, _, scales_b = random_step(rng, b_fmt, spread=spread)
+    return a, b, c, scales_a, scales_b
+
+
+@pytest.mark.parametrize("a_fmt,b_fmt", STEP_PAIRS)
+def test_fused_step_equals_exact_sum_inside_the_window(a_fmt, b_fmt):
+    """When no term has bits below 2^(emax-48) the step is the exact sum rounded once."""
+    rng = random.Random(2000 + STEP_PAIRS.index((a_fmt, b_fmt)))
+    inside = 0
+    for _ in range(3000):
+        spread = rng.choice([12, 16] if a_fmt == "fp4" else [4, 8, 12])
+        a, b, c, scales_a, scales_b = mixed_step(rng, a_fmt, b_fmt, spread)
+        terms = collect_terms(a_fmt, b_fmt, a, b, c, scales_a, scales_b)
+        if terms.special or not terms.finite:
+            continue
+        emax = max(term[3] for term in terms.finite)
+        lowest = min(exp + (mant & -mant).bit_length() - 1 for _, mant, exp, _ in terms.finite)
+        if lowest < emax - WINDOW_BITS:
+            continue
+        inside += 1
+        fused, rounded, _ = evaluate(a_fmt, b_fmt, a, b, c, scales_a, scales_b)
+        assert fused == rounded, (a, b, hex(c), scales_a, scales_b)
+        exact = exact_step(a_fmt, b_fmt, a, b, c, scales_a, scales_b)
+        assert fused == (fp32_round(exact) if exact else 0)
+    assert inside > 1000
+
+
+@pytest.mark.parametrize("a_fmt,b_fmt", [("e4m3", "e5m2"), ("e5m2", "e4m3")])
+def test_mixed_fp8_within_the_bound(a_fmt, b_fmt):
+    rng = random.Random(2100 + (a_fmt == "e5m2"))
+    misses = 0
+    for _ in range(20000):
+        a, b, c, _, _ = mixed_step(rng, a_fmt, b_fmt, 40)
+        fused, rounded, _ = evaluate(a_fmt, b_fmt, a, b, c)
+        if fused == rounded:
+            continue
+        misses += 1
+        exact = exact_step(a_fmt, b_fmt, a, b, c)
+        bound = error_bound(a_fmt, b_fmt, a, b, c)
+        assert not isinstance(exact, str) and bound is not None
+        assert abs(fp32_value(fused) - exact) <= bound
+    assert misses <= 20
+
+
+def test_int8_documented_wrap():
+    assert step("int8", [(0x80, 0x80)] * 32, 0x7FFFFFFF) == 0x8007FFFF
