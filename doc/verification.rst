@@ -251,8 +251,9 @@ and a test that the process did not reach is run again on its own.
      - Every IRQ_STATUS bit from its event, masked by IRQ_ENABLE, cleared one
        at a time, and no retirement bit from a cancelled command
    * - ``interrupt_event_in_clear_cycle``
-     - A retirement, a queue going empty and a fault, each cleared one cycle
-       before, in and after the cycle of its event
+     - Every bit (a fault, and a flagged retirement and a queue going empty
+       in each queue), cleared one cycle before, in and after the cycle of
+       its event
    * - ``reset_during_loads``, ``reset_during_stores``,
        ``reset_during_store_acc``, ``reset_during_mmas``
      - Reset with each kind of traffic in flight, a command and an APB write

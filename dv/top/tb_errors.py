@@ -908,19 +908,26 @@ async def event_trial(env, command, bit, clear_at=None):
 
 @cocotb.test()
 async def interrupt_event_in_clear_cycle(dut):
-    """An event in the same cycle as the write that clears its bit wins."""
+    """An event in the same cycle as the write that clears its bit wins, for every bit."""
     env = await start(dut, 152)
     begin(env)
 
-    def retirement():
-        command = cm.Nop(qsel=cm.Q_MMA)
-        command.irq = True
-        return command
+    def flagged(queue):
+        def make():
+            command = cm.Nop(qsel=queue)
+            command.irq = True
+            return command
+        return make
+
+    def plain(queue):
+        return lambda: cm.Nop(qsel=queue)
 
     async def body():
-        cases = [("retirement", retirement, 2),
-                 ("queue empty", lambda: cm.Nop(qsel=cm.Q_STORE), 6),
-                 ("error", lambda: cm.Nop(qsel=cm.Q_RSVD), 0)]
+        cases = [("error", plain(cm.Q_RSVD), 0)]
+        for queue in range(3):
+            name = cm.QUEUE_NAMES[queue]
+            cases.append((f"{name} retirement", flagged(queue), 1 + queue))
+            cases.append((f"{name} queue empty", plain(queue), 4 + queue))
         for name, make, bit in cases:
             samples, status = await event_trial(env, make(), bit)
             assert status >> bit & 1, f"{name}: bit {bit} never set"
@@ -946,7 +953,7 @@ async def interrupt_event_in_clear_cycle(dut):
         await write(env, REG_IRQ_STATUS, IRQ_ALL)
         await check_log(env)
         await env.scoreboard()
-    await watchdog(body(), 10000)
+    await watchdog(body(), 20000)
 
 
 # RESET
