@@ -181,7 +181,8 @@ INT8
 
 INT8 products and the INT32 word C are summed exactly and the sum is wrapped to 32 bits (two's
 complement). There is no window, no rounding and no special value. For example 32 products of
--128 * -128 added to 0x7FFFFFFF give 0x8007FFFF.
+-128 * -128 added to 0x7FFFFFFF give 0x8007FFFF. With the accumulator zero flag, C is the
+integer 0.
 
 TF32
 ----
@@ -203,6 +204,17 @@ both scales and span only a few binades, the hardware drops the bits of each pro
 aligns the block sum once. This is equal to aligning every product on its own. Summing the
 unmasked block exactly and truncating the block sum would differ, as the third example below
 shows.
+
+An array step carries the scales in its ``scale_a`` and ``scale_b`` fields. Byte i of the
+32-bit word of A row r (bits 8i+7 to 8i) is the scale of block i of the step's K-slice for that
+row, and the B column words are laid out the same way. A dense FP4 step covers 64 elements and
+uses blocks 0 and 1, and bytes 2 and 3 are ignored. A sparse FP4 step will use all four. The
+scale fields are ignored for every other format, and a 0xFF byte in an ignored position does not
+make the step a NaN.
+
+Each dot unit has four block paths of 16 products. A dense step gives block 0 to paths 0 and 1
+and block 1 to paths 2 and 3, and both paths of a block use the same mask, so the result is the
+same as for one path per block.
 
 2:4 sparsity
 ------------

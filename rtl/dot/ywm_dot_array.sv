@@ -25,14 +25,16 @@ module ywm_dot_array
     for (genvar c = 0; c < BlockCols; c++) begin : g_col
       if (r < Rows && c < Cols) begin : g_unit
         ywm_dot_unit u_unit (
-            .clk_i   (clk_i),
-            .rst_ni  (rst_ni),
-            .mode_i  (opc_i.mode),
-            .a_i     (opc_i.a[r]),
-            .b_i     (opc_i.b[c]),
-            .c_i     (c_i.data[r*BlockCols+c]),
-            .c_zero_i(c_i.zero),
-            .d_o     (unit_d[r*BlockCols+c])
+            .clk_i    (clk_i),
+            .rst_ni   (rst_ni),
+            .mode_i   (opc_i.mode),
+            .a_i      (opc_i.a[r]),
+            .b_i      (opc_i.b[c]),
+            .a_scale_i(opc_i.a_scale[r]),
+            .b_scale_i(opc_i.b_scale[c]),
+            .c_i      (c_i.data[r*BlockCols+c]),
+            .c_zero_i (c_i.zero),
+            .d_o      (unit_d[r*BlockCols+c])
         );
       end else begin : g_absent
         assign unit_d[r*BlockCols+c] = '0;

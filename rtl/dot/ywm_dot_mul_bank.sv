@@ -1,4 +1,4 @@
-// Sixteen multiplier slots, each two 8 x 8 partial-product arrays forming one 11 x 11 or two 8 x 8 products.
+// Sixteen multiplier slots, each two 8 x 8 partial-product arrays forming one 11 x 11, two 8 x 8 or four 4 x 4 products.
 module ywm_dot_mul_bank
   import ywm_num_pkg::*;
 (
@@ -7,7 +7,10 @@ module ywm_dot_mul_bank
     input  unit_operand_t                                       b_i,
     output logic          [SlotsPerUnit-1:0][WideProdWidth-1:0] low_prod_o,   // 2.20
     output logic          [SlotsPerUnit-1:0][HalfProdWidth-1:0] high_prod_o,  // 2.14
-    output lane_class_t   [LanesPerUnit-1:0]                    lane_o
+    output lane_class_t   [LanesPerUnit-1:0]                    lane_o,
+    output logic          [ Fp4Products-1:0]                    fp4_sign_o,
+    output logic          [ Fp4Products-1:0]                    fp4_term_o,   // non-zero
+    output logic          [ Fp4Products-1:0][    Fp4ExpWidth:0] fp4_exp_o     // ka + kb
 );
 
   `include "ywm_assert.svh"
@@ -20,23 +23,39 @@ module ywm_dot_mul_bank
   typedef logic [ArraySide-1:0][ArraySide-1:0] array_t;
   typedef logic [MatrixRows-1:0][MatrixCols-1:0] matrix_t;
 
+  localparam int unsigned Quarter = ArraySide / 2;
+
   logic wide;
-  assign wide = (mode_i == PM_WIDE);
+  logic split;
+  assign wide  = (mode_i == PM_WIDE);
+  assign split = (mode_i == PM_FP4);
+
+  // With FP4 each array forms two 4 x 4 products, so the cells that cross
+  // the two quarters are cleared.
+  function automatic logic [ArraySide-1:0] quarter_cells(input logic is_split,
+                                                         input int unsigned row);
+    logic [ArraySide-1:0] keep;
+    for (int j = 0; j < ArraySide; j++) begin
+      keep[j] = !is_split || ((row < Quarter) == (j < Quarter));
+    end
+    return keep;
+  endfunction
 
   // PARTIAL-PRODUCT ARRAYS
   // Array 0 is a[7:0] x b[7:0] in every mode. In wide mode, row i of array 1
   // holds a[i] x b[10:8] in cells 0-2 and b[i] x a[10:8] in cells 3-5, and
   // cells 6-7 of rows 0-4 hold the nine cells of a[10:8] x b[10:8].
-  function automatic array_t inner_array(input logic [ArraySide-1:0] a,
+  function automatic array_t inner_array(input logic is_split, input logic [ArraySide-1:0] a,
                                          input logic [ArraySide-1:0] b);
     array_t cells;
     for (int i = 0; i < ArraySide; i++) begin
-      cells[i] = {ArraySide{a[i]}} & b;
+      cells[i] = {ArraySide{a[i]}} & b & quarter_cells(is_split, i);
     end
     return cells;
   endfunction
 
-  function automatic array_t outer_array(input logic is_wide, input logic [SlotSigWidth-1:0] a,
+  function automatic array_t outer_array(input logic is_wide, input logic is_split,
+                                         input logic [SlotSigWidth-1:0] a,
                                          input logic [SlotSigWidth-1:0] b);
     array_t p;
     array_t q;
@@ -50,7 +69,7 @@ module ywm_dot_mul_bank
         q[i] = {2'b00, x[10:8], y[10:8]};
       end else begin
         p[i] = {ArraySide{a[HalfSigWidth+i]}};
-        q[i] = b[HalfSigWidth+:ArraySide];
+        q[i] = b[HalfSigWidth+:ArraySide] & quarter_cells(is_split, i);
       end
     end
     if (is_wide) begin
@@ -110,8 +129,8 @@ module ywm_dot_mul_bank
     array_t inner;
     array_t outer;
     for (int s = 0; s < SlotsPerUnit; s++) begin
-      inner = inner_array(a_i[s].sig[ArraySide-1:0], b_i[s].sig[ArraySide-1:0]);
-      outer = outer_array(wide, a_i[s].sig, b_i[s].sig);
+      inner = inner_array(split, a_i[s].sig[ArraySide-1:0], b_i[s].sig[ArraySide-1:0]);
+      outer = outer_array(wide, split, a_i[s].sig, b_i[s].sig);
       total[s] = reduce(place(wide, inner, outer));
 
       // A narrow low product moves up to the wide binary point, so both share one lane.
@@ -125,7 +144,7 @@ module ywm_dot_mul_bank
   always_comb begin
     for (int s = 0; s < SlotsPerUnit; s++) begin
       for (int h = 0; h < HalvesPerSlot; h++) begin
-        lane_o[2*s+h].used = (h == 0) || !wide;
+        lane_o[2*s+h].used = !split && ((h == 0) || !wide);
         lane_o[2*s+h].sign = a_i[s].sign[h] ^ b_i[s].sign[h];
         lane_o[2*s+h].zero = a_i[s].zero[h] | b_i[s].zero[h];
         lane_o[2*s+h].infinite = a_i[s].infinite[h] | b_i[s].infinite[h];
@@ -133,6 +152,18 @@ module ywm_dot_mul_bank
             (a_i[s].zero[h] & b_i[s].infinite[h]);
         lane_o[2*s+h].exp = {a_i[s].exp[h][ExpWidth-1], a_i[s].exp[h]} +
             {b_i[s].exp[h][ExpWidth-1], b_i[s].exp[h]};
+      end
+    end
+  end
+
+  // FP4 PRODUCT CLASSES
+  // Products 4s and 4s+1 sit in array 0 of slot s, 4s+2 and 4s+3 in array 1.
+  always_comb begin
+    for (int s = 0; s < SlotsPerUnit; s++) begin
+      for (int q = 0; q < QuartersPerSlot; q++) begin
+        fp4_sign_o[4*s+q] = a_i[s].sign[q] ^ b_i[s].sign[q];
+        fp4_term_o[4*s+q] = !a_i[s].zero[q] && !b_i[s].zero[q];
+        fp4_exp_o[4*s+q]  = {1'b0, a_i[s].quarter_exp[q]} + {1'b0, b_i[s].quarter_exp[q]};
       end
     end
   end

@@ -2,16 +2,17 @@
 module ywm_dot_unit
   import ywm_num_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  prod_mode_e           mode_i,
-    input  unit_operand_t        a_i,
-    input  unit_operand_t        b_i,
-    input  logic          [31:0] c_i,       // one cycle after a_i and b_i
-    input  logic                 c_zero_i,
-    output logic          [31:0] d_o        // six cycles after a_i and b_i
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  prod_mode_e            mode_i,
+    input  unit_operand_t         a_i,
+    input  unit_operand_t         b_i,
+    input  operand_scale_t        a_scale_i,
+    input  operand_scale_t        b_scale_i,
+    input  logic           [31:0] c_i,        // one cycle after a_i and b_i
+    input  logic                  c_zero_i,
+    output logic           [31:0] d_o         // six cycles after a_i and b_i
 );
-
 
   `include "ywm_assert.svh"
 
@@ -22,6 +23,15 @@ module ywm_dot_unit
   localparam int unsigned LzWidth = $clog2(MagWidth + 1);
   localparam int unsigned ResultExpWidth = ProdExpWidth + 1;
   localparam int unsigned MaxShift = 2 ** ShiftWidth - 1;
+  localparam int unsigned Fp4TopWidth = Fp4ExpWidth + 2;  // ka + kb, unsigned in a signed tree
+
+  // An INT8 product in the low lane has its LSB at window bit 0 after this shift.
+  localparam int unsigned IntLaneShift = TermWidth - WideProdWidth + WideProdFrac - HalfProdFrac;
+
+  // A path is placed at the window bit of its grid bit 0, plus 8, which is
+  // base + Fp4Offset - emax.
+  localparam int Fp4Offset = int'(WindowFrac + Fp4ProdWidth);
+  localparam int ScaleBiasSum = 2 * 127 + 2;
 
   // Result exponent is emax + ResultExpOffset - lz, for lz leading zeros in the magnitude.
   localparam int ResultExpOffset = int'(MagWidth) - 1 - int'(WindowFrac);
@@ -29,13 +39,17 @@ module ywm_dot_unit
   localparam int MaxNormalExp = int'(Fp32ExpBias);
 
   // STAGE 1: PRODUCTS AND EXPONENT MAXIMUM
+  logic is_int;
+  logic is_fp4;
   logic [SlotsPerUnit-1:0][WideProdWidth-1:0] low_prod;
   logic [SlotsPerUnit-1:0][HalfProdWidth-1:0] high_prod;
   lane_class_t [Lanes-1:0] lane;
-  logic [Lanes-1:0] lane_term;
-  logic [Lanes-1:0][ProdExpWidth-1:0] lane_exp;
-  logic prod_any;
-  logic [ProdExpWidth-1:0] prod_max;
+  logic [Fp4Products-1:0] fp4_sign;
+  logic [Fp4Products-1:0] fp4_term;
+  logic [Fp4Products-1:0][Fp4ExpWidth:0] fp4_exp;
+
+  assign is_int = (mode_i == PM_INT);
+  assign is_fp4 = (mode_i == PM_FP4);
 
   ywm_dot_mul_bank u_mul_bank (
       .mode_i     (mode_i),
@@ -43,13 +57,24 @@ module ywm_dot_unit
       .b_i        (b_i),
       .low_prod_o (low_prod),
       .high_prod_o(high_prod),
-      .lane_o     (lane)
+      .lane_o     (lane),
+      .fp4_sign_o (fp4_sign),
+      .fp4_term_o (fp4_term),
+      .fp4_exp_o  (fp4_exp)
   );
+
+  // Lane exponents
+  logic [Lanes-1:0] lane_term;
+  logic [Lanes-1:0] lane_float;
+  logic [Lanes-1:0][ProdExpWidth-1:0] lane_exp;
+  logic lane_any;
+  logic [ProdExpWidth-1:0] lane_max;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      lane_term[l] = lane[l].used && !lane[l].zero && !lane[l].infinite && !lane[l].nan;
-      lane_exp[l]  = lane[l].exp;
+      lane_term[l]  = lane[l].used && !lane[l].zero && !lane[l].infinite && !lane[l].nan;
+      lane_float[l] = lane_term[l] && !is_int;
+      lane_exp[l]   = lane[l].exp;
     end
   end
 
@@ -57,19 +82,72 @@ module ywm_dot_unit
       .Inputs(Lanes),
       .Width (ProdExpWidth)
   ) u_max_tree (
-      .valid_i(lane_term),
+      .valid_i(lane_float),
       .value_i(lane_exp),
-      .valid_o(prod_any),
-      .max_o  (prod_max)
+      .valid_o(lane_any),
+      .max_o  (lane_max)
   );
 
+  // FP4 block exponents
+  // The products of a path share both scales, so the path's largest term
+  // exponent is its base plus the largest ka + kb of a non-zero product.
+  logic [Fp4Paths-1:0] path_any;
+  logic [Fp4Paths-1:0][Fp4TopWidth-1:0] path_top;
+  logic [Fp4Paths-1:0][ProdExpWidth-1:0] path_base;
+  logic [Fp4Paths-1:0][ProdExpWidth-1:0] path_exp;
+  logic [Fp4Paths-1:0] path_valid;
+  logic fp4_any;
+  logic [ProdExpWidth-1:0] fp4_max;
+
+  for (genvar j = 0; j < Fp4Paths; j++) begin : g_path_exp
+    logic [Fp4PathProducts-1:0][Fp4TopWidth-1:0] top;
+
+    always_comb begin
+      for (int p = 0; p < Fp4PathProducts; p++) begin
+        top[p] = Fp4TopWidth'(fp4_exp[Fp4PathProducts*j+p]);
+      end
+    end
+
+    ywm_dot_max_tree #(
+        .Inputs(Fp4PathProducts),
+        .Width (Fp4TopWidth)
+    ) u_path_tree (
+        .valid_i(fp4_term[Fp4PathProducts*j+:Fp4PathProducts]),
+        .value_i(top),
+        .valid_o(path_any[j]),
+        .max_o  (path_top[j])
+    );
+
+    assign path_base[j] = ProdExpWidth'(a_scale_i.exp[j]) + ProdExpWidth'(b_scale_i.exp[j]) -
+        ProdExpWidth'(ScaleBiasSum);
+    assign path_exp[j] = path_base[j] + ProdExpWidth'(path_top[j]);
+    assign path_valid[j] = path_any[j] && is_fp4;
+  end
+
+  ywm_dot_max_tree #(
+      .Inputs(Fp4Paths),
+      .Width (ProdExpWidth)
+  ) u_path_max_tree (
+      .valid_i(path_valid),
+      .value_i(path_exp),
+      .valid_o(fp4_any),
+      .max_o  (fp4_max)
+  );
+
+  logic prod_any;
+  logic [ProdExpWidth-1:0] prod_max;
+
+  assign prod_any = is_fp4 ? fp4_any : lane_any;
+  assign prod_max = is_fp4 ? fp4_max : lane_max;
+
+  // Specials
   logic prod_nan;
   logic prod_pos_inf;
   logic prod_neg_inf;
   logic prod_all_neg;
 
   always_comb begin
-    prod_nan = 1'b0;
+    prod_nan = is_fp4 && (a_scale_i.nan || b_scale_i.nan);
     prod_pos_inf = 1'b0;
     prod_neg_inf = 1'b0;
     prod_all_neg = 1'b1;
@@ -81,6 +159,7 @@ module ywm_dot_unit
         prod_all_neg = prod_all_neg & lane[l].sign;
       end
     end
+    if (is_fp4) prod_all_neg = &fp4_sign;
   end
 
   logic [SlotsPerUnit-1:0][WideProdWidth-1:0] s1_low_prod_q;
@@ -88,6 +167,9 @@ module ywm_dot_unit
   logic [Lanes-1:0][ProdExpWidth-1:0] s1_exp_q;
   logic [Lanes-1:0] s1_term_q;
   logic [Lanes-1:0] s1_sign_q;
+  logic [Fp4Products-1:0] s1_fp4_neg_q;
+  logic [Fp4Paths-1:0][ProdExpWidth-1:0] s1_base_q;
+  prod_mode_e s1_mode_q;
   logic s1_any_q;
   logic [ProdExpWidth-1:0] s1_max_q;
   logic s1_nan_q;
@@ -101,6 +183,9 @@ module ywm_dot_unit
     s1_exp_q <= lane_exp;
     s1_term_q <= lane_term;
     for (int l = 0; l < Lanes; l++) s1_sign_q[l] <= lane[l].sign;
+    s1_fp4_neg_q <= fp4_sign & fp4_term;
+    s1_base_q <= path_base;
+    s1_mode_q <= mode_i;
     s1_any_q <= prod_any;
     s1_max_q <= prod_max;
     s1_nan_q <= prod_nan;
@@ -110,6 +195,10 @@ module ywm_dot_unit
   end
 
   // STAGE 2: C, EMAX AND SHIFT AMOUNTS
+  logic s1_int;
+  logic s1_fp4;
+  logic c_float;
+  logic [31:0] c_word;
   logic c_sign;
   logic [7:0] c_exp_field;
   logic [22:0] c_frac;
@@ -131,14 +220,19 @@ module ywm_dot_unit
       .zero_o (c_frac_zero)
   );
 
-  // A zero C from c_zero_i is +0.0.
+  assign s1_int  = (s1_mode_q == PM_INT);
+  assign s1_fp4  = (s1_mode_q == PM_FP4);
+  assign c_float = !s1_int;
+
+  // A zero C from c_zero_i is +0.0, or integer 0.
   always_comb begin
-    c_sign = c_i[31] & !c_zero_i;
-    c_exp_field = c_zero_i ? 8'h00 : c_i[30:23];
-    c_frac = c_zero_i ? 23'h0 : c_i[22:0];
+    c_word = c_zero_i ? 32'h0 : c_i;
+    c_sign = c_word[31];
+    c_exp_field = c_word[30:23];
+    c_frac = c_word[22:0];
     c_zero = (c_exp_field == 8'h00) && c_frac_zero;
-    c_inf = (c_exp_field == 8'hFF) && c_frac_zero;
-    c_nan = (c_exp_field == 8'hFF) && !c_frac_zero;
+    c_inf = c_float && (c_exp_field == 8'hFF) && c_frac_zero;
+    c_nan = c_float && (c_exp_field == 8'hFF) && !c_frac_zero;
     if (c_exp_field == 8'h00) begin
       c_exp = -ExpWidth'(Fp32ExpBias) - ExpWidth'(c_lz);
       c_sig = {c_frac, 1'b0} << c_lz;
@@ -146,7 +240,7 @@ module ywm_dot_unit
       c_exp = ExpWidth'(c_exp_field) - ExpWidth'(Fp32ExpBias);
       c_sig = {1'b1, c_frac};
     end
-    c_term = !c_zero && !c_inf && !c_nan;
+    c_term = c_float && !c_zero && !c_inf && !c_nan;
   end
 
   logic [ProdExpWidth-1:0] c_exp_wide;
@@ -170,10 +264,15 @@ module ywm_dot_unit
   logic c_neg;
   logic [CountWidth-1:0] neg_count;
 
+  // INT8 products of the low lanes use a fixed shift, those of the high lanes bypass their aligners.
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      lane_shift[l] =
-          saturate_shift({emax[ProdExpWidth-1], emax} - {s1_exp_q[l][ProdExpWidth-1], s1_exp_q[l]});
+      if (s1_int && (l % 2 == 0)) begin
+        lane_shift[l] = ShiftWidth'(IntLaneShift);
+      end else begin
+        lane_shift[l] = saturate_shift({emax[ProdExpWidth-1], emax} -
+                                       {s1_exp_q[l][ProdExpWidth-1], s1_exp_q[l]});
+      end
       lane_neg[l] = s1_term_q[l] & s1_sign_q[l];
     end
     c_shift =
@@ -181,6 +280,24 @@ module ywm_dot_unit
     c_neg = c_term & c_sign;
     neg_count = CountWidth'(c_neg);
     for (int l = 0; l < Lanes; l++) neg_count = neg_count + CountWidth'(lane_neg[l]);
+  end
+
+  // FP4 path placement, clamped to 0 for a path wholly below the window
+  logic [Fp4Paths-1:0][ShiftWidth-1:0] path_shift;
+
+  always_comb begin
+    logic signed [ProdExpWidth+1:0] place;
+    for (int j = 0; j < Fp4Paths; j++) begin
+      place = $signed({{2{s1_base_q[j][ProdExpWidth-1]}}, s1_base_q[j]}) -
+          $signed({{2{emax[ProdExpWidth-1]}}, emax}) + (ProdExpWidth + 2)'(Fp4Offset);
+      if (!s1_fp4 || place < 0) begin
+        path_shift[j] = '0;
+      end else if (place > (ProdExpWidth + 2)'(MaxShift)) begin
+        path_shift[j] = ShiftWidth'(MaxShift);
+      end else begin
+        path_shift[j] = place[ShiftWidth-1:0];
+      end
+    end
   end
 
   logic special_pos_inf;
@@ -196,7 +313,10 @@ module ywm_dot_unit
   logic [Lanes-1:0][ShiftWidth-1:0] s2_shift_q;
   logic [Lanes-1:0] s2_term_q;
   logic [Lanes-1:0] s2_neg_q;
-  logic [CSigWidth-1:0] s2_c_sig_q;
+  logic [31:0] s2_c_bits_q;  // FP32 significand at the top, or the INT32 word
+  logic [Fp4Paths-1:0][ShiftWidth-1:0] s2_path_shift_q;
+  logic [Fp4Products-1:0] s2_fp4_neg_q;
+  logic s2_int_q;
   logic [ShiftWidth-1:0] s2_c_shift_q;
   logic s2_c_term_q;
   logic s2_c_neg_q;
@@ -214,7 +334,10 @@ module ywm_dot_unit
     s2_shift_q <= lane_shift;
     s2_term_q <= s1_term_q;
     s2_neg_q <= lane_neg;
-    s2_c_sig_q <= c_sig;
+    s2_c_bits_q <= s1_int ? c_word : {c_sig, (32 - CSigWidth)'(0)};
+    s2_path_shift_q <= path_shift;
+    s2_fp4_neg_q <= s1_fp4_neg_q;
+    s2_int_q <= s1_int;
     s2_c_shift_q <= c_shift;
     s2_c_term_q <= c_term;
     s2_c_neg_q <= c_neg;
@@ -230,7 +353,8 @@ module ywm_dot_unit
   // STAGE 3: ALIGNMENT AND SUM
   // Each term is truncated toward zero at the window LSB, then inverted when
   // negative. The +1 of every negation enters as one count row.
-  logic [SumRows-1:0][WindowWidth-1:0] window_rows;
+  logic [ SumRows-1:0][WindowWidth-1:0] window_rows;
+  logic [Fp4Paths-1:0][WindowWidth-1:0] path_rows;
 
   function automatic logic [WindowWidth-1:0] signed_row(input logic [TermWidth-1:0] magnitude,
                                                         input logic negative);
@@ -239,6 +363,35 @@ module ywm_dot_unit
     return negative ? ~row : row;
   endfunction
 
+  // FP4 paths, products 4s to 4s+3 from slot s
+  for (genvar j = 0; j < Fp4Paths; j++) begin : g_path
+    logic [Fp4PathProducts-1:0][Fp4ProdWidth-1:0] prod;
+
+    always_comb begin
+      for (int p = 0; p < Fp4PathProducts; p++) begin
+        prod[p] = Fp4ProdWidth'(
+          ((p % 4) < 2 ? s2_low_prod_q[(Fp4PathProducts*j+p)/4] >> (WideProdFrac - HalfProdFrac) :
+            WideProdWidth'(s2_high_prod_q[(Fp4PathProducts*j+p)/4])) >> (Fp4ProdWidth * (p % 2))
+        );
+      end
+    end
+
+    ywm_dot_fp4_path u_path (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .prod_i (prod),
+        .neg_i  (s2_fp4_neg_q[Fp4PathProducts*j+:Fp4PathProducts]),
+        .shift_i(s2_path_shift_q[j]),
+        .row_o  (path_rows[j])
+    );
+  end
+
+  // Lanes and C
+  // In FP4 steps the lane rows are zero, and outside FP4 steps the path rows
+  // are, so path j shares the row of lane j.
+  logic [NarrowProdWidth-1:0] narrow_prod;
+  logic [TermWidth-1:0] high_term;
+
   always_comb begin
     for (int s = 0; s < SlotsPerUnit; s++) begin
       window_rows[2*s] = signed_row(
@@ -246,16 +399,30 @@ module ywm_dot_unit
           '0,
         s2_neg_q[2*s]
       );
-      window_rows[2*s+1] = signed_row(
-        s2_term_q[2*s+1] ? {s2_high_prod_q[s], (TermWidth - HalfProdWidth)'(0)} >>
-          s2_shift_q[2*s+1] : '0,
-        s2_neg_q[2*s+1]
+
+      narrow_prod = s2_high_prod_q[s][HalfProdWidth-1-:NarrowProdWidth];
+      if (!s2_term_q[2*s+1]) begin
+        high_term = '0;
+      end else if (s2_int_q) begin
+        high_term = TermWidth'(s2_high_prod_q[s]);
+      end else begin
+        high_term = {narrow_prod, (TermWidth - NarrowProdWidth)'(0)} >> s2_shift_q[2*s+1];
+      end
+      window_rows[2*s+1] = signed_row(high_term, s2_neg_q[2*s+1]);
+    end
+    for (int j = 0; j < Fp4Paths; j++) begin
+      window_rows[j] = window_rows[j] | path_rows[j];
+    end
+
+    if (s2_int_q) begin
+      window_rows[Lanes] = WindowWidth'($signed(s2_c_bits_q));
+    end else begin
+      window_rows[Lanes] = signed_row(
+        s2_c_term_q ? {1'b0, s2_c_bits_q[31-:CSigWidth], (TermWidth - 1 - CSigWidth)'(0)} >>
+          s2_c_shift_q : '0,
+        s2_c_neg_q
       );
     end
-    window_rows[Lanes] = signed_row(
-      s2_c_term_q ? {1'b0, s2_c_sig_q, (TermWidth - 1 - CSigWidth)'(0)} >> s2_c_shift_q : '0,
-      s2_c_neg_q
-    );
     window_rows[Terms] = WindowWidth'(s2_neg_count_q);
   end
 
@@ -271,6 +438,7 @@ module ywm_dot_unit
   end
 
   logic [WindowWidth-1:0] s3_sum_q;
+  logic s3_int_q;
   logic [ProdExpWidth-1:0] s3_emax_q;
   logic s3_any_q;
   logic s3_nan_q;
@@ -280,6 +448,7 @@ module ywm_dot_unit
 
   always_ff @(posedge clk_i) begin
     s3_sum_q <= window_sum;
+    s3_int_q <= s2_int_q;
     s3_emax_q <= s2_emax_q;
     s3_any_q <= s2_any_q;
     s3_nan_q <= s2_nan_q;
@@ -292,10 +461,12 @@ module ywm_dot_unit
   logic window_neg;
   logic [MagWidth-1:0] magnitude;
 
+  // An INT32 sum passes unchanged, wrapped to its low 32 bits at the end.
   assign window_neg = s3_sum_q[WindowWidth-1];
-  assign magnitude  = window_neg ? MagWidth'(-s3_sum_q) : s3_sum_q[MagWidth-1:0];
+  assign magnitude  = (window_neg && !s3_int_q) ? MagWidth'(-s3_sum_q) : s3_sum_q[MagWidth-1:0];
 
   logic [MagWidth-1:0] s4_mag_q;
+  logic s4_int_q;
   logic s4_neg_q;
   logic [ProdExpWidth-1:0] s4_emax_q;
   logic s4_any_q;
@@ -306,6 +477,7 @@ module ywm_dot_unit
 
   always_ff @(posedge clk_i) begin
     s4_mag_q <= magnitude;
+    s4_int_q <= s3_int_q;
     s4_neg_q <= window_neg;
     s4_emax_q <= s3_emax_q;
     s4_any_q <= s3_any_q;
@@ -317,6 +489,7 @@ module ywm_dot_unit
 
   // STAGE 5: NORMALIZE
   logic [LzWidth-1:0] mag_lz;
+  logic [LzWidth-1:0] norm_shift;
   logic mag_zero;
   logic [MagWidth-1:0] normalized;
   logic [ResultExpWidth-1:0] result_exp;
@@ -332,7 +505,8 @@ module ywm_dot_unit
       .zero_o (mag_zero)
   );
 
-  assign normalized = s4_mag_q << mag_lz;
+  assign norm_shift = s4_int_q ? '0 : mag_lz;
+  assign normalized = s4_mag_q << norm_shift;
   assign result_exp = {s4_emax_q[ProdExpWidth-1], s4_emax_q} + ResultExpWidth'(ResultExpOffset) -
       ResultExpWidth'(mag_lz);
 
@@ -349,6 +523,7 @@ module ywm_dot_unit
   end
 
   logic [MagWidth-1:0] s5_norm_q;
+  logic s5_int_q;
   logic [ResultExpWidth-1:0] s5_exp_q;
   logic [ShiftWidth-1:0] s5_denormal_shift_q;
   logic s5_zero_q;
@@ -361,6 +536,7 @@ module ywm_dot_unit
 
   always_ff @(posedge clk_i) begin
     s5_norm_q <= normalized;
+    s5_int_q <= s4_int_q;
     s5_exp_q <= result_exp;
     s5_denormal_shift_q <= denormal_shift;
     s5_zero_q <= mag_zero;
@@ -408,7 +584,9 @@ module ywm_dot_unit
   assign overflow = exp_above_range || (packed_value[30:0] >= Fp32InfMagnitude) || packed_value[31];
 
   always_comb begin
-    if (s5_nan_q) begin
+    if (s5_int_q) begin
+      result = s5_norm_q[31:0];
+    end else if (s5_nan_q) begin
       result = Fp32CanonicalNan;
     end else if (s5_pos_inf_q) begin
       result = {1'b0, Fp32InfMagnitude};
@@ -433,10 +611,15 @@ module ywm_dot_unit
   // Each check holds for any register contents, because the datapath
   // registers are not reset.
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_asserts
-    `YWM_ASSERT(max_tree_bounds_lane, !lane_term[l] || $signed(prod_max) >= $signed(lane_exp[l]))
+    `YWM_ASSERT(max_tree_bounds_lane, !lane_float[l] || $signed(lane_max) >= $signed(lane_exp[l]))
   end
-  `YWM_ASSERT(max_tree_valid, prod_any == |lane_term)
+  for (genvar j = 0; j < Fp4Paths; j++) begin : g_path_asserts
+    `YWM_ASSERT(max_tree_bounds_path, !path_valid[j] || $signed(fp4_max) >= $signed(path_exp[j]))
+  end
+  `YWM_ASSERT(max_tree_valid, lane_any == |lane_float)
+  `YWM_ASSERT(fp4_lanes_idle, !is_fp4 || lane_float == '0)
   `YWM_ASSERT(emax_bounds_c, !c_term || $signed(emax) >= $signed(c_exp_wide))
-  `YWM_ASSERT(normalized_leading_one, mag_zero || normalized[MagWidth-1])
+  `YWM_ASSERT(int_c_not_float, !s1_int || !(c_term || c_nan || c_inf))
+  `YWM_ASSERT(normalized_leading_one, s4_int_q || mag_zero || normalized[MagWidth-1])
 
 endmodule

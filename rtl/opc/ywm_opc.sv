@@ -14,13 +14,16 @@ module ywm_opc
 
   `include "ywm_assert.svh"
 
+  localparam int unsigned Tf32Slots = SlotsPerUnit / 2;
+  localparam int unsigned ScaleBlocks = ScaleBits / ScaleWidth;
+
   // SLOT ELEMENTS
   // Slot s takes bits [16s+15:16s] of a 256-bit row, or the 32-bit element s
   // for TF32, whose eight elements fill slots 0 to 7.
   function automatic logic [31:0] slot_raw(input logic [StepBits-1:0] row, input fmt_e fmt,
                                            input int unsigned slot);
     if (fmt == FMT_TF32) begin
-      return (slot < SlotsPerUnit / 2) ? row[32*slot+:32] : '0;
+      return (slot < Tf32Slots) ? row[32*slot+:32] : '0;
     end
     return {16'b0, row[16*slot+:16]};
   endfunction
@@ -44,26 +47,41 @@ module ywm_opc
     return count;
   endfunction
 
-  // UNPACK
+  function automatic logic [1:0] lzc3(input logic [2:0] value);
+    return value[2] ? 2'd0 : value[1] ? 2'd1 : value[0] ? 2'd2 : 2'd3;
+  endfunction
+
+  // TF32 ROUNDING
+  // Round to nearest even at fraction bit 13. A carry out of the fraction
+  // moves into the exponent, so the largest values become infinity.
+  function automatic logic [31:0] tf32_round(input logic [31:0] word);
+    logic round_up;
+    if (word[30:23] == 8'hFF) return word;
+    round_up = word[12] & ((|word[11:0]) | word[13]);
+    return {word[31:13] + 19'(round_up), 13'b0};
+  endfunction
+
+  // WIDE FORMATS
   // Subnormals are normalized here, so every non-zero significand has its
-  // leading one at bit 10. The high half of a wide slot reads as a negative
-  // zero, which leaves the all-negative-zero rule of the sum unchanged.
-  // The upper half of raw is the rest of a TF32 element, not decoded yet.
+  // leading one at bit 10.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic slot_operand_t unpack(input fmt_e fmt, input logic [31:0] raw);
+  function automatic slot_operand_t unpack_wide(input fmt_e fmt, input logic [31:0] raw,
+                                                input logic [31:0] rounded);
     slot_operand_t operand;
     logic [4:0] half_exp;
     logic [9:0] half_frac;
     logic [7:0] brain_exp;
     logic [6:0] brain_frac;
+    logic [7:0] tensor_exp;
+    logic [9:0] tensor_frac;
 
     operand = '0;
-    operand.zero[1] = 1'b1;
-    operand.sign[1] = 1'b1;
     half_exp = raw[14:10];
     half_frac = raw[9:0];
     brain_exp = raw[14:7];
     brain_frac = raw[6:0];
+    tensor_exp = rounded[30:23];
+    tensor_frac = rounded[22:13];
 
     unique case (fmt)
       FMT_FP16: begin
@@ -94,16 +112,158 @@ module ywm_opc
           operand.exp[0] = ExpWidth'(brain_exp) - ExpWidth'(Fp32ExpBias);
         end
       end
-      // TF32, FP8, INT8 and FP4 decode is not built yet. Their slots read as
-      // positive zeros, so a step of those formats returns C.
       default: begin
-        operand.zero = '1;
-        operand.sign = '0;
+        // A NaN payload may sit only in the fraction bits that TF32 drops,
+        // and a finite word may round up to infinity.
+        operand.sign[0] = rounded[31];
+        if (tensor_exp == 8'hFF) begin
+          operand.nan[0] = (raw[30:23] == 8'hFF) && (raw[22:0] != '0);
+          operand.infinite[0] = !operand.nan[0];
+        end else if (tensor_exp == '0) begin
+          operand.zero[0] = (tensor_frac == '0);
+          operand.sig[WideSigWidth-1:0] = {tensor_frac, 1'b0} << lzc10(tensor_frac);
+          operand.exp[0] = -ExpWidth'(Fp32ExpBias) - ExpWidth'(lzc10(tensor_frac));
+        end else begin
+          operand.sig[WideSigWidth-1:0] = {1'b1, tensor_frac};
+          operand.exp[0] = ExpWidth'(tensor_exp) - ExpWidth'(Fp32ExpBias);
+        end
       end
     endcase
     return operand;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // FP8 AND INT8 HALVES
+  // An FP8 significand is normalized to 1.3 and placed at the top of its
+  // half, so both FP8 formats leave products in the top eight bits.
+  function automatic void unpack_byte(input fmt_e fmt, input logic [7:0] raw,
+                                      input int unsigned half, inout slot_operand_t operand);
+    logic [3:0] e4m3_exp;
+    logic [2:0] e4m3_frac;
+    logic [4:0] e5m2_exp;
+    logic [1:0] e5m2_frac;
+    logic [HalfSigWidth-1:0] sig;
+    logic [ExpWidth-1:0] exp;
+
+    e4m3_exp = raw[6:3];
+    e4m3_frac = raw[2:0];
+    e5m2_exp = raw[6:2];
+    e5m2_frac = raw[1:0];
+    sig = '0;
+    exp = '0;
+    operand.sign[half] = raw[7];
+    operand.zero[half] = 1'b0;
+
+    unique case (fmt)
+      FMT_E4M3: begin
+        if (raw[6:0] == 7'h7F) begin
+          operand.nan[half] = 1'b1;
+        end else if (e4m3_exp == '0) begin
+          operand.zero[half] = (e4m3_frac == '0);
+          sig = {{e4m3_frac, 1'b0} << lzc3(e4m3_frac), 4'b0};
+          exp = -ExpWidth'(7) - ExpWidth'(lzc3(e4m3_frac));
+        end else begin
+          sig = {1'b1, e4m3_frac, 4'b0};
+          exp = ExpWidth'(e4m3_exp) - ExpWidth'(7);
+        end
+      end
+      FMT_E5M2: begin
+        if (e5m2_exp == 5'h1F) begin
+          operand.infinite[half] = (e5m2_frac == '0);
+          operand.nan[half] = (e5m2_frac != '0);
+        end else if (e5m2_exp == '0) begin
+          operand.zero[half] = (e5m2_frac == '0);
+          sig = {{e5m2_frac, 1'b0} << lzc3({e5m2_frac, 1'b0}), 5'b0};
+          exp = -ExpWidth'(15) - ExpWidth'(lzc3({e5m2_frac, 1'b0}));
+        end else begin
+          sig = {1'b1, e5m2_frac, 5'b0};
+          exp = ExpWidth'(e5m2_exp) - ExpWidth'(15);
+        end
+      end
+      default: begin
+        // -128 has magnitude 128, which still fits eight bits.
+        operand.zero[half] = (raw == '0);
+        sig = raw[7] ? -raw : raw;
+      end
+    endcase
+    operand.sig[HalfSigWidth*half+:HalfSigWidth] = sig;
+    operand.exp[half] = exp;
+  endfunction
+
+  // FP4 QUARTERS
+  // E2M1 values are multiples of 0.5, so 2|x| is an integer of at most 12.
+  function automatic void unpack_nibble(input logic [3:0] raw, input int unsigned quarter,
+                                        inout slot_operand_t operand);
+    logic [1:0] field;
+    field = raw[2:1];
+    operand.sign[quarter] = raw[3];
+    operand.zero[quarter] = (raw[2:0] == '0);
+    operand.quarter_exp[quarter] = field;
+    if (field == '0) begin
+      operand.sig[QuarterSigWidth*quarter+:QuarterSigWidth] = {3'b000, raw[0]};
+    end else begin
+      operand.sig[QuarterSigWidth*quarter+:QuarterSigWidth] =
+          QuarterSigWidth'({2'b01, raw[0]}) << (field - 2'd1);
+    end
+  endfunction
+
+  // SLOT UNPACK
+  // Slots that carry no element (the high half of a wide slot, TF32 slots 8
+  // to 15) read as -0 on the A side and +0 on the B side. Their products are
+  // then -0 and leave the all-negative-zero rule unchanged.
+  function automatic slot_operand_t unpack(input fmt_e fmt, input logic [31:0] raw,
+                                           input logic pad_sign, input logic fp4_enabled);
+    slot_operand_t operand;
+    operand = '0;
+    unique case (fmt)
+      FMT_E4M3, FMT_E5M2, FMT_INT8: begin
+        unpack_byte(fmt, raw[7:0], 0, operand);
+        unpack_byte(fmt, raw[15:8], 1, operand);
+      end
+      FMT_FP4: begin
+        if (fp4_enabled) begin
+          for (int q = 0; q < QuartersPerSlot; q++) begin
+            unpack_nibble(raw[4*q+:4], q, operand);
+          end
+        end else begin
+          operand.zero = '1;
+        end
+      end
+      default: begin
+        operand = unpack_wide(fmt, raw, tf32_round(raw));
+        operand.zero[QuartersPerSlot-1:1] = '1;
+        operand.sign[QuartersPerSlot-1:1] = {(QuartersPerSlot - 1) {pad_sign}};
+      end
+    endcase
+    return operand;
+  endfunction
+
+  // Slot s of a TF32 step beyond the eighth element is empty.
+  function automatic slot_operand_t unpack_slot(input fmt_e fmt, input logic [StepBits-1:0] row,
+                                                input int unsigned slot, input logic pad_sign);
+    slot_operand_t operand;
+    operand = unpack(fmt, slot_raw(row, fmt, slot), pad_sign, EnFp4);
+    if (fmt == FMT_TF32 && slot >= Tf32Slots) begin
+      operand.zero = '1;
+      operand.sign = {QuartersPerSlot{pad_sign}};
+    end
+    return operand;
+  endfunction
+
+  // BLOCK SCALES
+  // Scale block i of a dense step covers elements 32i to 32i+31, which are
+  // the products of paths 2i and 2i+1.
+  function automatic operand_scale_t unpack_scale(input logic [ScaleBits-1:0] bytes);
+    operand_scale_t scale;
+    scale.nan = 1'b0;
+    for (int p = 0; p < Fp4Paths; p++) begin
+      scale.exp[p] = bytes[ScaleWidth*(p/2)+:ScaleWidth];
+    end
+    for (int i = 0; i < 2; i++) begin
+      scale.nan = scale.nan | (bytes[ScaleWidth*i+:ScaleWidth] == 8'hFF);
+    end
+    return scale;
+  endfunction
 
   // MULTIPLIER MODE
   prod_mode_e mode;
@@ -127,13 +287,15 @@ module ywm_opc
     opc_d.tag   = step_i.tag;
     for (int r = 0; r < BlockRows; r++) begin
       for (int s = 0; s < SlotsPerUnit; s++) begin
-        opc_d.a[r][s] = unpack(step_i.a_fmt, slot_raw(step_i.a[r], step_i.a_fmt, s));
+        opc_d.a[r][s] = unpack_slot(step_i.a_fmt, step_i.a[r], s, 1'b1);
       end
+      opc_d.a_scale[r] = unpack_scale(step_i.scale_a[r]);
     end
     for (int c = 0; c < BlockCols; c++) begin
       for (int s = 0; s < SlotsPerUnit; s++) begin
-        opc_d.b[c][s] = unpack(step_i.b_fmt, slot_raw(step_i.b[c][StepBits-1:0], step_i.b_fmt, s));
+        opc_d.b[c][s] = unpack_slot(step_i.b_fmt, step_i.b[c][StepBits-1:0], s, 1'b0);
       end
+      opc_d.b_scale[c] = unpack_scale(step_i.scale_b[c]);
     end
   end
 
@@ -159,11 +321,10 @@ module ywm_opc
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // Meta, scales, the sparse flag and the upper B half feed the 2:4 select and
-  // the FP4 block scales, which this build does not decode yet.
+  // Meta, the sparse flag, the upper B half and scale blocks 2 and 3 feed the
+  // 2:4 select, which this build does not have yet.
   logic unused_inputs;
-  assign unused_inputs = ^{step_i.meta, step_i.scale_a, step_i.scale_b, step_i.sparse,
-                           EnSparse, EnFp4};
+  assign unused_inputs = ^{step_i.meta, step_i.sparse, EnSparse};
   for (genvar c = 0; c < BlockCols; c++) begin : g_unused_b
     logic unused_b_high;
     assign unused_b_high = ^step_i.b[c][2*StepBits-1:StepBits];
@@ -171,7 +332,29 @@ module ywm_opc
   // verilator lint_on UNUSEDSIGNAL
 
   // ASSERTIONS
+  `YWM_STATIC_ASSERT(two_blocks_per_dense_step, ScaleBlocks >= 2)
   `YWM_ASSERT_KNOWN(valid_known, valid_q)
   `YWM_ASSERT(err_low_until_sparse, !valid_q || !payload_q.err)
+
+  // A finite non-zero operand leaves opc normalized.
+  for (genvar s = 0; s < SlotsPerUnit; s++) begin : g_slot_asserts
+    for (genvar r = 0; r < BlockRows; r++) begin : g_row
+      logic special;
+      logic [SlotSigWidth-1:0] sig;
+      assign special = payload_q.a[r][s].zero[0] | payload_q.a[r][s].infinite[0] |
+          payload_q.a[r][s].nan[0];
+      assign sig = payload_q.a[r][s].sig;
+      `YWM_ASSERT(wide_normalized,
+                  !valid_q || payload_q.mode != PM_WIDE || special || sig[WideSigWidth-1])
+      `YWM_ASSERT(narrow_normalized,
+                  !valid_q || payload_q.mode != PM_NARROW || special || sig[HalfSigWidth-1])
+      `YWM_ASSERT(int_magnitude,
+                  !valid_q || payload_q.mode != PM_INT ||
+                      (sig[HalfSigWidth-1:0] <= 8'd128 && special == (sig[HalfSigWidth-1:0] == '0)))
+      `YWM_ASSERT(
+          fp4_zero_flag,
+          !valid_q || payload_q.mode != PM_FP4 || special == (sig[QuarterSigWidth-1:0] == '0))
+    end
+  end
 
 endmodule

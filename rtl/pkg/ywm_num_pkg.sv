@@ -13,17 +13,31 @@ package ywm_num_pkg;
   localparam int unsigned SlotsPerUnit = 16;
   localparam int unsigned LanesPerUnit = 2 * SlotsPerUnit;  // slot s feeds lanes 2s and 2s+1
   localparam int unsigned HalvesPerSlot = 2;
+  localparam int unsigned QuartersPerSlot = 4;
   localparam int unsigned HalfSigWidth = 8;
+  localparam int unsigned QuarterSigWidth = 4;
   localparam int unsigned SlotSigWidth = HalvesPerSlot * HalfSigWidth;
   localparam int unsigned WideSigWidth = 11;  // 1.10
   localparam int unsigned ExpWidth = 10;  // signed, unbiased
   localparam int unsigned ProdExpWidth = ExpWidth + 1;
+  localparam int unsigned Fp4ExpWidth = 2;  // floor(log2(2|x|)) of an FP4 element
+  localparam int unsigned ScaleWidth = 8;
 
   // PRODUCTS
   localparam int unsigned WideProdWidth = 2 * WideSigWidth;  // 2.20
   localparam int unsigned WideProdFrac = 2 * (WideSigWidth - 1);
-  localparam int unsigned HalfProdWidth = 2 * HalfSigWidth;  // 2.14
+  localparam int unsigned HalfProdWidth = 2 * HalfSigWidth;  // 2.14, or an INT8 magnitude
   localparam int unsigned HalfProdFrac = 2 * (HalfSigWidth - 1);
+  localparam int unsigned NarrowProdWidth = 8;  // 2.6, the FP8 bits of a half product
+
+  // FP4 BLOCK PATHS
+  // An FP4 product is the integer 4|a*b| on the grid of its scale block, so
+  // each path sums 16 of them exactly before one alignment.
+  localparam int unsigned Fp4Products = QuartersPerSlot * SlotsPerUnit;
+  localparam int unsigned Fp4Paths = 4;
+  localparam int unsigned Fp4PathProducts = Fp4Products / Fp4Paths;
+  localparam int unsigned Fp4ProdWidth = 2 * QuarterSigWidth;
+  localparam int unsigned Fp4PathSumWidth = 13;  // signed, 16 * 144 < 2^12
 
   // ALIGNMENT WINDOW
   // Bit 0 has weight 2^(emax-48). Products reach 2^(emax+1), and 57 magnitude
@@ -49,17 +63,26 @@ package ywm_num_pkg;
   } prod_mode_e;
 
   // Unpacked operands of one multiplier slot. A wide operand uses half 0 and
-  // sig[10:0]; narrow halves use sig[7:0] and sig[15:8] as 1.7 significands.
+  // sig[10:0]. FP8 halves are 1.7 significands in sig[7:0] and sig[15:8],
+  // INT8 halves are magnitudes there. FP4 quarter q is the integer 2|x| in
+  // sig[4q+3:4q]. Halves use sign and zero bits 0 and 1.
   typedef struct packed {
-    logic [HalvesPerSlot-1:0] sign;
-    logic [HalvesPerSlot-1:0] zero;
+    logic [QuartersPerSlot-1:0] sign;
+    logic [QuartersPerSlot-1:0] zero;
     logic [HalvesPerSlot-1:0] infinite;
     logic [HalvesPerSlot-1:0] nan;
     logic [HalvesPerSlot-1:0][ExpWidth-1:0] exp;
+    logic [QuartersPerSlot-1:0][Fp4ExpWidth-1:0] quarter_exp;
     logic [SlotSigWidth-1:0] sig;
   } slot_operand_t;
 
   typedef slot_operand_t [SlotsPerUnit-1:0] unit_operand_t;
+
+  // E8M0 scales of one A row or B column, one per FP4 block path.
+  typedef struct packed {
+    logic nan;  // a scale byte of the step is 0xFF
+    logic [Fp4Paths-1:0][ScaleWidth-1:0] exp;  // biased
+  } operand_scale_t;
 
   typedef struct packed {
     logic valid;
@@ -68,6 +91,8 @@ package ywm_num_pkg;
     ywm_pkg::step_tag_t tag;
     unit_operand_t [ywm_pkg::BlockRows-1:0] a;
     unit_operand_t [ywm_pkg::BlockCols-1:0] b;
+    operand_scale_t [ywm_pkg::BlockRows-1:0] a_scale;
+    operand_scale_t [ywm_pkg::BlockCols-1:0] b_scale;
   } opc_out_t;
 
   // Class and exponent of one product lane.

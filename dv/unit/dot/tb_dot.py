@@ -111,6 +111,10 @@ class DotBench:
             b_word |= (pack(col, b_width) | (high << 256)) << (index * 512)
         scale_a = sum(pack(s, 8) << (32 * i) for i, s in enumerate(step.a_scales or []))
         scale_b = sum(pack(s, 8) << (32 * i) for i, s in enumerate(step.b_scales or []))
+        if step.a_scales:
+            # scale blocks 2 and 3 of a dense step carry noise
+            scale_a |= step.fill.get("scale_a_high", 0)
+            scale_b |= step.fill.get("scale_b_high", 0)
         self.drive("step_valid_i", 1)
         self.drive("a_fmt_i", FMT_CODE[step.a_fmt])
         self.drive("b_fmt_i", FMT_CODE[step.b_fmt])
@@ -224,7 +228,7 @@ def random_array_step(rng, a_fmt, b_fmt=None, noise=True, rows=ROWS, cols=COLS):
         if row < rows and col < cols else 0
         for row in range(ROWS) for col in range(COLS)
     ]
-    if noise and a_fmt != "fp4":
+    if noise:
         # fields a dense step does not use carry noise
         step.fill = {
             "meta": rng.getrandbits(ROWS * 128),
@@ -232,23 +236,45 @@ def random_array_step(rng, a_fmt, b_fmt=None, noise=True, rows=ROWS, cols=COLS):
             "scale_b": rng.getrandbits(COLS * 32),
             "b_high": [rng.getrandbits(256) for _ in range(COLS)],
         }
+        if a_fmt == "fp4":
+            step.fill["scale_a_high"] = scale_noise(rng, ROWS)
+            step.fill["scale_b_high"] = scale_noise(rng, COLS)
     return step
 
 
+def scale_noise(rng, count):
+    """Bytes 2 and 3 of each 32-bit scale word, NaN codes among them."""
+    word = 0
+    for index in range(count):
+        for block in (2, 3):
+            byte = 0xFF if rng.random() < 0.25 else rng.getrandbits(8)
+            word |= byte << (32 * index + 8 * block)
+    return word
+
+
 def directed_array_steps(rng, fmt, cases, c_zero=False, b_fmt=None):
-    """Place each (a, b, c) case on a diagonal unit; the other units mix those rows and columns."""
+    """Place each (a, b, c) case on a diagonal unit; the other units mix those rows and columns.
+
+    FP4 cases add the A and B scale bytes of the two blocks: (a, b, c, a_scales, b_scales).
+    """
     steps = []
     count = PRODUCTS[fmt]
+    unit_scales = [127, 127]
     for first in range(0, len(cases), ROWS):
-        group = cases[first:first + ROWS]
+        group = [tuple(case) + (unit_scales, unit_scales)[len(case) - 3:]
+                 for case in cases[first:first + ROWS]]
         while len(group) < ROWS:
-            group.append(([0] * count, [0] * count, 0))
-        rows = [list(a) + [0] * (count - len(a)) for a, _, _ in group]
-        cols = [list(b) + [0] * (count - len(b)) for _, b, _ in group]
+            group.append(([0] * count, [0] * count, 0, unit_scales, unit_scales))
+        rows = [list(case[0]) + [0] * (count - len(case[0])) for case in group]
+        cols = [list(case[1]) + [0] * (count - len(case[1])) for case in group]
         words = [rng.getrandbits(32) for _ in range(ROWS * COLS)]
-        for index, (_, _, c) in enumerate(group):
-            words[index * COLS + index] = c
-        steps.append(ArrayStep(fmt, b_fmt or fmt, rows, cols, words, c_zero=c_zero))
+        for index, case in enumerate(group):
+            words[index * COLS + index] = case[2]
+        step = ArrayStep(fmt, b_fmt or fmt, rows, cols, words, c_zero=c_zero)
+        if fmt == "fp4":
+            step.a_scales = [list(case[3]) for case in group]
+            step.b_scales = [list(case[4]) for case in group]
+        steps.append(step)
     return steps
 
 
@@ -395,12 +421,15 @@ async def c_zero_flag(dut):
     bench.report()
 
 
-async def accuracy(dut, fmt, seed):
+async def accuracy(dut, fmt, seed, b_fmt=None):
+    b_fmt = b_fmt or fmt
+    name = fmt if b_fmt == fmt else f"{fmt} x {b_fmt}"
     bench = DotBench(dut, seed=seed)
     bench.rounded = []
     await bench.start()
     array_steps = -(-ACCURACY_STEPS // len(bench.units))
-    steps = [random_array_step(bench.rng, fmt, noise=False, rows=bench.rows, cols=bench.cols)
+    steps = [random_array_step(bench.rng, fmt, b_fmt, noise=False, rows=bench.rows,
+                               cols=bench.cols)
              for _ in range(array_steps)]
     await bench.run(steps)
 
@@ -419,12 +448,12 @@ async def accuracy(dut, fmt, seed):
     for inputs, rounded, seen in misses:
         dut._log.info(f"miss: {describe(inputs)} seen {seen:#010x} correctly rounded {rounded:#010x}")
     rate = 1 - len(misses) / total
-    dut._log.info(f"{fmt}: {total} fused steps from {array_steps} array steps, {len(misses)} not "
+    dut._log.info(f"{name}: {total} fused steps from {array_steps} array steps, {len(misses)} not "
                   f"correctly rounded ({rate:.5%}), {len(beyond)} beyond the error bound")
     bench.report()
     assert total >= ACCURACY_STEPS
-    assert rate >= 0.999, f"{fmt}: {rate:.5%} correctly rounded"
-    assert not beyond, f"{fmt}: {len(beyond)} results beyond the error bound"
+    assert rate >= 0.999, f"{name}: {rate:.5%} correctly rounded"
+    assert not beyond, f"{name}: {len(beyond)} results beyond the error bound"
 
 
 @cocotb.test()
@@ -440,20 +469,55 @@ async def accuracy_bf16(dut):
 
 
 @cocotb.test()
+async def accuracy_tf32(dut):
+    """100,000 TF32 fused steps from FP32 operands: 99.9% correctly rounded, none beyond the bound."""
+    await accuracy(dut, "tf32", 111)
+
+
+@cocotb.test()
+async def accuracy_e4m3(dut):
+    """100,000 E4M3 fused steps: 99.9% correctly rounded, none beyond the bound."""
+    await accuracy(dut, "e4m3", 112)
+
+
+@cocotb.test()
+async def accuracy_e5m2(dut):
+    """100,000 E5M2 fused steps: 99.9% correctly rounded, none beyond the bound."""
+    await accuracy(dut, "e5m2", 113)
+
+
+@cocotb.test()
+async def accuracy_e4m3_e5m2(dut):
+    """100,000 fused steps of E4M3 A with E5M2 B: 99.9% correctly rounded, none beyond the bound."""
+    await accuracy(dut, "e4m3", 114, "e5m2")
+
+
+@cocotb.test()
+async def accuracy_fp4(dut):
+    """100,000 FP4 fused steps with block scales: 99.9% correctly rounded, none beyond the bound."""
+    await accuracy(dut, "fp4", 115)
+
+
+@cocotb.test()
 async def random_other_formats(dut):
-    """TF32, E4M3, E5M2, mixed FP8, INT8 and FP4 steps against the model."""
+    """TF32, E4M3, E5M2, mixed FP8, INT8 and FP4 steps with bubbles and noise against the model."""
     bench = DotBench(dut, seed=106)
     await bench.start()
     pairs = [("tf32", "tf32"), ("e4m3", "e4m3"), ("e5m2", "e5m2"), ("e4m3", "e5m2"),
              ("e5m2", "e4m3"), ("int8", "int8"), ("fp4", "fp4")]
-    steps = [random_array_step(bench.rng, a, b, noise=False) for a, b in pairs for _ in range(20)]
+    steps = [random_array_step(bench.rng, a, b) for a, b in pairs for _ in range(20)]
+    steps += [random_array_step(bench.rng, fmt) for fmt in ("fp16", "bf16") for _ in range(10)]
     bench.rng.shuffle(steps)
     await bench.run(steps, bubble_rate=0.2)
     bench.report()
 
 
+def e8m0(exp):
+    return exp + 127
+
+
 def other_format_cases():
-    """(a format, b format, cases) of corners outside FP16 and BF16."""
+    """(a format, b format, cases, written outcomes by case index) outside FP16 and BF16."""
     tf32 = [
         ([0x7F800001], [ONE], 0),  # NaN whose payload sits in the bits TF32 drops
         ([0x7F7FF000], [0x00000000], 0),  # rounds to infinity, then times zero
@@ -461,38 +525,155 @@ def other_format_cases():
         ([0x3F801000, 0x3F803000], [ONE, ONE], 0),  # ties to even in opc
         ([0x00001000, 0x00003000], [0x7E800000, 0x7E800000], 0),  # subnormal operands
         ([0x00000001], [0x7F000000], ONE),
+        # subnormal products cancelling to zero
+        ([0x00002000, 0x80002000], [0x00002000, 0x00002000], 0x80000000),
+        ([0x00002000, 0x80002000], [ONE, ONE], 0x80000000),
+        ([0xFF7FF000], [ONE], 0),
     ]
-    fp8 = [
+    tf32_written = {0: NAN, 1: NAN, 2: POS_INF, 3: 0x40002000, 5: ONE, 6: 0, 7: 0, 8: NEG_INF}
+    # E4M3 0x7F NaN, 0x7E 448, 0x38 1.0; E5M2 0x7C infinity, 0x7D NaN, 0x3C 1.0
+    e4m3_e5m2 = [
         ([0x7F], [0x38], 0),  # E4M3 NaN
         ([0x00], [0x7C], 0),  # zero times E5M2 infinity
-        ([0x7E], [0x7C], 0xFF800000),  # infinity against -infinity
+        ([0x7E], [0xFC], 0),  # 448 times -infinity
         ([0x7E, 0x01], [0x7B, 0x01], 0),  # largest and smallest values
         ([0x81, 0x01], [0x01, 0x01], 0x80000000),  # subnormal products cancel
+        ([0x7F], [0x7C], 0),  # NaN against infinity
+        ([0xFF], [0x00], ONE),  # negative NaN times zero
+        ([0x7E, 0xFE], [0x7C, 0x7C], 0),  # infinities of both signs
+        ([0x38], [0x7D], 0),  # E5M2 NaN
+        ([0x38], [0xFC], POS_INF),  # -infinity against C = +infinity
+        ([0x7E], [0x7C], NEG_INF),
     ]
-    int8 = [
-        ([0x80] * 32, [0x80] * 32, 0x7FFFFFFF),
-        ([0x80] * 32, [0x7F] * 32, 0x80000000),
-        ([0xFF] * 32, [0x01] * 32, 0x00000010),
+    e4m3_e5m2_written = {0: NAN, 1: NAN, 2: NEG_INF, 4: 0, 5: NAN, 6: NAN, 7: NAN, 8: NAN,
+                         9: NAN, 10: NAN}
+    e5m2_e4m3 = [
+        ([0x7C], [0x7F], 0),  # infinity against E4M3 NaN
+        ([0x7C], [0x38], fp32_bits(-5.0)),
+        ([0xFC], [0x00], 0),  # -infinity times zero
+        ([0x7E], [0x38], 0),  # E5M2 NaN
+        ([0x7B], [0x7E], 0),  # 57344 * 448
+        ([0x7C], [0xB8], NEG_INF),
+        ([0x01, 0x81], [0x01, 0x01], 0x80000000),  # subnormal products cancel
+        ([0x7C, 0x7C], [0x38, 0xB8], 0),
     ]
+    e5m2_e4m3_written = {0: NAN, 1: POS_INF, 2: NAN, 3: NAN, 4: fp32_bits(57344.0 * 448.0),
+                         5: NEG_INF, 6: 0, 7: NAN}
+    e4m3 = [
+        ([0x01, 0x81], [0x01, 0x01], 0x80000000),  # subnormal products cancel
+        ([0x01, 0x81], [0x01, 0x01], fp32_bits(2.0**-60)),
+        ([0x7F], [0x00], 0),
+        ([0x7E] * 32, [0x7E] * 32, 0),
+        ([0xF8], [0x78], 0x80000000),  # 1.1111 * 2^8 squared, negative
+    ]
+    e4m3_written = {0: 0, 1: fp32_bits(2.0**-60), 2: NAN, 3: fp32_bits(32 * 448.0 * 448.0)}
     e5m2 = [
         ([0x7C], [0x3C], 0),
         ([0x7D], [0x00], 0),
         ([0x01, 0x81], [0x01, 0x01], fp32_bits(2.0**-80)),
+        ([0x01, 0x81], [0x01, 0x01], 0x80000000),  # subnormal products cancel
+        ([0x7B] * 32, [0x7B] * 32, 0),
+        ([0x7B] * 32, [0xFB] * 32, 0),
     ]
-    return [("tf32", "tf32", tf32), ("e4m3", "e5m2", fp8), ("int8", "int8", int8),
-            ("e5m2", "e5m2", e5m2)]
+    e5m2_written = {0: POS_INF, 1: NAN, 2: fp32_bits(2.0**-80), 3: 0}
+    int8 = [
+        ([0x80] * 32, [0x80] * 32, 0x7FFFFFFF),  # a = b = -128
+        ([0x80] * 32, [0x7F] * 32, 0x80000000),  # wraps upward past -2^31
+        ([0xFF] * 32, [0x01] * 32, 0x00000010),
+        ([0x7F] * 32, [0x7F] * 32, 0x7FFFFFFF),  # wraps downward past 2^31 - 1
+        ([0x80] * 32, [0x80] * 32, 0x80000000),
+        ([0x80, 0x7F], [0x80, 0x80], 0),
+        ([0x00] * 32, [0x80] * 32, 0xDEADBEEF),
+    ]
+    int8_written = {0: 0x8007FFFF, 1: 0x7FF81000, 2: 0x00000010 - 32, 3: 0x8007E01F,
+                    4: 0x80080000, 5: 128, 6: 0xDEADBEEF}
+    return [("tf32", "tf32", tf32, tf32_written),
+            ("e4m3", "e5m2", e4m3_e5m2, e4m3_e5m2_written),
+            ("e5m2", "e4m3", e5m2_e4m3, e5m2_e4m3_written),
+            ("e4m3", "e4m3", e4m3, e4m3_written),
+            ("e5m2", "e5m2", e5m2, e5m2_written),
+            ("int8", "int8", int8, int8_written)]
+
+
+def fp4_cases():
+    """(a, b, c, a scales, b scales) of FP4 corners, and written outcomes by case index.
+
+    FP4 codes: 0x1 is 0.5, 0x2 is 1.0, 0x7 is 6.0, bit 3 the sign.
+    """
+    one = [127, 127]
+    block1 = [0] * 32
+    cases = [
+        # subnormal products cancelling to zero
+        ([0x1, 0x9], [0x1, 0x1], 0x80000000, [e8m0(-100)] * 2, one),
+        ([0x1, 0x9], [0x1, 0x1], 0x80000000, one, one),
+        # scales that differ by more than the window: block 1 lies below it
+        ([0x2] + [0] * 31 + [0x7] * 32, [0x2] + [0] * 31 + [0x7] * 32, 0,
+         [e8m0(60), e8m0(-10)], one),
+        # and block 0 below block 1
+        ([0x7] * 32 + [0x2] * 32, [0x7] * 32 + [0x2] * 32, 0, [e8m0(-40), e8m0(20)], one),
+        # block 1 partly masked
+        ([0x2] + [0] * 31 + [0x7] * 32, [0x2] + [0] * 31 + [0x7] * 32, 0,
+         [e8m0(0), e8m0(-49)], one),
+        # NaN scales, also with zero elements and on the B side
+        ([0x2], [0x2], ONE, [0xFF, 127], one),
+        ([0] * 64, [0] * 64, ONE, one, [127, 0xFF]),
+        ([0x2] + block1, [0x2] + block1, 0, [0xFF, 0xFF], [0xFF, 0xFF]),
+        # the smallest and largest scales
+        ([0x7] * 64, [0x7] * 64, 0, [0, 0], [0, 0]),
+        ([0x7] * 64, [0x7] * 64, 0, [254, 254], [254, 254]),
+        ([0xF] * 64, [0x7] * 64, 0, [254, 254], [254, 254]),
+        # C above every product, and all products -0
+        ([0x1] * 64, [0x1] * 64, fp32_bits(2.0**60), one, one),
+        ([0x8] * 64, [0x0] * 64, 0x80000000, one, one),
+        ([0x8] * 64, [0x8] * 64, 0x80000000, one, one),
+    ]
+    written = {0: 0, 1: 0, 5: NAN, 6: NAN, 7: NAN, 9: POS_INF, 10: NEG_INF,
+               11: fp32_bits(2.0**60), 12: 0x80000000, 13: 0}
+    return cases, written
+
+
+def diagonal(bench):
+    """Results of the diagonal units in case order, for steps from directed_array_steps."""
+    values = {}
+    for index, (step, word, seen) in enumerate(bench.results):
+        row, col = divmod(word, COLS)
+        if row == col:
+            values[(id(step), row)] = seen
+    return values
+
+
+async def run_directed(dut, seed, groups):
+    """groups: (a format, b format, cases, written); checks the model and the written outcomes."""
+    bench = DotBench(dut, seed=seed)
+    await bench.start()
+    placed = []
+    for a_fmt, b_fmt, cases, written in groups:
+        steps = directed_array_steps(bench.rng, a_fmt, cases, b_fmt=b_fmt)
+        placed.append((a_fmt, b_fmt, steps, written))
+    await bench.run([step for _, _, steps, _ in placed for step in steps])
+    values = diagonal(bench)
+    for a_fmt, b_fmt, steps, written in placed:
+        for index, expected in written.items():
+            key = (id(steps[index // ROWS]), index % ROWS)
+            if key not in values:
+                continue  # a reduced array does not hold this unit
+            assert values[key] == expected & 0xFFFFFFFF, (
+                f"{a_fmt}/{b_fmt} case {index}: seen {values[key]:#010x}, "
+                f"written {expected & 0xFFFFFFFF:#010x}")
+    bench.report()
 
 
 @cocotb.test()
 async def directed_other_formats(dut):
-    """TF32 rounding and specials, mixed FP8 specials and subnormals, INT8 wraparound."""
-    bench = DotBench(dut, seed=108)
-    await bench.start()
-    steps = []
-    for a_fmt, b_fmt, cases in other_format_cases():
-        steps += directed_array_steps(bench.rng, a_fmt, cases, b_fmt=b_fmt)
-    await bench.run(steps)
-    bench.report()
+    """TF32 rounding and specials, FP8 specials in both positions, subnormal cancellation, INT8 wraparound."""
+    await run_directed(dut, 108, other_format_cases())
+
+
+@cocotb.test()
+async def directed_fp4(dut):
+    """FP4 subnormal cancellation, scale gaps beyond the window, NaN and extreme scales, zero signs."""
+    cases, written = fp4_cases()
+    await run_directed(dut, 109, [("fp4", "fp4", cases, written)])
 
 
 @cocotb.test()

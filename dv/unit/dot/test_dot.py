@@ -9,16 +9,21 @@ NAME = "dot"
 TOP = "ywm_dot_tb"
 FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/opc/ywm_opc.f", "rtl/dot/ywm_dot.f"]
 
-NOT_BUILT = "TF32, FP8, INT8 and FP4 products are not in the dot unit yet"
 TESTS = [
     "random_fp16_bf16",
     "directed_corners",
     "c_zero_flag",
     "accuracy_fp16",
     "accuracy_bf16",
-    pytest.param("random_other_formats", marks=pytest.mark.xfail(strict=False, reason=NOT_BUILT)),
-    pytest.param("directed_other_formats", marks=pytest.mark.xfail(strict=False, reason=NOT_BUILT)),
-    pytest.param("fp4_block_masking", marks=pytest.mark.xfail(strict=False, reason=NOT_BUILT)),
+    "random_other_formats",
+    "directed_other_formats",
+    "directed_fp4",
+    "fp4_block_masking",
+    "accuracy_tf32",
+    "accuracy_e4m3",
+    "accuracy_e5m2",
+    "accuracy_e4m3_e5m2",
+    "accuracy_fp4",
 ]
 
 
