@@ -204,9 +204,12 @@ The store walker enumerates the box the same way. A STORE reads its source
 chunks through the 4-lane DMA read port. A STORE_ACC first sends the
 epilogue its parameters and the in-bounds row and column ranges, then
 consumes epilogue beats (one row at a time, up to 64 bytes per beat, then
-the absolute-maximum word). Each burst takes one of 16 write tags, used as
-AWID. An AW that overlaps an outstanding write burst waits for that burst's
-B response. A command is done when all its B responses are in.
+the absolute-maximum word). The walker then walks the one-element box of
+the absolute maximum under the same command, so its burst follows the
+tile's and the command is done only after both. Each burst takes one of 16
+write tags, used as AWID. An AW that overlaps an outstanding write burst
+waits for that burst's B response. A command is done when all its B
+responses are in.
 
 MMA step
 ~~~~~~~~

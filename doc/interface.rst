@@ -1491,6 +1491,12 @@ the beat size. The other address channel fields are constant.
   aligned and WSTRB selects the bytes of each beat. A STORE_ACC burst may
   address bytes outside the box only with their strobes low, at the end of
   its last beat.
+* The absolute-maximum word of a STORE_ACC is written after every burst of
+  the tile has been issued, by a burst of its own. This burst is one
+  64-byte beat at the address of the element, with WSTRB set on its 4
+  bytes. It is issued only if the element is in bounds. The STORE_ACC
+  completes, and arrives on its barrier, after the B responses of the tile
+  and of this burst.
 * Box rows that are contiguous in memory are merged into runs of up to
   2 KiB, and each run is then cut into bursts by the rules above.
 

@@ -429,7 +429,6 @@ module ywm_tdma_load
       ctx_ranged_q <= '0;
       ctx_slot_q <= '0;
       ctx_err_q <= {NumCtx{ERR_NONE}};
-      ctx_addr_q <= '0;
       ctx_expected_q <= '0;
       ctx_written_q <= '0;
       ctx_mode_q <= {NumCtx{SWZ_NONE}};
@@ -450,10 +449,7 @@ module ywm_tdma_load
           if (ctx_err_q[c] == ERR_NONE) ctx_err_q[c] <= ERR_CANCELLED;
         end
       end
-      if (fault_event && !abort_i) begin
-        ctx_err_q[fault_ctx]  <= fault_err;
-        ctx_addr_q[fault_ctx] <= fault_addr;
-      end
+      if (fault_event && !abort_i) ctx_err_q[fault_ctx] <= fault_err;
 
       // Byte accounting
       if (row_valid && row_ready) begin
@@ -493,7 +489,6 @@ module ywm_tdma_load
         ctx_walked_q[tail_q] <= kill_new;
         ctx_ranged_q[tail_q] <= 1'b0;
         ctx_err_q[tail_q] <= kill_new ? ERR_CANCELLED : ERR_NONE;
-        ctx_addr_q[tail_q] <= '0;
         ctx_expected_q[tail_q] <= '0;
         ctx_written_q[tail_q] <= '0;
         ctx_mode_q[tail_q] <= req_i.tmem.swizzle;
@@ -501,6 +496,12 @@ module ywm_tdma_load
       end
       ctx_count_q <= ctx_count_q + (CtxWidth + 1)'(alloc) - (CtxWidth + 1)'(retire);
     end
+  end
+
+  // Allocation clears the fault address before any read of it, so it carries no reset.
+  always_ff @(posedge clk_i) begin
+    if (fault_event && !abort_i) ctx_addr_q[fault_ctx] <= fault_addr;
+    if (alloc) ctx_addr_q[tail_q] <= '0;
   end
 
   assign done_o = done_q;

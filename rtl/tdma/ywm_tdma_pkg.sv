@@ -26,6 +26,8 @@ package ywm_tdma_pkg;
   typedef struct packed {
     logic [CtxWidth-1:0] ctx;
     logic drain;  // walk every row even when killed
+    logic more;  // another walk of the same command follows
+    logic amax;  // one-element box of the absolute maximum
     tensor_desc_t tensor;
     box_t box;
     tmem_desc_t tmem;
@@ -36,6 +38,7 @@ package ywm_tdma_pkg;
     logic [CtxWidth-1:0] ctx;
     logic in;  // some bytes of the row are inside the tensor
     logic last;
+    logic amax;
     logic [AxiAddrWidth-1:0] addr;  // first in-bounds byte
     logic [AxiAddrWidth-1:0] row_addr;  // box element 0 of the row
     logic [ChunkAddrWidth-1:0] tchunk;  // tmem chunk of the row start

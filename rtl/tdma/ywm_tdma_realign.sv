@@ -35,6 +35,7 @@ module ywm_tdma_realign
     logic [CtxWidth-1:0] ctx;
     logic in;
     logic last;
+    logic amax;
     logic [5:0] offset;  // byte lane of row byte 0
     logic [4:0] epi_beats;
     logic [4:0] out_beats;
@@ -51,6 +52,7 @@ module ywm_tdma_realign
     desc_in.ctx = row_i.ctx;
     desc_in.in = row_i.in;
     desc_in.last = row_i.last;
+    desc_in.amax = row_i.amax;
     desc_in.offset = row_i.row_addr[5:0];
     desc_in.epi_beats = 5'((16'(row_i.row_bytes) + 16'd63) >> 6);
     span = 16'(row_i.row_addr[5:0]) + 16'(row_i.row_bytes);
@@ -124,7 +126,7 @@ module ywm_tdma_realign
   `YWM_ASSERT(
       epi_row_last,
       (epi_valid_i && epi_ready_o) |-> (epi_i.row_last == (beat_q == desc.epi_beats - 1'b1)))
-  `YWM_ASSERT(epi_no_amax, epi_valid_i |-> !epi_i.amax)
+  `YWM_ASSERT(epi_amax_row, (epi_valid_i && epi_ready_o) |-> (epi_i.amax == desc.amax))
   `YWM_ASSERT(out_beats_cover, !desc_empty |-> (desc.out_beats >= desc.epi_beats))
 
 endmodule

@@ -75,36 +75,65 @@ module ywm_tdma_store
   assign drop_early = ctx_killed_q & ~ctx_acc_q;
 
   // WALKER
+  // A STORE_ACC with the absolute maximum walks twice under one context, the tile and then
+  // the one-element box of the maximum, so the context completes after both.
   logic walk_valid, walk_ready, walk_wait, walk_start, walk_busy, walk_abandon;
+  logic tile_walk, amax_pend_q;
+  walk_cmd_t amax_cmd_q;
   logic [CtxWidth-1:0] walk_abandon_ctx;
   /* verilator lint_off UNUSEDSIGNAL */  // stores wait only for the epilogue, never on a range
   logic [CtxWidth-1:0] walk_wait_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [15:0] walk_lo_unused, walk_hi_unused;
-  walk_cmd_t walk_cmd;
+  walk_cmd_t walk_cmd, tile_cmd;
   logic row_valid, row_ready;
   row_t row;
   logic walk_acc_q;
   epi_req_t epi_req_q;
 
   assign kill_new = fault_q || abort_i;
-  assign walk_valid = req_valid_i && (ctx_count_q < (CtxWidth + 1)'(NumCtx)) && !kill_new;
-  assign req_ready_o = (ctx_count_q < (CtxWidth + 1)'(NumCtx)) && (kill_new || walk_ready);
+  assign tile_walk = req_valid_i && (ctx_count_q < (CtxWidth + 1)'(NumCtx)) && !kill_new
+                     && !amax_pend_q;
+  assign walk_valid = tile_walk || amax_pend_q;
+  assign walk_cmd = amax_pend_q ? amax_cmd_q : tile_cmd;
+  assign req_ready_o = (ctx_count_q < (CtxWidth + 1)'(NumCtx))
+                       && (kill_new || (walk_ready && !amax_pend_q));
   assign alloc = req_valid_i && req_ready_o;
 
   always_comb begin
-    walk_cmd = '0;
-    walk_cmd.ctx = tail_q;
-    walk_cmd.drain = req_i.from_acc;
-    walk_cmd.tensor = req_i.tensor;
-    walk_cmd.box = req_i.box;
-    walk_cmd.tmem = req_i.tmem;
+    tile_cmd = '0;
+    tile_cmd.ctx = tail_q;
+    tile_cmd.drain = req_i.from_acc;
+    tile_cmd.tensor = req_i.tensor;
+    tile_cmd.box = req_i.box;
+    tile_cmd.tmem = req_i.tmem;
     if (req_i.from_acc) begin
-      walk_cmd.box.size[0] = BoxSizeWidth'({req_i.epi.n_blocks_m1, 3'b111}) + 1'b1;
-      walk_cmd.box.size[1] = BoxSizeWidth'(AccRowsSize);
-      walk_cmd.box.size[2] = BoxSizeWidth'(1);
-      walk_cmd.box.size[3] = BoxSizeWidth'(1);
-      walk_cmd.tmem = '0;
+      tile_cmd.more = req_i.epi.amax_en;
+      tile_cmd.box.size[0] = BoxSizeWidth'({req_i.epi.n_blocks_m1, 3'b111}) + 1'b1;
+      tile_cmd.box.size[1] = BoxSizeWidth'(AccRowsSize);
+      tile_cmd.box.size[2] = BoxSizeWidth'(1);
+      tile_cmd.box.size[3] = BoxSizeWidth'(1);
+      tile_cmd.tmem = '0;
+    end
+  end
+
+  // The epilogue sends the maximum whether or not its element is in bounds, so the second
+  // walk drains like the first and consumes the beat even after a kill.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amax_pend_q <= 1'b0;
+      amax_cmd_q  <= '0;
+    end else if (amax_pend_q) begin
+      if (walk_ready) amax_pend_q <= 1'b0;
+    end else if (tile_walk && walk_ready && req_i.from_acc && req_i.epi.amax_en) begin
+      amax_pend_q <= 1'b1;
+      amax_cmd_q <= '0;
+      amax_cmd_q.ctx <= tail_q;
+      amax_cmd_q.drain <= 1'b1;
+      amax_cmd_q.amax <= 1'b1;
+      amax_cmd_q.tensor <= req_i.amax_tensor;
+      amax_cmd_q.box.start <= req_i.amax_start;
+      amax_cmd_q.box.size <= {NumDims{BoxSizeWidth'(1)}};
     end
   end
 
@@ -159,7 +188,9 @@ module ywm_tdma_store
     if (!rst_ni) begin
       walk_acc_q <= 1'b0;
       epi_req_q  <= '0;
-    end else if (walk_valid && walk_ready) begin
+    end else if (amax_pend_q && walk_ready) begin
+      walk_acc_q <= 1'b0;
+    end else if (tile_walk && walk_ready) begin
       logic [8:0] columns, row_lo, row_hi, col_lo, col_hi;
       logic planes_in;
       columns = {1'b0, req_i.epi.n_blocks_m1, 3'b111} + 1'b1;
@@ -444,9 +475,15 @@ module ywm_tdma_store
   );
 
   // W CHANNEL
+  typedef struct packed {
+    logic [AxiStrbWidth-1:0] strb;
+    logic last;
+  } w_ctrl_t;
+
   logic [3:0] w_beat_q;
   logic w_valid_q, src_valid, w_load, w_take;
-  axi_w_t w_q;
+  w_ctrl_t w_q;
+  logic [AxiDataWidth-1:0] w_data_q;
   /* verilator lint_off UNUSEDSIGNAL */  // WLAST comes from the burst length
   axi_w_t src_beat;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -463,21 +500,28 @@ module ywm_tdma_store
     if (!rst_ni) begin
       w_beat_q <= '0;
       w_valid_q <= 1'b0;
-      w_q <= '0;
+      w_q.strb <= '0;
+      w_q.last <= 1'b0;
     end else begin
       if (w_take) w_beat_q <= wb_pop ? '0 : w_beat_q + 1'b1;
       if (w_valid_q && w_ready_i) w_valid_q <= 1'b0;
       if (w_load) begin
         w_valid_q <= 1'b1;
-        w_q.data  <= src_beat.data;
         w_q.strb  <= (ctx_killed_q[wb_head.ctx] || kill_set[wb_head.ctx]) ? '0 : src_beat.strb;
         w_q.last  <= (w_beat_q == wb_head.len);
       end
     end
   end
 
+  // Write data is read only with WVALID, so it carries no reset.
+  always_ff @(posedge clk_i) begin
+    if (w_load) w_data_q <= src_beat.data;
+  end
+
   assign w_valid_o = w_valid_q;
-  assign w_o = w_q;
+  assign w_o.data = w_data_q;
+  assign w_o.strb = w_q.strb;
+  assign w_o.last = w_q.last;
 
   // CONTEXT TABLE
   logic [NumCtx-1:0][CtxWidth-1:0] age;

@@ -136,9 +136,6 @@ module ywm_tdma_walker
       state_q <= StIdle;
       cmd_q <= '0;
       setup_count_q <= '0;
-      coord_mcand_q <= '0;
-      coord_mplier_q <= '0;
-      coord_acc_q <= '0;
       range_mcand_q <= '0;
       range_mplier_q <= '0;
       range_acc_q <= '0;
@@ -152,11 +149,6 @@ module ywm_tdma_walker
       if (cmd_valid_i && cmd_ready_o) begin
         cmd_q <= cmd_i;
         setup_count_q <= '0;
-        for (int d = 1; d < NumDims; d++) begin
-          coord_mcand_q[d] <= UnitAddrWidth'(signed'(cmd_i.box.start[d]));
-          coord_mplier_q[d] <= cmd_i.tensor.stride[d];
-          coord_acc_q[d] <= '0;
-        end
         range_mcand_q <= RangeWidth'(cmd_i.box.size[1]);
         range_mplier_q <= 16'(cmd_i.box.size[2]);
         range_acc_q <= '0;
@@ -168,15 +160,6 @@ module ywm_tdma_walker
           row_bytes_q <= row_bytes_d;
           lo_bytes_q <= lo_bytes_d;
           start_bytes_q <= start_bytes_d;
-        end
-
-        // Coordinate times stride, one hex digit a cycle
-        for (int d = 1; d < NumDims; d++) begin
-          coord_acc_q[d] <= coord_acc_q[d] + UnitAddrWidth'(times_digit(
-              RangeWidth'(coord_mcand_q[d]), coord_mplier_q[d][DigitWidth-1:0]
-          ));
-          coord_mcand_q[d] <= coord_mcand_q[d] << DigitWidth;
-          coord_mplier_q[d] <= coord_mplier_q[d] >> DigitWidth;
         end
 
         // Rows times tmem stride: s1*s2 in cycles 0-2, *s3 in 3-5, (rows-1)*stride in 6-9
@@ -195,6 +178,27 @@ module ywm_tdma_walker
           range_mcand_q <= range_mcand_q << DigitWidth;
           range_mplier_q <= range_mplier_q >> DigitWidth;
         end
+      end
+    end
+  end
+
+  // Coordinate times stride, one hex digit a cycle. The operands are loaded with the
+  // command before any step, so they carry no reset.
+  always_ff @(posedge clk_i) begin
+    if (cmd_valid_i && cmd_ready_o) begin
+      for (int d = 1; d < NumDims; d++) begin
+        coord_mcand_q[d] <= UnitAddrWidth'(signed'(cmd_i.box.start[d]));
+        coord_mplier_q[d] <= cmd_i.tensor.stride[d];
+        coord_acc_q[d] <= '0;
+      end
+    end
+    if (state_q == StSetup) begin
+      for (int d = 1; d < NumDims; d++) begin
+        coord_acc_q[d] <= coord_acc_q[d] + UnitAddrWidth'(times_digit(
+            RangeWidth'(coord_mcand_q[d]), coord_mplier_q[d][DigitWidth-1:0]
+        ));
+        coord_mcand_q[d] <= coord_mcand_q[d] << DigitWidth;
+        coord_mplier_q[d] <= coord_mplier_q[d] >> DigitWidth;
       end
     end
   end
@@ -243,7 +247,8 @@ module ywm_tdma_walker
         row_valid_q <= 1'b1;
         row_q.ctx <= cmd_q.ctx;
         row_q.in <= (&coord_in) && (in_q != '0);
-        row_q.last <= walk_last;
+        row_q.last <= walk_last && !cmd_q.more;
+        row_q.amax <= cmd_q.amax;
         row_q.addr <= {base_q[1], 4'b0} + AxiAddrWidth'(lo_bytes_q);
         row_q.row_addr <= {base_q[1], 4'b0} + AxiAddrWidth'(start_bytes_q);
         row_q.tchunk <= tchunk_q;

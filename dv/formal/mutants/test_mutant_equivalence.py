@@ -27,10 +27,13 @@ def table_row(ident):
 
 
 def mutated_copy(row, target):
-    """Write the row's file with its line replaced; the line must still read as the table says."""
+    """Write the row's file with its line replaced, found by its text if the line has moved."""
     lines = (REPO / row["file"]).read_text().splitlines()
     index = int(row["line"]) - 1
-    assert lines[index].strip() == row["old"], f"line {row['line']} of {row['file']} has moved"
+    if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        assert len(matches) == 1, f"line of mutant {row['id']} not found in {row['file']}"
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")

@@ -9,8 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 from tdma_axi import AxiMemory
-from tdma_model import (ERR, Box, Tensor, TmemDesc, expect_load, expect_store, expect_store_acc,
-                        load_req, store_req, swizzle_index, unpack_done)
+from tdma_model import (ERR, Box, Tensor, TmemDesc, expect_amax, expect_load, expect_store,
+                        expect_store_acc, load_req, store_req, swizzle_index, unpack_done)
 
 MEM_BASE = 0x12_3400_0000
 MEM_SIZE = 1 << 20
@@ -27,6 +27,7 @@ class Env:
         self.axi = AxiMemory(dut, MEM_BASE, MEM_SIZE, seed, **axi_args) if model else None
         self.load_done = []
         self.store_done = []
+        self.store_done_cycle = []
         self.tmem_shadow = {}
         self.real_tmem = hasattr(dut, "g_real")
         if self.real_tmem:
@@ -40,7 +41,8 @@ class Env:
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         cocotb.start_soon(self._watchdog())
         for name in ("load_req_valid_i", "store_req_valid_i", "load_abort_i", "store_abort_i",
-                     "load_req_i", "store_req_i"):
+                     "load_req_i", "store_req_i", "epi_stub_i", "stub_req_ready_i",
+                     "stub_beat_valid_i", "stub_beat_i"):
             getattr(dut, name).value = 0
         dut.tmem_stall_en_i.value = int(stall)
         dut.acc_stall_en_i.value = int(stall)
@@ -64,6 +66,8 @@ class Env:
                 done = unpack_done(port.value)
                 if done["valid"]:
                     log.append(done)
+                    if log is self.store_done and self.axi:
+                        self.store_done_cycle.append(self.axi.cycle)
 
     async def send(self, kind, request):
         dut = self.dut
@@ -120,6 +124,54 @@ class Env:
     def check_axi(self):
         errors = self.axi.errors + self.axi.overlap_errors()
         assert not errors, "\n".join(errors[:10])
+
+
+# EPILOGUE STAND-IN
+class EpiStub:
+    """Answers each epilogue request with the raw acc rows and, when asked, the maximum word."""
+
+    def __init__(self, env, amax_words):
+        self.env = env
+        self.amax_words = list(amax_words)
+        self.requests = 0
+
+    def beats(self, request):
+        params = request >> 32
+        amax_en = (params >> 1) & 1
+        n = (((params >> 36) & 31) + 1) * 8
+        col_block = (params >> 41) & 31
+        tile = (params >> 46) & 1
+        count = -(-n * 4 // 64)
+        for row in range(64):
+            words = [self.env.acc_word(tile, row, col_block * 8 + c) for c in range(n)]
+            for beat in range(count):
+                chunk = words[16 * beat:16 * beat + 16]
+                data = sum(w << (32 * i) for i, w in enumerate(chunk))
+                yield (data << 9) | (4 * len(chunk) << 2) | (int(beat == count - 1) << 1)
+        if amax_en:
+            yield (self.amax_words.pop(0) << 9) | (4 << 2) | (1 << 1) | 1
+
+    async def run(self):
+        dut = self.env.dut
+        dut.epi_stub_i.value = 1
+        dut.stub_req_ready_i.value = 1
+        while True:
+            await RisingEdge(dut.clk_i)
+            if not (int(dut.epi_req_valid_o.value) and int(dut.stub_req_ready_i.value)):
+                continue
+            request = int(dut.epi_req_o.value)
+            dut.stub_req_ready_i.value = 0
+            self.requests += 1
+            for beat in self.beats(request):
+                while self.env.rng.random() < 0.2:
+                    await RisingEdge(dut.clk_i)
+                dut.stub_beat_i.value = beat
+                dut.stub_beat_valid_i.value = 1
+                await RisingEdge(dut.clk_i)
+                while not int(dut.stub_beat_ready_o.value):
+                    await RisingEdge(dut.clk_i)
+                dut.stub_beat_valid_i.value = 0
+            dut.stub_req_ready_i.value = 1
 
 
 # RANDOM BOXES
@@ -505,6 +557,120 @@ async def store_acc_raw(dut):
         (t0, [2, 0, 0, 0], 1, 5, 128),
     ]
     await run_store_acc(env, cases)
+
+
+AMAX_TENSOR = Tensor(MEM_BASE + 0x30000, 4, [5, 3, 2, 2], [0, 32, 96, 192])
+AMAX_CASES = [
+    ([2, 1, 1, 1], True),
+    ([4, 2, 1, 1], True),
+    ([0, 0, 0, 0], True),
+    ([5, 0, 0, 0], False),
+    ([-1, 2, 1, 1], False),
+    ([3, 3, 0, 0], False),
+    ([3, -1, 1, 0], False),
+    ([1, 1, 2, 0], False),
+    ([1, 1, -1, 1], False),
+    ([1, 1, 1, 2], False),
+    ([0, 2, 0, -1], False),
+]
+
+
+@cocotb.test()
+async def store_acc_amax(dut):
+    """Absolute-maximum word after the tile: in bounds it is written last, out of bounds never."""
+    env = Env(dut, 28, write_latency=(10, 60))
+    await env.start()
+    env.acc_write_random(18)
+    env.axi.fill_random(19)
+    initial = env.axi.mem.copy()
+    tile_tensor = Tensor(MEM_BASE + 0x1000, 4, [40, 70, 1, 1], [0, 160, 160 * 70, 160 * 70])
+    words = [env.rng.getrandbits(32) for _ in range(len(AMAX_CASES) + 1)]
+    stub = EpiStub(env, words)
+    cocotb.start_soon(stub.run())
+
+    # The last case puts the maximum inside its own tile, where it must land after the tile.
+    cases = [(AMAX_TENSOR, start, inside) for start, inside in AMAX_CASES]
+    cases.append((tile_tensor, [10, 20, 0, 0], True))
+    expected, amax_addr = {}, {}
+    for slot, (amax_tensor, amax_start, inside) in enumerate(cases):
+        assert amax_tensor.inside(amax_start) == inside
+        n = 8 * env.rng.randint(1, 6)
+        col_block = env.rng.randint(0, 32 - n // 8)
+        start = [env.rng.randint(-8, 32), env.rng.randint(-10, 40), 0, 0]
+        if slot == len(cases) - 1:
+            start = [4, 0, 0, 0]
+        tile_image = expect_store_acc(env.acc_word, tile_tensor, start, slot % 2, col_block, n)
+        amax_image = expect_amax(amax_tensor, amax_start, words[slot])
+        expected.update(tile_image)
+        expected.update(amax_image)
+        env.axi.write_allowed |= set(tile_image) | set(amax_image)
+        if amax_image:
+            amax_addr[slot] = amax_tensor.addr(amax_start)
+        await env.send("store", store_req(slot, tile_tensor, Box(start, [n, 64, 1, 1]),
+                                          acc={"tile": slot % 2, "col_block": col_block, "n": n},
+                                          amax=(amax_tensor, amax_start)))
+    await env.send("store", store_req(len(cases), tile_tensor, Box([0, 0, 0, 0], [8, 64, 1, 1]),
+                                      acc={"tile": 0, "col_block": 0, "n": 8}))
+    expected.update(expect_store_acc(env.acc_word, tile_tensor, [0, 0, 0, 0], 0, 0, 8))
+    env.axi.write_allowed |= set(expected)
+    await env.wait_done("store", len(cases) + 1)
+    await ClockCycles(dut.clk_i, 20)
+
+    assert all(d["err"] == ERR["NONE"] for d in env.store_done), env.store_done
+    assert [d["slot"] for d in env.store_done] == list(range(len(cases) + 1))
+    assert stub.requests == len(cases) + 1 and not stub.amax_words
+    check_memory(env, expected, initial)
+    env.check_axi()
+    for slot, addr in amax_addr.items():
+        bursts = [b for b in env.axi.aw_log if b["lo"] == addr and b["hi"] == addr + 4]
+        assert len(bursts) == 1, f"slot {slot}: {len(bursts)} bursts write only the maximum"
+        assert bursts[0]["len"] == 0, f"slot {slot}: maximum burst of {bursts[0]['len'] + 1} beats"
+        assert env.store_done_cycle[slot] > bursts[0]["b_cycle"], (
+            f"slot {slot}: completed before the B response of its maximum")
+    outside = [AMAX_TENSOR.addr(start) for start, inside in AMAX_CASES if not inside]
+    assert not any(b["lo"] is not None and b["lo"] <= a < b["hi"]
+                   for b in env.axi.aw_log for a in outside), "out-of-bounds maximum written"
+
+
+@cocotb.test()
+async def store_acc_amax_abort(dut):
+    """Abort during a STORE_ACC with its maximum: both walks drain and the next one is exact."""
+    env = Env(dut, 29, write_latency=(30, 90))
+    await env.start()
+    env.acc_write_random(20)
+    env.axi.fill_random(21)
+    words = [env.rng.getrandbits(32) for _ in range(2)]
+    stub = EpiStub(env, words)
+    cocotb.start_soon(stub.run())
+    tensor = Tensor(MEM_BASE + 0x10000, 4, [256, 64, 1, 1], [0, 1024, 65536, 65536])
+    box = Box([8, 0, 0, 0], [128, 64, 1, 1])
+    env.axi.write_allowed |= set(expect_store_acc(env.acc_word, tensor, box.start, 1, 0, 128))
+    env.axi.write_allowed |= set(expect_amax(AMAX_TENSOR, [1, 1, 1, 1], words[0]))
+    await env.send("store", store_req(0, tensor, box, acc={"tile": 1, "col_block": 0, "n": 128},
+                                      amax=(AMAX_TENSOR, [1, 1, 1, 1])))
+    await ClockCycles(dut.clk_i, 150)
+    assert env.axi.aw_log, "no burst issued before the abort"
+    dut.store_abort_i.value = 1
+    await env.wait_done("store", 1)
+    dut.store_abort_i.value = 0
+    assert env.store_done[0]["err"] == ERR["CANCELLED"], env.store_done
+    env.check_axi()
+
+    env.store_done.clear()
+    env.axi.written = {}
+    initial = env.axi.mem.copy()
+    small = Tensor(MEM_BASE + 0x50000, 4, [72, 64, 1, 1], [0, 288, 288 * 64, 288 * 64])
+    expected = expect_store_acc(env.acc_word, small, [5, 0, 0, 0], 1, 2, 64)
+    expected.update(expect_amax(AMAX_TENSOR, [4, 0, 1, 0], words[1]))
+    env.axi.write_allowed |= set(expected)
+    await env.send("store", store_req(1, small, Box([5, 0, 0, 0], [64, 64, 1, 1]),
+                                      acc={"tile": 1, "col_block": 2, "n": 64},
+                                      amax=(AMAX_TENSOR, [4, 0, 1, 0])))
+    await env.wait_done("store", 1)
+    assert env.store_done[0]["err"] == ERR["NONE"], env.store_done
+    assert not stub.amax_words, "a maximum beat was never taken"
+    check_memory(env, expected, initial)
+    env.check_axi()
 
 
 @cocotb.test()

@@ -84,16 +84,19 @@ def load_req(slot, tensor, box, tmem):
     return pack([(5, slot)] + tensor.fields() + box.fields() + tmem.fields())
 
 
-def store_req(slot, tensor, box, tmem=None, acc=None):
-    """acc: dict(tile, col_block, n) for STORE_ACC."""
+def store_req(slot, tensor, box, tmem=None, acc=None, amax=None):
+    """acc: dict(tile, col_block, n) for STORE_ACC; amax: (tensor, start) of its maximum."""
     tmem = tmem or TmemDesc(0, 0)
-    epi = [(1, 0), (5, 0), (5, 0), (3, 0), (1, 0), (1, 0), (1, 0), (14, 0), (14, 0), (1, 0)]
+    epi = [(1, 0), (5, 0), (5, 0), (3, 0), (1, 0), (1, 0), (1, 0), (14, 0), (14, 0), (1, 0),
+           (1, 0)]
     if acc:
         epi = [(1, acc["tile"]), (5, acc["col_block"]), (5, acc["n"] // 8 - 1), (3, 0), (1, 0),
-               (1, 0), (1, 0), (14, 0), (14, 0), (1, 0)]
-    amax = [(214, 0), (84, 0)]
+               (1, 0), (1, 0), (14, 0), (14, 0), (1, 1 if amax else 0), (1, 0)]
+    amax_fields = [(214, 0), (84, 0)]
+    if amax:
+        amax_fields = amax[0].fields() + [(84, pack_array(amax[1], 21))]
     return pack([(5, slot), (1, 1 if acc else 0)] + tensor.fields() + box.fields()
-                + tmem.fields() + epi + amax)
+                + tmem.fields() + epi + amax_fields)
 
 
 def unpack_done(value):
@@ -161,3 +164,11 @@ def expect_store_acc(acc_word, tensor, start, tile, col_block, n):
                 for k in range(4):
                     out[addr + k] = (word >> (8 * k)) & 0xFF
     return out
+
+
+def expect_amax(tensor, start, word):
+    """Expected {global byte address: value} of the absolute-maximum word, empty out of bounds."""
+    if not tensor.inside(start):
+        return {}
+    addr = tensor.addr(start)
+    return {addr + k: (word >> (8 * k)) & 0xFF for k in range(4)}

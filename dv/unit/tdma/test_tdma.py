@@ -20,6 +20,8 @@ TESTS = [
     "store_from_tmem",
     "store_overlapping",
     "store_acc_raw",
+    "store_acc_amax",
+    "store_acc_amax_abort",
     "store_error_tags_full",
     "reset_mid_traffic",
     "axi_ram_round_trip",

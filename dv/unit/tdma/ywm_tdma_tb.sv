@@ -9,6 +9,15 @@ module ywm_tdma_tb
     input logic tmem_stall_en_i,
     input logic acc_stall_en_i,
 
+    // Epilogue stand-in driven by the test in place of the epilogue
+    input  logic                           epi_stub_i,
+    output logic                           epi_req_valid_o,
+    output logic [  $bits(epi_req_t)-1:0]  epi_req_o,
+    input  logic                           stub_req_ready_i,
+    input  logic                           stub_beat_valid_i,
+    input  logic [$bits(epi_beat_t)-1:0]   stub_beat_i,
+    output logic                           stub_beat_ready_o,
+
     input  logic                          load_req_valid_i,
     output logic                          load_req_ready_o,
     input  logic [ $bits(load_req_t)-1:0] load_req_i,
@@ -73,6 +82,16 @@ module ywm_tdma_tb
   logic epi_beat_valid;
   logic epi_beat_ready;
   epi_beat_t epi_beat;
+  logic real_req_ready;
+  logic real_beat_valid;
+  epi_beat_t real_beat;
+
+  assign epi_req_valid_o = epi_req_valid;
+  assign epi_req_o = epi_req;
+  assign epi_req_ready = epi_stub_i ? stub_req_ready_i : real_req_ready;
+  assign epi_beat_valid = epi_stub_i ? stub_beat_valid_i : real_beat_valid;
+  assign epi_beat = epi_stub_i ? epi_beat_t'(stub_beat_i) : real_beat;
+  assign stub_beat_ready_o = epi_stub_i && epi_beat_ready;
   acc_seg_req_t acc_req;
   logic acc_ready;
   acc_seg_rsp_t acc_rsp;
@@ -115,8 +134,8 @@ module ywm_tdma_tb
   ywm_epi u_epi (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .req_valid_i   (epi_req_valid),
-      .req_ready_o   (epi_req_ready),
+      .req_valid_i   (epi_req_valid && !epi_stub_i),
+      .req_ready_o   (real_req_ready),
       .req_i         (epi_req),
       .acc_rd_req_o  (acc_req),
       .acc_rd_ready_i(acc_ready),
@@ -124,9 +143,9 @@ module ywm_tdma_tb
       .tmem_rd_req_o (tmem_epi_req),
       .tmem_rd_gnt_i (tmem_epi_gnt),
       .tmem_rd_rsp_i (tmem_epi_rsp),
-      .beat_valid_o  (epi_beat_valid),
-      .beat_ready_i  (epi_beat_ready),
-      .beat_o        (epi_beat)
+      .beat_valid_o  (real_beat_valid),
+      .beat_ready_i  (epi_beat_ready && !epi_stub_i),
+      .beat_o        (real_beat)
   );
 
   if (RealTmem) begin : g_real
