@@ -1355,6 +1355,10 @@ commands, which of several broken rules is logged is free.
    * - STORE_ACC
      - ``amax_en`` set and the amax entry's element size is not 4
      - ``ERR_FORMAT``
+   * - STORE_ACC
+     - Output format other than raw, with ``scale_en`` set and
+       scale_base + N/4 > 16384, or ``bias_en`` set and bias_base + N/4 > 16384
+     - ``ERR_TMEM_RANGE``
    * - BARRIER_INIT
      - ``arrivals`` = 0
      - ``ERR_BAR_INIT``

@@ -26,6 +26,7 @@ module ywm_cmd_decode
     output esize_e       acc_esize_o,   // element size the output format needs
     output logic         acc_format_o,
     output logic         acc_shape_o,
+    output logic         acc_range_o,   // scale or bias vector past the end of tmem
     output logic         acc_feature_o
 );
 
@@ -339,6 +340,16 @@ module ywm_cmd_decode
 
   err_e pre_err2;
   logic acc_shape2;
+  logic acc_range2;
+
+  // A vector holds N words, N/4 chunks, and is read only in the arithmetic modes.
+  always_comb begin
+    logic [ChunkAddrWidth:0] vector_chunks;
+    vector_chunks = 15'({acc2.n_blocks_m1, 1'b1}) + 15'd1;
+    acc_range2 = acc2.out_fmt != OUT_RAW &&
+        ((acc2.scale_en && 15'(acc2.scale_base) + vector_chunks > 15'(TmemChunks)) ||
+         (acc2.bias_en && 15'(acc2.bias_base) + vector_chunks > 15'(TmemChunks)));
+  end
 
   always_comb begin
     acc_shape2 = ({1'b0, acc2.col_block} + {1'b0, acc2.n_blocks_m1}) > 6'd31;
@@ -359,6 +370,7 @@ module ywm_cmd_decode
   esize_e acc_esize3_q;
   logic acc_format3_q;
   logic acc_shape3_q;
+  logic acc_range3_q;
   logic acc_feature3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -372,6 +384,7 @@ module ywm_cmd_decode
       acc_esize3_q <= ESZ_1;
       acc_format3_q <= 1'b0;
       acc_shape3_q <= 1'b0;
+      acc_range3_q <= 1'b0;
       acc_feature3_q <= 1'b0;
     end else if (stage3_en_i) begin
       pre_err3_q <= pre_err2;
@@ -383,6 +396,7 @@ module ywm_cmd_decode
       acc_esize3_q <= acc_esize2_q;
       acc_format3_q <= acc_format2_q;
       acc_shape3_q <= acc_shape2;
+      acc_range3_q <= acc_range2;
       acc_feature3_q <= acc_feature2_q;
     end
   end
@@ -427,6 +441,7 @@ module ywm_cmd_decode
       acc_esize_o <= ESZ_1;
       acc_format_o <= 1'b0;
       acc_shape_o <= 1'b0;
+      acc_range_o <= 1'b0;
       acc_feature_o <= 1'b0;
     end else if (head_en_i) begin
       pre_err_o <= pre_err3_q;
@@ -437,6 +452,7 @@ module ywm_cmd_decode
       acc_esize_o <= acc_esize3_q;
       acc_format_o <= acc_format3_q;
       acc_shape_o <= acc_shape3_q;
+      acc_range_o <= acc_range3_q;
       acc_feature_o <= acc_feature3_q;
     end
   end

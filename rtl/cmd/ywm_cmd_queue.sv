@@ -155,6 +155,7 @@ module ywm_cmd_queue
   esize_e acc_esize;
   logic acc_format;
   logic acc_shape;
+  logic acc_range;
   logic acc_feature;
 
   ywm_cmd_decode #(
@@ -179,6 +180,7 @@ module ywm_cmd_queue
       .acc_esize_o  (acc_esize),
       .acc_format_o (acc_format),
       .acc_shape_o  (acc_shape),
+      .acc_range_o  (acc_range),
       .acc_feature_o(acc_feature)
   );
 
@@ -274,6 +276,7 @@ module ywm_cmd_queue
           else if (acc_shape) head_err = ERR_SHAPE;
           else if (acc_feature) head_err = ERR_FEATURE;
           else if (acc_cmd.amax_en && head_amax.esize != ESZ_4) head_err = ERR_FORMAT;
+          else if (acc_range) head_err = ERR_TMEM_RANGE;
         end
         default: ;
       endcase

@@ -99,6 +99,10 @@ def validate(beat, tables, build):
             return "FEATURE"
         if fields["amax_en"] and table[fields["amax_tensor"]]["esize"] != 2:
             return "FORMAT"
+        chunks = (fields["n_blocks_m1"] + 1) * 8 // 4
+        if out != OUT_RAW and any(fields[f"{v}_en"] and fields[f"{v}_base"] + chunks > TMEM_CHUNKS
+                                  for v in ("scale", "bias")):
+            return "TMEM_RANGE"
         return "NONE"
 
     if opcode == MMA:

@@ -72,11 +72,12 @@ def fp4_cmd(k=128, n_blocks_m1=7, scale_a=None, scale_b=None, b=None, **kwargs):
 
 
 def acc_cmd(tensor=1, out_fmt=OUT_RAW, n_blocks_m1=3, col_block=0, amax_en=0, amax_tensor=0,
-            relu=0, scale_en=0, bias_en=0, acc_int=0, **hdr):
+            relu=0, scale_en=0, bias_en=0, acc_int=0, scale_base=100, bias_base=200, **hdr):
     fields = {"tensor": tensor, "out_fmt": out_fmt, "n_blocks_m1": n_blocks_m1,
               "col_block": col_block, "tile": 1, "relu": relu, "scale_en": scale_en,
               "bias_en": bias_en, "acc_int": acc_int,
-              "scale_base": 100, "bias_base": 200, "amax_en": amax_en, "amax_tensor": amax_tensor,
+              "scale_base": scale_base, "bias_base": bias_base, "amax_en": amax_en,
+              "amax_tensor": amax_tensor,
               "box_start0": 8, "box_start1": 3, "box_start2": 2, "box_start3": 1,
               "amax_start0": 4, "amax_start1": 5, "amax_start2": 6, "amax_start3": 7}
     return command(STORE_ACC, fields, **hdr)
@@ -691,6 +692,14 @@ VALIDATION_CASES = [
     ("acc_e5m2", acc_cmd(tensor=1, out_fmt=OUT_E5M2, relu=1, scale_en=1)),
     ("acc_int_raw_ok", acc_cmd(tensor=4, acc_int=1)),
     ("acc_int_fp16", acc_cmd(tensor=2, out_fmt=OUT_FP16, acc_int=1, bias_en=1)),
+    ("acc_scale_edge_ok", acc_cmd(tensor=4, out_fmt=OUT_FP32, scale_en=1, scale_base=16384 - 8)),
+    ("acc_scale_range", acc_cmd(tensor=4, out_fmt=OUT_FP32, scale_en=1, scale_base=16384 - 7)),
+    ("acc_bias_range", acc_cmd(tensor=2, out_fmt=OUT_FP16, n_blocks_m1=31, bias_en=1,
+                               bias_base=16384 - 63)),
+    ("acc_bias_off_ok", acc_cmd(tensor=4, out_fmt=OUT_FP32, bias_base=16383, scale_en=1)),
+    ("acc_raw_vector_ok", acc_cmd(tensor=4, scale_en=1, scale_base=16383)),
+    ("acc_range_after_amax", acc_cmd(tensor=4, out_fmt=OUT_FP32, bias_en=1, bias_base=16383,
+                                     amax_en=1, amax_tensor=1)),
     ("acc_amax", acc_cmd(tensor=4, amax_en=1, amax_tensor=1)),
     ("acc_amax_ok", acc_cmd(tensor=4, amax_en=1, amax_tensor=4)),
     ("mma_ok", mma_cmd()),
