@@ -109,17 +109,19 @@ NARROW_TYPES = {FMT_FP16: (np.float16, np.uint16), FMT_BF16: (ml_dtypes.bfloat16
 FP4_VALUES = np.array([formats.to_float("fp4", code) for code in range(16)])
 
 
-def random_values(rng, fmt, rows, k):
-    """Element values whose products and sums stay exact in FP32."""
+def random_element(rng, fmt):
+    """An element value whose products and sums stay exact in FP32."""
     if fmt in (FMT_FP16, FMT_BF16, FMT_TF32):
-        draw = lambda: rng.randint(-3, 3)
-    elif fmt in (FMT_E4M3, FMT_E5M2):
-        draw = lambda: rng.randint(-7, 7) / 2
-    elif fmt == FMT_INT8:
-        draw = lambda: rng.randint(-128, 127)
-    else:
-        draw = lambda: FP4_VALUES[rng.randrange(16)]
-    return np.array([[draw() for _ in range(k)] for _ in range(rows)])
+        return rng.randint(-3, 3)
+    if fmt in (FMT_E4M3, FMT_E5M2):
+        return rng.randint(-7, 7) / 2
+    if fmt == FMT_INT8:
+        return rng.randint(-128, 127)
+    return FP4_VALUES[rng.randrange(16)]
+
+
+def random_values(rng, fmt, rows, k):
+    return np.array([[random_element(rng, fmt) for _ in range(k)] for _ in range(rows)])
 
 
 def encode(values, fmt):
