@@ -1110,3 +1110,47 @@ async def int8_words_opaque(dut):
     assert all(bench.done[m.index] == ERR_NONE for m in mmas)
     assert bench.forwards > 0 or not FORWARDING_AT_N8
     await check_tiles(bench, init, mmas)
+
+
+@cocotb.test()
+async def random_formats_backpressure(dut):
+    """Random formats, shapes and scale layouts under acc ready drops, refused grants and an abort."""
+    bench, rng, init = await setup(dut, 30, 20000, ready_drop=0.25, grant_deny=0.3,
+                                   gap_prob=0.3)
+    ints = IntColumns()
+
+    def batch(first, count, all_c_zero=False):
+        bench.tmem = Tmem()
+        mmas = []
+        for index in range(first, first + count):
+            a_fmt, b_fmt = rng.choice(built_pairs())
+            n = rng.choice([8, 16, 24, 64])
+            col_block = rng.randrange(32 - n // 8 + 1)
+            tile = rng.randrange(2)
+            c_zero = ints.c_zero(a_fmt, tile, col_block, n, all_c_zero or rng.random() < 0.2)
+            try:
+                mmas.append(Mma(index, index % 32, a_fmt, rng.randint(1, 4) * k_slice(a_fmt), n,
+                                col_block, tile, c_zero, rng, bench.tmem, b_fmt=b_fmt))
+            except MemoryError:
+                break
+        return mmas
+
+    first = batch(0, 16)
+    await bench.run(first)
+    assert all(bench.done[m.index] == ERR_NONE for m in first)
+
+    second = batch(100, 10)
+    bench.abort_at = bench.cycle + 120
+    await bench.run(second)
+    cancelled = [i for i, err in bench.done.items() if err == ERR_CANCELLED]
+    assert cancelled, "the abort came after every MMA was done"
+
+    # a cancelled MMA leaves words of either kind, so the next ones start from C = 0
+    third = batch(200, 6, all_c_zero=True)
+    await bench.run(third)
+    assert all(bench.done[m.index] == ERR_NONE for m in third)
+    await check_tiles(bench, init, first + second + third, partial=cancelled)
+    dut._log.info("%d MMAs of %s in %d cycles, %d cancelled",
+                  len(first + second + third),
+                  sorted({pair_name(m) for m in first + second + third}), bench.cycle,
+                  len(cancelled))

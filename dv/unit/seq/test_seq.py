@@ -17,10 +17,11 @@ TESTS = ["single_mma", "chained_k16_n8", "chained_two_tiles", "random_backpressu
          "ready_drops_on_chain", "sparse_index_fault", "sparse_fault_on_last_step",
          "abort_mid_run", "unsupported_formats", "reset_mid_traffic", "k_walk_formats",
          "fp4_scale_descriptors", "full_rate_formats", "chained_fp4_k64_n8",
-         "int8_words_opaque"]
+         "int8_words_opaque", "random_formats_backpressure"]
 # The build without FP4 drops the scale registers, so its own tests check the
 # other formats and the refusal of FP4.
-NO_FP4_TESTS = ["unsupported_formats", "k_walk_formats", "full_rate_formats"]
+NO_FP4_TESTS = ["unsupported_formats", "k_walk_formats", "full_rate_formats",
+                "random_formats_backpressure"]
 JOINED_TOP = "ywm_seq_acc_tb"
 JOINED_FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/seq/ywm_seq.f",
                     "rtl/acc/ywm_acc.f"]
