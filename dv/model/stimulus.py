@@ -127,6 +127,8 @@ def element_width(fmt):
 
 # EXACT OPERANDS
 EXACT_VALUES = {
+    "fp16": [float(v) for v in range(-16, 17)],
+    "bf16": [float(v) for v in range(-16, 17)],
     "tf32": [float(v) for v in range(-16, 17)],
     "e4m3": [float(v) for v in range(-16, 17)],
     "e5m2": [-8.0, -6.0, -4.0, -3.0, -2.0, -1.0, 0.0, 1.0, 2.0, 3.0, 4.0, 6.0, 8.0],

@@ -1,0 +1,47 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+TOP_DIR = Path(__file__).resolve().parent
+REPO = TOP_DIR.parents[1]
+for path in (str(REPO / "dv"), str(TOP_DIR)):
+    if path not in sys.path:
+        sys.path.insert(0, path)
+
+from common.ywm_build import BUILD, build, run  # noqa: E402
+
+TOPLEVEL = "ywm_tb_top"
+BUILD_NAME = "top"
+
+FORMAT_TESTS = ["format_fp16", "format_bf16", "format_tf32", "format_e4m3", "format_e5m2", "format_e4m3_e5m2",
+                "format_e5m2_e4m3", "format_int8", "format_fp4"]
+RATE_TESTS = ["step_rate_fp16", "step_rate_bf16", "step_rate_tf32", "step_rate_e4m3",
+              "step_rate_e5m2", "step_rate_e4m3_e5m2", "step_rate_int8", "step_rate_fp4"]
+TIMING_TESTS = RATE_TESTS + ["chained_k16_n8_fp16"]
+
+NOT_BUILT = "not built yet"
+KNOWN_ISSUES = {name: NOT_BUILT for name in FORMAT_TESTS + RATE_TESTS
+                if not name.endswith(("fp16", "bf16"))}
+
+
+@pytest.fixture(scope="module")
+def top_runner():
+    return build(BUILD_NAME, TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
+                 extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"])
+
+
+def _case(name):
+    marks = []
+    if name in KNOWN_ISSUES:
+        marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+    return pytest.param(name, marks=marks)
+
+
+@pytest.mark.parametrize("testcase", [_case(name) for name in FORMAT_TESTS + TIMING_TESTS])
+def test_formats(top_runner, testcase, capsys):
+    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_formats", TOP_DIR, testcase=testcase, seed=1)
+    if testcase in TIMING_TESTS:
+        with capsys.disabled():
+            for found in sorted((BUILD / BUILD_NAME).glob(f"{testcase}*.txt")):
+                print("\n" + found.read_text().strip())
