@@ -314,8 +314,10 @@ references:
 
 * the format decoders, which read ml-dtypes tables, against a bit-field decoder for every code;
 * rounding to FP32 against the NumPy float64-to-float32 cast;
-* the epilogue fma and the FP16, BF16 and INT32 conversions against softfloatpy;
-* the FP8 conversions against ml-dtypes, since softfloatpy has no FP8 formats;
+* the epilogue fma, the FP16, BF16 and INT32 conversions and the whole epilogue chain against
+  softfloatpy, and the fma's single rounding against Python fractions;
+* the FP8 conversions against softfloatpy, which has no FP8 formats, so each value is rounded
+  at the FP8 quantum of its binade by an FP32 addition, and against ml-dtypes;
 * chains of steps over K against a NumPy float64 matmul on small integer values, where every
   partial sum is exact in FP32;
 * the FP4 masked block sums against a separate implementation of the block method.

@@ -33,7 +33,8 @@ The model is in ``dv/model``.
        step for whole 8 × 8 blocks
    * - ``stimulus.py``
      - Random operands with exponents spread over a chosen number of
-       binades
+       binades, exact-value operands for NumPy checks, and the tile-memory
+       byte layout of operand and scale rows
 
 The model does not model time. It runs the queue heads in turn, which
 gives the same result as the engine whenever every access shared by two
@@ -41,6 +42,14 @@ queues is ordered by a barrier, as Interface requires. Reading tile or
 accumulator memory that was never written, or that a cancelled or faulted
 command may have left partly written, raises an error in the model instead
 of predicting a value.
+
+A TENSOR that is cancelled behind a fault found after its command started
+(an AXI, barrier or 2:4 index error) may already have written its entry.
+The model keeps both values of such an entry, gives a cancelled LOAD or
+store behind it the union of both footprints, and raises an error if a
+later command uses the entry before a TENSOR writes it again. The sparse
+operand layout is not defined yet, so the model raises an error for a
+sparse MMA even when sparsity is switched on.
 
 The model follows the built feature set. MMAs in formats other than FP16
 and BF16, sparse MMAs and STORE_ACCs other than raw fault with
@@ -75,8 +84,23 @@ fails it.
        sparse selection, FP4 block masking, and the accuracy check of
        100,000 random steps per float format against the exact sum
    * - ``dv/model/tests/test_epilogue_math.py``
-     - Epilogue FMA, conversions and INT32 to FP32 against softfloatpy,
-       FP8 saturation, ReLU and the absolute maximum
+     - Epilogue FMA, every output conversion, INT32 to FP32 and the whole
+       chain against softfloatpy, over random words and the subnormal range
+       of each output format. Ties to even, saturation, NaN and infinity.
+       The FMA's single rounding against fractions. ReLU and the absolute
+       maximum.
+   * - ``dv/model/tests/test_mma_formats.py``
+     - MMAs of TF32, E4M3, E5M2, both mixed FP8 pairs, INT8 and FP4 through
+       LOADs of their byte layout: chained with C from the accumulator
+       against float64 matmul, the block path against the scalar step with
+       specials, INT8 wrap and integer C zero, TF32 operand rounding, the FP4
+       nibble order and the design review's R9 case, and the decode rules of
+       the scale descriptors and of the largest box
+   * - ``dv/model/tests/test_store_acc.py``
+     - STORE_ACC in every output format with ReLU, scale and bias from FP32
+       and INT32 words, against the word epilogue and against NumPy on exact
+       values, edge boxes, the absolute maximum (NaN, empty, out of bounds,
+       inside the tile's own box), and the scale and bias range rule
    * - ``dv/unit/common/test_common.py``
      - FIFO, RAM wrappers and reset synchronizer
    * - ``dv/unit/bar/test_bar.py``
@@ -113,6 +137,9 @@ fails it.
        and bubbled steps through the array
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
+   * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
+     - The format, timing, epilogue and GEMM tests listed under Formats
+       and the epilogue
    * - ``dv/top/test_errors.py``
      - The error-path tests listed below (``tb_errors.py``,
        ``tb_errors_decode.py``) on the default build
@@ -196,8 +223,71 @@ The requirements' corner cases map to these tests: tile edges with zero
 fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load
 to ``axi_error_mid_load_other_queues_drain``. Subnormal products cancelling
 to zero are in ``directed_corners`` of the dot unit test and in the model's
-numerics tests. E4M3 against E5M2 specials and duplicate 2:4 indices need
-formats and sparsity that are not built yet.
+numerics tests. E4M3 against E5M2 specials are in ``format_e4m3_e5m2`` and
+``format_e5m2_e4m3`` and in the model's numerics tests, and fail at the top
+level until FP8 is built. Duplicate 2:4 indices need sparsity, which is not
+built yet.
+
+Formats and the epilogue
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run on the same build and environment as the others. They give
+the model every feature, so a command that the design faults with
+``ERR_FEATURE`` fails the comparison. A fault that the model does not
+expect ends the test at once and writes the stream and the log entry to a
+case file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``format_<a>`` and ``format_<a>_<b>`` (``tb_formats.py``)
+     - For FP16, BF16, TF32, E4M3, E5M2, both mixed FP8 pairs, INT8 and FP4
+       with block scales: LOAD, three chained MMAs with specials on tile 0,
+       two chained MMAs on exact values on tile 1, a third MMA taking C from
+       tile 0 after it was stored, and raw STORE_ACCs. Every byte against
+       the model, and the exact job against float64 matmul.
+   * - ``step_rate_<a>`` (``tb_formats.py``)
+     - One step per cycle in a long MMA of each format, measured at the
+       ports (see below)
+   * - ``chained_k16_n8_fp16`` (``tb_formats.py``)
+     - Chained K = 16, N = 8 FP16 MMAs on one block, at most one idle array
+       cycle between them, measured at the ports
+   * - ``epilogue_formats_fp32_acc``, ``epilogue_formats_int32_acc``
+     - Every output format with each combination of ReLU, scale and bias,
+       from FP32 words and from INT32 words of INT8 MMAs above 2\ :sup:`24`
+   * - ``epilogue_widths_and_offsets``,
+       ``epilogue_raw_widths_and_offsets``
+     - Every column offset with N = 8 and with the widest N that fits, in
+       every output format and in raw mode
+   * - ``epilogue_every_width_and_offset``
+     - Every N from 8 to 256 at every offset that fits (long run)
+   * - ``epilogue_edge_tiles``
+     - Boxes with rows and columns outside the tensor on every side, in every
+       format, with the absolute maximum over the in-bounds values only
+       (Design review, S6)
+   * - ``epilogue_amax_nan``
+     - A NaN in bounds gives a NaN maximum, and the same rows clipped away
+       do not
+   * - ``epilogue_amax_positions``
+     - The amax element at every in-bounds position of a 4-D tensor and in
+       every 4-byte lane of a beat, at out-of-bounds positions, and inside
+       the tile's own output box
+   * - ``gemm_fp8_256``, ``gemm_fp16_256_fp16_out``, ``gemm_fp8_256_fp32_out``
+       (``tb_gemm.py``)
+     - The GEMM of ``gemm_fp16_256`` with E4M3 inputs and FP16 output, with
+       FP16 inputs and FP16 output, and with E4M3 inputs and raw FP32 output
+
+The step rate is measured from the command port and ``irq_o`` only. An MMA
+of N = 256 with its interrupt flag waits on a barrier, and a NOP in the load
+queue opens it. We count the cycles from the NOP's acceptance to ``irq_o``
+for an MMA of 2 K-slices and one of 10, and the difference must equal the
+2,048 extra array steps. Dispatch, operand fetch and pipeline latency are
+the same in both and cancel. The chained test uses the same method with
+chains of 8 and 24 MMAs queued behind the barrier, and the 16 extra MMAs
+must take at most 16 × 9 cycles.
 
 Error paths
 ~~~~~~~~~~~
@@ -288,14 +378,31 @@ Targets
      - ≥ 85%
      - 87.8%
      - ``make test-gemm``
-   * - GEMM utilization, FP8
+   * - GEMM utilization, FP16, FP16 output through the epilogue
+     - ≥ 85%
+     - Not built
+     - ``make test`` (``gemm_fp16_256_fp16_out``)
+   * - GEMM utilization, FP8, FP16 output
      - ≥ 80%
      - Not built
-     -
+     - ``make test`` (``gemm_fp8_256``)
+   * - GEMM utilization, FP8, raw FP32 output
+     - Reported only
+     - Not built
+     - ``make test-top-long`` (``gemm_fp8_256_fp32_out``)
    * - Idle array cycles between chained K = 16 MMAs (N = 8)
      - ≤ 1
      - 0 (8 cycles per MMA)
-     - ``make test`` (``chained_k16_n8``)
+     - ``make test`` (``chained_k16_n8`` in the seq unit test, and
+       ``chained_k16_n8_fp16`` at the top level)
+   * - Array steps per cycle in a long MMA, FP16 and BF16
+     - 1
+     - 1 (2,048 cycles for 2,048 steps)
+     - ``make test`` (``step_rate_fp16``, ``step_rate_bf16``)
+   * - Array steps per cycle, TF32, E4M3, E5M2, INT8 and FP4
+     - 1
+     - Not built
+     - ``make test`` (``step_rate_<format>``)
    * - Correctly rounded fused steps, FP16 and BF16
      - ≥ 99.9%, none beyond the bound
      - Passes
@@ -374,6 +481,10 @@ failure with its reason, so it does not fail CI.
      - An FP4 MMA with a scale stride of 0 faults with ``ERR_FEATURE`` or
        ``ERR_SHAPE`` instead of ``ERR_FORMAT``. The model does not apply
        this rule either.
+   * - ``format_*`` and ``step_rate_*`` other than FP16 and BF16, every
+       ``epilogue_*`` test but ``epilogue_raw_widths_and_offsets``, and the
+       three GEMMs of ``dv/top/test_gemm.py``
+     - Not built yet. The MMA or STORE_ACC faults with ``ERR_FEATURE``.
    * - ``fp4_scale_past_tile_memory``, ``fp4_scale_conflict_free_rule``,
        ``store_acc_amax_element_size`` (top)
      - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the absolute

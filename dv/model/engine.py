@@ -1,3 +1,4 @@
+import itertools
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -32,6 +33,9 @@ ELEMENT_BITS = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 32, cm.FMT_E4M3: 
                 cm.FMT_E5M2: 8, cm.FMT_INT8: 8, cm.FMT_FP4: 4}
 OUT_BYTES = {cm.OUT_RAW: 4, cm.OUT_FP32: 4, cm.OUT_FP16: 2, cm.OUT_BF16: 2,
              cm.OUT_E4M3: 1, cm.OUT_E5M2: 1}
+# Faults found after the command started, while younger commands may have started too
+LATE_FAULTS = frozenset({cm.ERR_AXI_SLVERR, cm.ERR_AXI_DECERR, cm.ERR_SPARSE_IDX,
+                         cm.ERR_BAR_UNINIT, cm.ERR_BAR_COUNT, cm.ERR_BAR_BYTES})
 OUT_NAMES = {cm.OUT_FP32: "fp32", cm.OUT_FP16: "fp16", cm.OUT_BF16: "bf16",
              cm.OUT_E4M3: "e4m3", cm.OUT_E5M2: "e5m2"}
 
@@ -471,6 +475,7 @@ class Engine:
         self.error_history = []
         self.error_overflow = 0
         self.footprints = {}  # (queue, seq) -> merged global byte intervals
+        self.entry_choices = {}  # (table, index) -> values a late-cancelled TENSOR may leave
         self.commands = {}  # (queue, seq) -> command
         self.tmem.defined[:] = False
         self.acc_defined[:] = False
@@ -529,6 +534,9 @@ class Engine:
 
     def _step(self, queue):
         seq, command = self.queues[queue][0]
+        if self._uncertain_entries(command):
+            raise ModelError(f"{command.name()} uses a tensor entry that holds either of two "
+                             f"values after a fault")
         err, detail = self._validate(queue, command)
         if err == cm.ERR_NONE and not self.wait_met(command):
             return False
@@ -561,8 +569,18 @@ class Engine:
         else:
             self.error_overflow += 1
         self.halted[queue] = True
+        # Younger commands may already have started when the fault is found late: up to the
+        # first one that waits, a TENSOR among them may have written its entry.
+        started = err in LATE_FAULTS
         while self.queues[queue]:
             later_seq, later = self.queues[queue].popleft()
+            if later.opcode == cm.OP_BARRIER_INIT or not self.wait_met(later) or (
+                    self._validate(queue, later)[0] != cm.ERR_NONE):
+                started = False
+            if started and later.opcode == cm.OP_TENSOR:
+                key = (0 if queue == cm.Q_LOAD else 1, later.index)
+                old = self.entry_choices.get(key, [self.tables[key[0]][key[1]]])
+                self.entry_choices[key] = old + [self._tensor_entry(later)]
             self._cancel(queue, later_seq, later)
 
     def _cancel(self, queue, seq, command):
@@ -571,24 +589,69 @@ class Engine:
         self._undefine_effects(queue, seq, command)
 
     def _undefine_effects(self, queue, seq, command):
-        """A cancelled command may have started, so its destination may be partly written."""
-        err, _ = self._validate(queue, command)
-        if err != cm.ERR_NONE:
+        """A cancelled command may have started, so its destination may be partly written.
+
+        With a tensor entry left uncertain by a fault, every choice counts.
+        """
+        if command.opcode == cm.OP_MMA:
+            if self._validate(queue, command)[0] == cm.ERR_NONE:
+                columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
+                self.acc_defined[command.tile, :, columns] = False
             return
-        if command.opcode == cm.OP_LOAD:
-            entry = self.tables[0][command.tensor]
-            self._footprint(queue, seq, entry, command.start, command.size)
-            rows = int(np.prod(command.size[1:]))
-            row_chunks = command.size[0] * entry.esize_bytes // CHUNK_BYTES
-            for row in range(rows):
-                self.tmem.undefine(command.tmem.base + row * command.tmem.stride, row_chunks,
-                                   command.tmem.swizzle)
-        elif command.opcode == cm.OP_MMA:
-            columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
-            self.acc_defined[command.tile, :, columns] = False
-        elif command.opcode in (cm.OP_STORE, cm.OP_STORE_ACC):
-            for low, high in self._store_footprint(queue, seq, command):
-                self.memory.mark_unknown(low, high - low)
+        if command.opcode not in (cm.OP_LOAD, cm.OP_STORE, cm.OP_STORE_ACC):
+            return
+        union = []
+        for _ in self._entry_variants(command):
+            if self._validate(queue, command)[0] != cm.ERR_NONE:
+                continue
+            if command.opcode == cm.OP_LOAD:
+                entry = self.tables[0][command.tensor]
+                union += self._footprint(queue, seq, entry, command.start, command.size)
+                rows = int(np.prod(command.size[1:]))
+                row_chunks = command.size[0] * entry.esize_bytes // CHUNK_BYTES
+                for row in range(rows):
+                    self.tmem.undefine(command.tmem.base + row * command.tmem.stride,
+                                       row_chunks, command.tmem.swizzle)
+            else:
+                footprint = self._store_footprint(queue, seq, command)
+                union += footprint
+                for low, high in footprint:
+                    self.memory.mark_unknown(low, high - low)
+        if union:
+            self.footprints[(queue, seq)] = merge_intervals(union)
+
+    # UNCERTAIN TENSOR ENTRIES
+    @staticmethod
+    def _tensor_entry(command):
+        return TensorEntry(command.esize, command.base, list(command.extent),
+                           list(command.stride))
+
+    def _entry_keys(self, command):
+        if command.opcode not in (cm.OP_LOAD, cm.OP_STORE, cm.OP_STORE_ACC):
+            return []
+        table = 0 if command.opcode == cm.OP_LOAD else 1
+        keys = [(table, command.tensor)]
+        if command.opcode == cm.OP_STORE_ACC and command.amax_en:
+            keys.append((table, command.amax_tensor))
+        return keys
+
+    def _uncertain_entries(self, command):
+        return [key for key in self._entry_keys(command) if key in self.entry_choices]
+
+    def _entry_variants(self, command):
+        """Yield once per combination of the choices of the command's entries, with the
+        tables holding that combination."""
+        keys = self._entry_keys(command)
+        options = [self.entry_choices.get(key, [self.tables[key[0]][key[1]]]) for key in keys]
+        saved = [self.tables[table][index] for table, index in keys]
+        try:
+            for combination in itertools.product(*options):
+                for (table, index), entry in zip(keys, combination):
+                    self.tables[table][index] = entry
+                yield combination
+        finally:
+            for (table, index), entry in zip(keys, saved):
+                self.tables[table][index] = entry
 
     # BARRIERS
     def _arrive(self, bar, nbytes):
@@ -698,6 +761,12 @@ class Engine:
             return cm.ERR_FEATURE, 0
         if command.amax_en and table[command.amax_tensor].esize_bytes != 4:
             return cm.ERR_FORMAT, 0
+        if command.out_fmt != cm.OUT_RAW:
+            chunks = command.n * 4 // CHUNK_BYTES
+            for enabled, base in ((command.scale_en, command.scale_base),
+                                  (command.bias_en, command.bias_base)):
+                if enabled and base + chunks > TMEM_CHUNKS:
+                    return cm.ERR_TMEM_RANGE, 0
         return cm.ERR_NONE, 0
 
     # EXECUTION
@@ -705,8 +774,9 @@ class Engine:
         """Returns (error, detail, arrival bytes, other acceptable details)."""
         opcode = command.opcode
         if opcode == cm.OP_TENSOR:
-            self.tables[0 if queue == cm.Q_LOAD else 1][command.index] = TensorEntry(
-                command.esize, command.base, list(command.extent), list(command.stride))
+            table = 0 if queue == cm.Q_LOAD else 1
+            self.tables[table][command.index] = self._tensor_entry(command)
+            self.entry_choices.pop((table, command.index), None)
             return cm.ERR_NONE, 0, 0, ()
         if opcode == cm.OP_BARRIER_INIT:
             self.barriers[command.bar] = Barrier(0, True, command.arrivals, command.bytes,
@@ -803,8 +873,6 @@ class Engine:
     def _epilogue_vector(self, base, n):
         """N FP32 words of a scale or bias vector, contiguous and unswizzled from chunk base."""
         chunks = n * 4 // CHUNK_BYTES
-        if base + chunks > TMEM_CHUNKS:
-            raise ModelError(f"epilogue vector at chunk {base:#x} reaches past tile memory")
         return [int(word) for word in self.tmem.read(base, chunks, cm.SWZ_NONE).view("<u4")]
 
     def _store_acc(self, queue, seq, command):
@@ -814,8 +882,11 @@ class Engine:
             raise ModelError("STORE_ACC reads an accumulator region never written")
         words = self.acc[command.tile, :, columns]
         raw = command.out_fmt == cm.OUT_RAW
-        scales = self._epilogue_vector(command.scale_base, command.n) if command.scale_en else None
-        biases = self._epilogue_vector(command.bias_base, command.n) if command.bias_en else None
+        scales = biases = None
+        if not raw and command.scale_en:
+            scales = self._epilogue_vector(command.scale_base, command.n)
+        if not raw and command.bias_en:
+            biases = self._epilogue_vector(command.bias_base, command.n)
         out_bytes = OUT_BYTES[command.out_fmt]
         dtype = {4: "<u4", 2: "<u2", 1: "u1"}[out_bytes]
         self._store_footprint(queue, seq, command)

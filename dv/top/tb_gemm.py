@@ -168,8 +168,7 @@ async def gemm(dut, name, fmt, out_fmt, target):
     goal = f"target {100 * target:.0f}%" if target else "no target"
     text = (f"{in_name} {SIZE}x{SIZE}x{SIZE} GEMM, {LATENCY}-cycle memory latency, {out_name} "
             f"stores: {busy} busy cycles at peak over {total} cycles = "
-            f"{100 * utilization:.1f}% ({goal}), measured by YWM_GEMM=1 python3 -m pytest -q "
-            f"dv/top -k gemm")
+            f"{100 * utilization:.1f}% ({goal}), measured by make test ({name})")
     dut._log.info(text)
     Path(f"{name}.txt").write_text(text + "\n")
 

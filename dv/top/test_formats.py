@@ -40,8 +40,9 @@ def _case(name):
 
 @pytest.mark.parametrize("testcase", [_case(name) for name in FORMAT_TESTS + TIMING_TESTS])
 def test_formats(top_runner, testcase, capsys):
-    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_formats", TOP_DIR, testcase=testcase, seed=1)
+    out_dir = run(top_runner, BUILD_NAME, TOPLEVEL, "tb_formats", TOP_DIR, testcase=testcase,
+                  seed=1) or BUILD / BUILD_NAME
     if testcase in TIMING_TESTS:
         with capsys.disabled():
-            for found in sorted((BUILD / BUILD_NAME).glob(f"{testcase}*.txt")):
+            for found in sorted(Path(out_dir).glob(f"{testcase}*.txt")):
                 print("\n" + found.read_text().strip())

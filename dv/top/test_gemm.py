@@ -17,6 +17,9 @@ BUILD_NAME = "top"
 # gemm_fp16_256 with raw FP32 stores is run from test_top.py
 GEMM_TESTS = ["gemm_fp16_256_fp16_out", "gemm_fp8_256", "gemm_fp8_256_fp32_out"]
 
+# reported beside the FP8 figure, without a target of its own
+LONG_TESTS = {"gemm_fp8_256_fp32_out"}
+
 NOT_BUILT = "not built yet"
 KNOWN_ISSUES = {name: NOT_BUILT for name in GEMM_TESTS}
 
@@ -28,7 +31,9 @@ def top_runner():
 
 
 def _case(name):
-    marks = [pytest.mark.gemm]
+    marks = []
+    if name in LONG_TESTS:
+        marks.append(pytest.mark.top_long)
     if name in KNOWN_ISSUES:
         marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
     return pytest.param(name, marks=marks)
@@ -36,8 +41,8 @@ def _case(name):
 
 @pytest.mark.parametrize("testcase", [_case(name) for name in GEMM_TESTS])
 def test_gemm(top_runner, testcase, capsys):
-    result = BUILD / BUILD_NAME / f"{testcase}.txt"
-    result.unlink(missing_ok=True)
-    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_gemm", TOP_DIR, testcase=testcase, seed=1)
+    (BUILD / BUILD_NAME / f"{testcase}.txt").unlink(missing_ok=True)
+    out_dir = run(top_runner, BUILD_NAME, TOPLEVEL, "tb_gemm", TOP_DIR, testcase=testcase,
+                  seed=1) or BUILD / BUILD_NAME
     with capsys.disabled():
-        print("\n" + result.read_text())
+        print("\n" + (out_dir / f"{testcase}.txt").read_text())

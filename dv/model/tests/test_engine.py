@@ -589,3 +589,47 @@ def test_mma_reads_undefined_accumulator():
     engine.submit(cm.Mma(k=16, n=8, c_zero=False, a=a_desc, b=a_desc))
     with pytest.raises(ModelError):
         engine.run()
+
+
+def test_tensor_behind_a_late_fault_leaves_either_entry():
+    faults = AxiFaults(reads=[(0x1040, 0x1050, 2)])
+    memory = GlobalMemory()
+    engine = Engine(memory, faults=faults)
+    codes = fp16(np.ones((64, 32)))
+    place(memory, 0x1000, codes, 64)
+    engine.submit(cm.Tensor(index=4, esize=cm.ESZ_2, base=0x9000, extent=[32, 64, 1, 1],
+                            stride=[64, 4096, 4096]))
+    engine.submit(cm.Tensor(index=3, esize=cm.ESZ_2, base=0x1000, extent=[32, 64, 1, 1],
+                            stride=[64, 4096, 4096]))
+    engine.submit(cm.Load(tensor=3, size=[32, 64, 1, 1], tmem=cm.TmemDesc(0, 4, cm.SWZ_4)))
+    engine.submit(cm.Tensor(index=4, esize=cm.ESZ_1, base=0x13000000, extent=[64, 64, 1, 1],
+                            stride=[64, 4096, 4096]))
+    engine.submit(cm.Load(tensor=4, size=[64, 16, 1, 1], tmem=cm.TmemDesc(512, 4, cm.SWZ_4)))
+    engine.run()
+    assert [r.status for r in engine.retirements[0]] == ["done", "done", "fault", "cancel",
+                                                         "cancel"]
+    # the cancelled LOAD may have read the box of the old or of the new entry 4
+    footprint = engine.footprints[(cm.Q_LOAD, 4)]
+    assert footprint == [(0x9000, 0x9400), (0x13000000, 0x13000400)]
+    # after HALT_CLEAR the entry is unknown until a TENSOR writes it again
+    engine.clear_halt(cm.Q_LOAD)
+    engine.submit(cm.Load(tensor=4, size=[64, 16, 1, 1], tmem=cm.TmemDesc(512, 4, cm.SWZ_4)))
+    with pytest.raises(ModelError):
+        engine.run()
+    engine.queues[cm.Q_LOAD].clear()
+    engine.submit(cm.Tensor(index=4, esize=cm.ESZ_1, base=0x2000, extent=[64, 16, 1, 1],
+                            stride=[64, 1024, 1024]))
+    engine.submit(cm.Load(tensor=4, size=[64, 16, 1, 1], tmem=cm.TmemDesc(512, 4, cm.SWZ_4)))
+    engine.run()
+    assert engine.retirements[0][-1].status == "done"
+
+
+def test_tensor_behind_a_waiting_command_is_not_taken():
+    engine = Engine(faults=AxiFaults(reads=[(0x1000, 0x1010, 3)]))
+    engine.submit(cm.Tensor(index=3, esize=cm.ESZ_2, base=0x1000, extent=[32, 64, 1, 1],
+                            stride=[64, 4096, 4096]))
+    engine.submit(cm.Load(tensor=3, size=[32, 64, 1, 1], tmem=cm.TmemDesc(0, 4, cm.SWZ_4)))
+    engine.submit(cm.Nop().wait(9, 0))
+    engine.submit(cm.Tensor(index=4, esize=cm.ESZ_1, base=0x5000, extent=[64, 1, 1, 1]))
+    engine.run()
+    assert engine.entry_choices == {}

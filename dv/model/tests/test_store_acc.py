@@ -200,3 +200,24 @@ def test_amax_entry_must_hold_words():
     engine.submit(cm.StoreAcc(tensor=2, n=8, amax_en=True, amax_tensor=1))
     engine.run()
     assert [(e.err, e.seq) for e in engine.error_log] == [(cm.ERR_FORMAT, 2)]
+
+
+def test_vectors_past_the_end_of_tile_memory():
+    engine = engine_with_tile(np.zeros((64, 32), np.uint32))
+    engine.submit(cm.Tensor(index=2, esize=cm.ESZ_2, extent=[32, 64, 1, 1], qsel=cm.Q_STORE))
+    engine.submit(cm.Tensor(index=1, esize=cm.ESZ_4, extent=[32, 64, 1, 1], qsel=cm.Q_STORE))
+    engine.run()
+    last = 16384 - 8  # room for 32 words
+
+    def rule(**fields):
+        command = cm.StoreAcc(n=32, **{"tensor": 2, "out_fmt": cm.OUT_FP16, **fields})
+        return engine._validate(cm.Q_STORE, command)[0]
+
+    assert rule(scale_en=True, scale_base=last) == cm.ERR_NONE
+    assert rule(scale_en=True, scale_base=last + 1) == cm.ERR_TMEM_RANGE
+    assert rule(bias_en=True, bias_base=last + 1) == cm.ERR_TMEM_RANGE
+    assert rule(scale_base=last + 1, bias_base=last + 1) == cm.ERR_NONE
+    # raw mode ignores scale and bias
+    assert rule(tensor=1, out_fmt=cm.OUT_RAW, scale_en=True, scale_base=16383) == cm.ERR_NONE
+    # the amax element size rule comes first
+    assert rule(scale_en=True, scale_base=16383, amax_en=True, amax_tensor=2) == cm.ERR_FORMAT
