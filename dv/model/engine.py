@@ -475,6 +475,7 @@ class Engine:
         self.error_history = []
         self.error_overflow = 0
         self.footprints = {}  # (queue, seq) -> merged global byte intervals
+        self.irq_status = 0  # IRQ_STATUS bits 6:0
         self.entry_choices = {}  # (table, index) -> values a late-cancelled TENSOR may leave
         self.commands = {}  # (queue, seq) -> command
         self.tmem.defined[:] = False
@@ -526,6 +527,23 @@ class Engine:
     def clear_halt(self, queue):
         self.halted[queue] = False
 
+    # INTERRUPT STATUS
+    def _irq_retired(self, queue, command):
+        """Retire bit of a completed or faulted command with irq set, and the empty bit.
+
+        The empty bit is set whenever every accepted command of the queue has retired.
+        The engine may drain less often while commands overlap, so the bit is exact only
+        for a queue that has drained since the last clear.
+        """
+        if command is not None and command.irq:
+            self.irq_status |= 1 << (1 + queue)
+        if len(self.retirements[queue]) == self.accepted[queue]:
+            self.irq_status |= 1 << (4 + queue)
+
+    def clear_irq(self, mask):
+        """A write of mask to IRQ_STATUS (write one to clear)."""
+        self.irq_status &= ~mask & 0x7F
+
     def wait_met(self, command):
         if not command.wait_en:
             return True
@@ -556,6 +574,7 @@ class Engine:
                 self._fault(queue, seq, command, err, command.arrive_bar)
                 return True
         self.retirements[queue].append(Retirement(queue, seq, command.opcode, "done"))
+        self._irq_retired(queue, command)
         return True
 
     # FAULTS
@@ -563,6 +582,8 @@ class Engine:
         self.retirements[queue].append(Retirement(queue, seq, command.opcode, "fault", err,
                                                   detail))
         record = ErrorRecord(queue, seq, command.opcode, err, detail, tuple(choices))
+        self.irq_status |= 1
+        self._irq_retired(queue, command)
         self.error_history.append(record)
         if len(self.error_log) < ERR_LOG_DEPTH:
             self.error_log.append(record)
@@ -586,6 +607,7 @@ class Engine:
     def _cancel(self, queue, seq, command):
         self.retirements[queue].append(Retirement(queue, seq, command.opcode, "cancel",
                                                   cm.ERR_CANCELLED))
+        self._irq_retired(queue, None)
         self._undefine_effects(queue, seq, command)
 
     def _undefine_effects(self, queue, seq, command):

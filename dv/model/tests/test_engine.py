@@ -633,3 +633,23 @@ def test_tensor_behind_a_waiting_command_is_not_taken():
     engine.submit(cm.Tensor(index=4, esize=cm.ESZ_1, base=0x5000, extent=[64, 1, 1, 1]))
     engine.run()
     assert engine.entry_choices == {}
+
+
+def test_interrupt_status():
+    engine = Engine()
+    engine.submit(cm.Nop(irq=True))
+    engine.run()
+    assert engine.irq_status == (1 << 1) | (1 << 4)
+    engine.clear_irq(0x7F)
+    engine.submit(cm.BarrierInit(bar=1, arrivals=1, qsel=cm.Q_MMA))
+    engine.submit(cm.Nop(qsel=cm.Q_MMA, irq=True).wait(1, 0))
+    engine.run()
+    assert engine.irq_status == 0  # the MMA queue waits
+    engine.submit(cm.Nop(qsel=cm.Q_STORE, irq=True).arrive(9))  # uninitialized barrier
+    engine.submit(cm.Nop(qsel=cm.Q_STORE, irq=True))  # cancelled behind the fault
+    engine.run()
+    assert engine.irq_status == 1 | (1 << 3) | (1 << 6)
+    engine.clear_irq(1)
+    engine.submit(cm.Nop().arrive(1))
+    engine.run()
+    assert engine.irq_status == (1 << 2) | (1 << 3) | (1 << 4) | (1 << 5) | (1 << 6)
