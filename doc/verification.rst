@@ -206,8 +206,7 @@ The error-path tests use the same environment and checks as the other
 top-level tests. Each one also reads the error log word by word (queue,
 opcode, code, sequence number, all 40 detail bits and the unlisted bits,
 which must be zero) and compares IRQ_STATUS with the bits that the model's
-retirements imply. The tests of one file run in a single simulator process,
-and a test that the process did not reach is run again on its own.
+retirements imply.
 
 .. list-table::
    :header-rows: 1
@@ -262,7 +261,7 @@ and a test that the process did not reach is run again on its own.
    * - One test per row of Validation in ``tb_errors_decode.py``
      - Each broken rule alone, with a legal neighbour where the rule has a
        boundary, the rule order of MMA and STORE_ACC, and the rows of the
-       FP4 scale descriptors and of the largest box
+       FP4 scale descriptors, the largest box and the epilogue vectors
 
 A decode case waits on a barrier that nothing initializes. A command that
 breaks a rule faults at once, and a legal one ends through the watchdog, so
@@ -375,9 +374,10 @@ failure with its reason, so it does not fail CI.
        ``ERR_SHAPE`` instead of ``ERR_FORMAT``. The model does not apply
        this rule either.
    * - ``fp4_scale_past_tile_memory``, ``fp4_scale_conflict_free_rule``,
-       ``store_acc_amax_element_size`` (top)
-     - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the absolute
-       maximum are left out.
+       ``store_acc_amax_element_size``,
+       ``store_acc_vectors_past_tile_memory`` (top)
+     - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the epilogue
+       arithmetic are left out.
 
 Not covered yet
 ---------------

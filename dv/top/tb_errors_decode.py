@@ -530,6 +530,29 @@ async def store_acc_amax_element_size(dut):
     await run_cases(dut, 245, cases)
 
 
+@cocotb.test()
+async def store_acc_vectors_past_tile_memory(dut):
+    """Scale or bias vectors of an arithmetic STORE_ACC that end past chunk 16383 fault with
+    ERR_TMEM_RANGE, after the absolute-maximum element size rule."""
+    fp32 = cm.OUT_FP32
+    cases = [("scale ends at 16384", store_acc(out_fmt=fp32, scale_en=True, scale_base=16368),
+              WATCHDOG, True),
+             ("scale ends at 16385", store_acc(out_fmt=fp32, scale_en=True, scale_base=16369),
+              cm.ERR_TMEM_RANGE, True),
+             ("bias ends at 16385", store_acc(out_fmt=fp32, bias_en=True, bias_base=16369),
+              cm.ERR_TMEM_RANGE, True),
+             ("N 8 bias ends at 16385", store_acc(out_fmt=fp32, n=8, bias_en=True,
+                                                  bias_base=16383), cm.ERR_TMEM_RANGE, True),
+             ("scale off, base past the end", store_acc(out_fmt=fp32, scale_base=16383),
+              WATCHDOG, True),
+             ("raw ignores the scale", store_acc(scale_en=True, scale_base=16383), WATCHDOG,
+              True),
+             ("amax entry of 2 bytes first", store_acc(out_fmt=fp32, scale_en=True,
+                                                       scale_base=16383, amax_en=True,
+                                                       amax_tensor=2), cm.ERR_FORMAT, True)]
+    await run_cases(dut, 246, cases)
+
+
 # BARRIER_INIT
 @cocotb.test()
 async def barrier_init_zero_arrivals(dut):

@@ -1,5 +1,4 @@
 import sys
-import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
@@ -11,7 +10,7 @@ for path in (str(REPO / "dv"), str(TOP_DIR)):
     if path not in sys.path:
         sys.path.insert(0, path)
 
-from common.ywm_build import BUILD, build, run  # noqa: E402
+from common.ywm_build import build, run  # noqa: E402
 
 TOPLEVEL = "ywm_tb_top"
 BUILD_NAME = "top"  # the default build that test_top.py makes
@@ -67,6 +66,7 @@ DECODE_TESTS = [
     "store_acc_columns_past_tile",
     "store_acc_feature_not_built",
     "store_acc_amax_element_size",
+    "store_acc_vectors_past_tile_memory",
     "barrier_init_zero_arrivals",
     "mma_rule_order",
     "store_acc_rule_order",
@@ -83,47 +83,8 @@ KNOWN_ISSUES = {
     "fp4_scale_past_tile_memory": "not built yet",
     "fp4_scale_conflict_free_rule": "not built yet",
     "store_acc_amax_element_size": "not built yet",
+    "store_acc_vectors_past_tile_memory": "not built yet",
 }
-
-
-def cocotb_outcomes(xml_path):
-    """Test name to failure text (None for a pass) from a cocotb results file."""
-    outcomes = {}
-    if not xml_path.exists():
-        return outcomes
-    for case in ElementTree.parse(xml_path).getroot().iter("testcase"):
-        failure = case.find("failure")
-        if failure is None:
-            failure = case.find("error")
-        if failure is not None:
-            outcomes[case.get("name")] = failure.get("message") or failure.text or "failed"
-        elif case.find("skipped") is None:
-            outcomes[case.get("name")] = None
-    return outcomes
-
-
-class ModuleRun:
-    """Runs every test of a cocotb module in one simulator process, which saves a start-up
-    per test, and answers for each test from the results file."""
-
-    def __init__(self, runner, module, build_name=BUILD_NAME):
-        self.runner = runner
-        self.module = module
-        self.build_name = build_name
-        try:
-            run(runner, build_name, TOPLEVEL, module, TOP_DIR, seed=1)
-        except SystemExit:
-            pass
-        self.outcomes = cocotb_outcomes(BUILD / build_name / f"results_{module}_all.xml")
-
-    def check(self, name):
-        if name not in self.outcomes:
-            # the simulator stopped before this test, so it runs alone
-            run(self.runner, self.build_name, TOPLEVEL, self.module, TOP_DIR, testcase=name,
-                seed=1)
-            return
-        failure = self.outcomes[name]
-        assert failure is None, failure
 
 
 def case(name, known=KNOWN_ISSUES):
@@ -139,21 +100,11 @@ def top_runner():
                  extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"])
 
 
-@pytest.fixture(scope="module")
-def error_run(top_runner):
-    return ModuleRun(top_runner, "tb_errors")
-
-
 @pytest.mark.parametrize("testcase", [case(name) for name in ERROR_TESTS])
-def test_errors(error_run, testcase):
-    error_run.check(testcase)
-
-
-@pytest.fixture(scope="module")
-def decode_run(top_runner):
-    return ModuleRun(top_runner, "tb_errors_decode")
+def test_errors(top_runner, testcase):
+    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_errors", TOP_DIR, testcase=testcase, seed=1)
 
 
 @pytest.mark.parametrize("testcase", [case(name) for name in DECODE_TESTS])
-def test_decode_errors(decode_run, testcase):
-    decode_run.check(testcase)
+def test_decode_errors(top_runner, testcase):
+    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_errors_decode", TOP_DIR, testcase=testcase, seed=1)
