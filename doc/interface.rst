@@ -1165,10 +1165,8 @@ still expected cannot complete, and the next arrival on it fails with
 ``ERR_BAR_COUNT``.
 
 Byte counts are 32 bits wide, in the completion of a LOAD as well as in the
-barrier. A LOAD's box bytes are counted modulo 2\ :sup:`32`, so a box of
-4 GiB or more brings a wrong byte count to its barrier. This is a known
-limit, and software must keep the box of a LOAD that arrives on a barrier
-below 4 GiB (at most 2\ :sup:`32` − 1 bytes).
+barrier. A box of 2\ :sup:`32` bytes or more is rejected at validation with
+``ERR_BOX``, so the count that a LOAD brings is always exact.
 
 Arrivals from the three queues can land in one cycle. They are applied in
 the order load, MMA, store, each against the state left by the one before,
@@ -1306,7 +1304,8 @@ commands, which of several broken rules is logged is free.
      - extent[0]·e, box_size[0]·e or box_start[0]·e not a multiple of 16
      - ``ERR_ALIGN``
    * - LOAD, STORE
-     - Any box_size is 0
+     - Any box_size is 0, or box_size[0]·box_size[1]·box_size[2]·box_size[3]·e
+       ≥ 2\ :sup:`32`
      - ``ERR_BOX``
    * - LOAD, STORE
      - Box rows reach past the end of tmem
@@ -1315,7 +1314,11 @@ commands, which of several broken rules is logged is free.
      - Reserved format, or formats that differ other than E4M3 with E5M2
      - ``ERR_FORMAT``
    * - MMA
-     - K = 0, or K not a multiple of the K-slice (doubled when sparse)
+     - FP4 with ``scale_a.stride`` or ``scale_b.stride`` = 0
+     - ``ERR_FORMAT``
+   * - MMA
+     - K = 0, or K not a multiple of the K-slice of the format (see Matrix
+       multiply), doubled when sparse
      - ``ERR_SHAPE``
    * - MMA
      - col_block·8 + N > 256
@@ -1327,10 +1330,11 @@ commands, which of several broken rules is logged is free.
      - ``sparse`` set, or a format other than FP16 and BF16 (not built yet)
      - ``ERR_FEATURE``
    * - MMA
-     - A or B rows reach past the end of tmem
+     - A or B rows, or with FP4 the scale rows, reach past the end of tmem
      - ``ERR_TMEM_RANGE``
    * - MMA
-     - A or B descriptor outside the conflict-free rule
+     - A or B descriptor, or with FP4 a scale descriptor, outside the
+       conflict-free rule
      - ``ERR_ALIGN``
    * - STORE_ACC
      - Reserved output format
@@ -1395,7 +1399,7 @@ Error codes
      - Feature left out of the build
    * - 8
      - ``ERR_BOX``
-     - Zero box size
+     - Zero box size, or a box of 4 GiB or more
    * - 9
      - ``ERR_BAR_INIT``
      - BARRIER_INIT with zero arrivals
@@ -1954,42 +1958,50 @@ request until it is granted. Arbitration changes timing only, never data.
 
 Each bank grants in this order of priority:
 
+#. The operand port, if its request was denied in the cycle before.
 #. DMA and epilogue lanes that have waited 4 cycles or more (aged lanes).
 #. The operand port.
 #. The other DMA and epilogue lanes.
 
-Within each group of lanes the order is DMA write lanes 0 to 3, then DMA
-read lanes 0 to 3, then epilogue read lanes 0 to 3. An aged lane on any
+Lanes are ordered by how long their request has waited, the longest first.
+Lanes that have waited equally long go in the fixed order DMA write lanes 0
+to 3, DMA read lanes 0 to 3, epilogue read lanes 0 to 3. A lane that
+arrives later therefore never overtakes a waiting one. An aged lane on any
 bank of an operand request denies the whole operand request in that cycle,
-and the other banks of the request are then free for lanes.
+and the other banks of the request are then free for lanes. The operand
+port is thus denied at most one cycle in a row, and an MMA whose operand
+banks meet no lane issues one step per cycle.
 
 The stall bounds below count from the first cycle a request is presented
-to the cycle it is granted, both included. They hold only under the stated
-condition on the requests of each cycle. They were measured by the tile
-memory unit test (``dv/unit/tmem``, run by ``make test``).
+to the cycle it is granted, both included. The operand bound and the
+general lane bound hold for any traffic. The tighter lane bounds hold while
+the stated condition is met in every cycle of the wait. Each bound is
+checked by a concurrent assertion of ``ywm_tmem`` in every test. The tile
+memory unit test (``dv/unit/tmem``, run by ``make test``) reaches the DMA
+write and epilogue read bounds exactly.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 60
+   :widths: 22 12 66
 
    * - Requester
      - Bound (cycles)
      - Condition
-   * - DMA write lane
-     - 5
-     - In every cycle, the DMA write lanes name distinct banks
-   * - DMA read lane
-     - 6
-     - In every cycle, the lanes of each 4-lane port name distinct banks
-   * - Epilogue read lane
-     - 7
-     - In every cycle, the lanes of each 4-lane port name distinct banks
    * - Operand request
-     - 2, and denied at most once in any 5 cycles
-     - In no cycle do two lanes, of one port or of different ports, name
-       one bank
+     - 2
+     - None
+   * - Any lane
+     - 27
+     - None
+   * - DMA write lane
+     - 8
+     - The lanes of each 4-lane port name distinct banks
+   * - DMA read lane
+     - 8
+     - The lanes of each 4-lane port name distinct banks
+   * - Epilogue read lane
+     - 9
+     - The lanes of each 4-lane port name distinct banks
 
-Outside these conditions there is no bound. Lanes of different ports that
-keep meeting on one bank can deny the operand port indefinitely. This is a
-known issue. Its directed case is in the tile memory unit test and is
-marked there as an expected failure.
+While no two lanes, of one port or of different ports, name one bank, the
+operand port is also denied at most once in any 5 consecutive cycles.
