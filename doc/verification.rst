@@ -366,18 +366,12 @@ failure with its reason, so it does not fail CI.
    * - ``younger_tensor_after_read_error`` (top)
      - The model cancels a younger TENSOR outright, so the box checker
        rejects the bursts of a younger LOAD that used the new entry
-   * - ``copy_box_of_4_gib`` (top)
-     - A LOAD or STORE whose box holds 2\ :sup:`32` bytes or more passes
-       validation. The model does not apply this rule either.
-   * - ``fp4_scale_stride_zero`` (top)
-     - An FP4 MMA with a scale stride of 0 faults with ``ERR_FEATURE`` or
-       ``ERR_SHAPE`` instead of ``ERR_FORMAT``. The model does not apply
-       this rule either.
    * - ``fp4_scale_past_tile_memory``, ``fp4_scale_conflict_free_rule``,
        ``store_acc_amax_element_size``,
        ``store_acc_vectors_past_tile_memory`` (top)
      - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the epilogue
-       arithmetic are left out.
+       arithmetic are left out. The model does not apply the scale and bias
+       vector range rule yet.
 
 Not covered yet
 ---------------

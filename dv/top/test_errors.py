@@ -76,14 +76,10 @@ DECODE_TESTS = [
 KNOWN_ISSUES = {
     "younger_tensor_after_read_error": "the model does not model the younger TENSOR choice "
                                        "yet",
-    "copy_box_of_4_gib": "neither the design nor the model faults a box of 2^32 bytes or "
-                         "more with ERR_BOX yet",
-    "fp4_scale_stride_zero": "neither the design nor the model faults an FP4 MMA without "
-                             "scales with ERR_FORMAT yet",
     "fp4_scale_past_tile_memory": "not built yet",
     "fp4_scale_conflict_free_rule": "not built yet",
     "store_acc_amax_element_size": "not built yet",
-    "store_acc_vectors_past_tile_memory": "not built yet",
+    "store_acc_vectors_past_tile_memory": "not built yet, and the model lacks the rule",
 }
 
 
