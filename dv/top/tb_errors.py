@@ -881,6 +881,8 @@ async def event_trial(env, command, bit, clear_at=None):
     await write(env, REG_IRQ_ENABLE, 1 << bit)
     await write(env, REG_IRQ_STATUS, IRQ_ALL)
     await RisingEdge(dut.clk)
+    queue = command.queue()
+    counted = env.accepted[queue]
     env.model_submit(command)
     dut.cmd_data.value = command.encode()
     dut.cmd_valid.value = 1
@@ -889,9 +891,11 @@ async def event_trial(env, command, bit, clear_at=None):
     await RisingEdge(dut.clk)
     assert int(dut.cmd_ready.value), "command not accepted at once"
     dut.cmd_valid.value = 0
-    env.accepted[command.queue()] += 1
     samples = [int(dut.irq.value)]
     for edge in range(1, 24):
+        if edge == 2 and env.accepted[queue] == counted:
+            # the environment counts only what its own driver offers
+            env.accepted[queue] += 1
         if clear_at is not None:
             if edge - 1 == clear_at - 2:
                 apb.setup(REG_IRQ_STATUS, 1 << bit)
