@@ -234,13 +234,14 @@ last pass of the current one.
    * - 2
      - dot stage 2, compare with C's exponent (C arrives at ``CLatency`` = 2), shift amounts
    * - 3
-     - dot stage 3, alignment into the window, truncation, negation, FP4 block sums
+     - dot stage 3, FP4 block sums, alignment into the window, truncation, negation, compression
+       and carry-propagate add
    * - 4
-     - dot stage 4, compression to two rows
+     - dot stage 4, magnitude of the window sum
    * - 5
-     - dot stage 5, carry-propagate add and leading-zero count
+     - dot stage 5, leading-zero count and normalize
    * - 6
-     - dot stage 6, normalize, round, pack, specials
+     - dot stage 6, round, pack, specials, INT32 result
    * - 7
      - result leaves the array (``StepLatency`` = 7) and is written to acc
 

@@ -333,19 +333,28 @@ references:
      - 0
      - 0
      - ``make test-model``
-   * - Dot array, FP16 and BF16
+   * - Dot array, FP16, BF16, TF32, E4M3, E5M2, E4M3 with E5M2 and FP4
      - 100,032
      - 0
      - 0
      - ``make test-unit``
 
 The dot unit testbench (``dv/unit/dot``) drives the operand unpack and the 8 by 8 array and
-compares every result word, its valid bit and its tag with the model. It runs random FP16 and
-BF16 steps with bubbles and with noise in the fields a dense step does not use, the directed
-corners above, the C zero flag, random and directed steps of the other formats, the FP4 example
-and the accuracy target for FP16 and BF16. For the accuracy target each of the 64 units of an
-array step counts as one fused step. Every array step has fresh random A rows, B rows and C
-words, and each unit draws its C from its own exponent range, so 1,563 array steps give 100,032
-fused steps per format from 12,504 A rows, 12,504 B rows and 100,032 C words. The tests of
-TF32, FP8, INT8 and FP4 are run but are listed as known issues until those products are in the
-dot unit.
+compares every result word, its valid bit and its tag with the model. It runs:
+
+* random steps of every format and format pair with bubbles, and with noise in the fields a
+  dense step does not use (for FP4 this includes scale bytes 2 and 3, with 0xFF among them);
+* the directed FP16 and BF16 corners and the worked examples above, and the C zero flag;
+* TF32 rounding ties, overflow to infinity and NaN payloads below the TF32 fraction;
+* E4M3 specials against E5M2 specials with each format in each operand position;
+* subnormal products cancelling to zero in every float format;
+* INT8 wraparound in both directions and 32 products of -128 * -128;
+* FP4 blocks whose scales differ by more than the window, NaN scales on either side, the
+  smallest and largest scales, zero signs and the FP4 block sum example;
+* the accuracy target for every float format, with E4M3 A against E5M2 B as the mixed pair.
+
+For the accuracy target each of the 64 units of an array step counts as one fused step. Every
+array step has fresh random A rows, B rows and C words, and each unit draws its C from its own
+exponent range, so 1,563 array steps give 100,032 fused steps per format from 12,504 A rows,
+12,504 B rows and 100,032 C words. The directed outcomes written in the testbench are checked
+beside the model's.

@@ -1,4 +1,4 @@
-// Exact sum of one FP4 block path's masked products, placed once in the window.
+// Exact sum of one FP4 block path's products, masked below the window.
 module ywm_dot_fp4_path
   import ywm_num_pkg::*;
 (
@@ -7,7 +7,7 @@ module ywm_dot_fp4_path
     input logic [Fp4PathProducts-1:0][Fp4ProdWidth-1:0] prod_i,
     input logic [Fp4PathProducts-1:0] neg_i,
     input logic [ShiftWidth-1:0] shift_i,  // window bit of grid bit 0, plus 8
-    output logic [WindowWidth-1:0] row_o
+    output logic [Fp4PathSumWidth-1:0] sum_o  // signed
 );
 
   `include "ywm_assert.svh"
@@ -30,6 +30,8 @@ module ywm_dot_fp4_path
   // Negative products enter inverted, with their +1 beside them.
   logic [Fp4PathSumWidth-1:0] total;
 
+  assign sum_o = total;
+
   always_comb begin
     total = '0;
     for (int p = 0; p < Fp4PathProducts; p++) begin
@@ -38,13 +40,10 @@ module ywm_dot_fp4_path
     end
   end
 
-  // PLACEMENT
-  logic [PlaceWidth-1:0] placed;
-
-  assign placed = {{(PlaceWidth - Fp4PathSumWidth) {total[Fp4PathSumWidth-1]}}, total} << shift_i;
-  assign row_o  = placed[PlaceWidth-1:Fp4ProdWidth];
-
   // ASSERTIONS
-  `YWM_ASSERT(nothing_below_window, placed[Fp4ProdWidth-1:0] == '0)
+  // The placed sum has no bits below window bit 0.
+  logic [Fp4ProdWidth-1:0] below_window;
+  assign below_window = Fp4ProdWidth'(PlaceWidth'(total) << shift_i);
+  `YWM_ASSERT(nothing_below_window, below_window == '0)
 
 endmodule

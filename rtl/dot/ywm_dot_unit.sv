@@ -264,10 +264,14 @@ module ywm_dot_unit
   logic c_neg;
   logic [CountWidth-1:0] neg_count;
 
-  // INT8 products of the low lanes use a fixed shift, those of the high lanes bypass their aligners.
+  // A lane without a term gets the largest shift, which moves its product
+  // out of the window, so the aligners need no gating. INT8 products of the
+  // low lanes use a fixed shift, those of the high lanes bypass their aligners.
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      if (s1_int && (l % 2 == 0)) begin
+      if (!s1_term_q[l]) begin
+        lane_shift[l] = ShiftWidth'(MaxShift);
+      end else if (s1_int && (l % 2 == 0)) begin
         lane_shift[l] = ShiftWidth'(IntLaneShift);
       end else begin
         lane_shift[l] = saturate_shift({emax[ProdExpWidth-1], emax} -
@@ -275,15 +279,20 @@ module ywm_dot_unit
       end
       lane_neg[l] = s1_term_q[l] & s1_sign_q[l];
     end
-    c_shift =
-        saturate_shift({emax[ProdExpWidth-1], emax} - {c_exp_wide[ProdExpWidth-1], c_exp_wide});
+    c_shift = c_term ?
+        saturate_shift({emax[ProdExpWidth-1], emax} - {c_exp_wide[ProdExpWidth-1], c_exp_wide}) :
+        ShiftWidth'(MaxShift);
     c_neg = c_term & c_sign;
     neg_count = CountWidth'(c_neg);
     for (int l = 0; l < Lanes; l++) neg_count = neg_count + CountWidth'(lane_neg[l]);
   end
 
-  // FP4 path placement, clamped to 0 for a path wholly below the window
+  // FP4 block paths
+  // Each path masks its products below the window and sums them here, and
+  // stage 3 only moves the sum into place. Products 4s to 4s+3 come from
+  // slot s. A path wholly below the window gets placement 0, which clears it.
   logic [Fp4Paths-1:0][ShiftWidth-1:0] path_shift;
+  logic [Fp4Paths-1:0][Fp4PathSumWidth-1:0] path_sum;
 
   always_comb begin
     logic signed [ProdExpWidth+1:0] place;
@@ -300,6 +309,28 @@ module ywm_dot_unit
     end
   end
 
+  for (genvar j = 0; j < Fp4Paths; j++) begin : g_path
+    logic [Fp4PathProducts-1:0][Fp4ProdWidth-1:0] prod;
+
+    always_comb begin
+      for (int p = 0; p < Fp4PathProducts; p++) begin
+        prod[p] = Fp4ProdWidth'(
+          ((p % 4) < 2 ? s1_low_prod_q[(Fp4PathProducts*j+p)/4] >> (WideProdFrac - HalfProdFrac) :
+            WideProdWidth'(s1_high_prod_q[(Fp4PathProducts*j+p)/4])) >> (Fp4ProdWidth * (p % 2))
+        );
+      end
+    end
+
+    ywm_dot_fp4_path u_path (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .prod_i (prod),
+        .neg_i  (s1_fp4_neg_q[Fp4PathProducts*j+:Fp4PathProducts]),
+        .shift_i(path_shift[j]),
+        .sum_o  (path_sum[j])
+    );
+  end
+
   logic special_pos_inf;
   logic special_neg_inf;
   logic special_nan;
@@ -311,14 +342,12 @@ module ywm_dot_unit
   logic [SlotsPerUnit-1:0][WideProdWidth-1:0] s2_low_prod_q;
   logic [SlotsPerUnit-1:0][HalfProdWidth-1:0] s2_high_prod_q;
   logic [Lanes-1:0][ShiftWidth-1:0] s2_shift_q;
-  logic [Lanes-1:0] s2_term_q;
   logic [Lanes-1:0] s2_neg_q;
   logic [31:0] s2_c_bits_q;  // FP32 significand at the top, or the INT32 word
   logic [Fp4Paths-1:0][ShiftWidth-1:0] s2_path_shift_q;
-  logic [Fp4Products-1:0] s2_fp4_neg_q;
+  logic [Fp4Paths-1:0][Fp4PathSumWidth-1:0] s2_path_sum_q;
   logic s2_int_q;
   logic [ShiftWidth-1:0] s2_c_shift_q;
-  logic s2_c_term_q;
   logic s2_c_neg_q;
   logic [CountWidth-1:0] s2_neg_count_q;
   logic [ProdExpWidth-1:0] s2_emax_q;
@@ -332,14 +361,12 @@ module ywm_dot_unit
     s2_low_prod_q <= s1_low_prod_q;
     s2_high_prod_q <= s1_high_prod_q;
     s2_shift_q <= lane_shift;
-    s2_term_q <= s1_term_q;
     s2_neg_q <= lane_neg;
     s2_c_bits_q <= s1_int ? c_word : {c_sig, (32 - CSigWidth)'(0)};
     s2_path_shift_q <= path_shift;
-    s2_fp4_neg_q <= s1_fp4_neg_q;
+    s2_path_sum_q <= path_sum;
     s2_int_q <= s1_int;
     s2_c_shift_q <= c_shift;
-    s2_c_term_q <= c_term;
     s2_c_neg_q <= c_neg;
     s2_neg_count_q <= neg_count;
     s2_emax_q <= emax;
@@ -352,38 +379,29 @@ module ywm_dot_unit
 
   // STAGE 3: ALIGNMENT AND SUM
   // Each term is truncated toward zero at the window LSB, then inverted when
-  // negative. The +1 of every negation enters as one count row.
+  // negative. Inverted terms are not sign-extended above the term width. The
+  // +1 of every negation and the missing sign bits, -2^50 per negative term,
+  // enter as one count row.
   logic [ SumRows-1:0][WindowWidth-1:0] window_rows;
   logic [Fp4Paths-1:0][WindowWidth-1:0] path_rows;
 
   function automatic logic [WindowWidth-1:0] signed_row(input logic [TermWidth-1:0] magnitude,
                                                         input logic negative);
-    logic [WindowWidth-1:0] row;
-    row = {(WindowWidth - TermWidth)'(0), magnitude};
-    return negative ? ~row : row;
+    return WindowWidth'(magnitude ^ {TermWidth{negative}});
   endfunction
 
-  // FP4 paths, products 4s to 4s+3 from slot s
-  for (genvar j = 0; j < Fp4Paths; j++) begin : g_path
-    logic [Fp4PathProducts-1:0][Fp4ProdWidth-1:0] prod;
+  // FP4 path placement
+  // The path sums are signed. Grid bit 0 lands on window bit shift - 8, and
+  // the bits below window bit 0 are zero after the mask.
+  localparam int unsigned PlaceWidth = WindowWidth + Fp4ProdWidth;
 
-    always_comb begin
-      for (int p = 0; p < Fp4PathProducts; p++) begin
-        prod[p] = Fp4ProdWidth'(
-          ((p % 4) < 2 ? s2_low_prod_q[(Fp4PathProducts*j+p)/4] >> (WideProdFrac - HalfProdFrac) :
-            WideProdWidth'(s2_high_prod_q[(Fp4PathProducts*j+p)/4])) >> (Fp4ProdWidth * (p % 2))
-        );
-      end
+  logic [Fp4Paths-1:0][PlaceWidth-1:0] placed;
+
+  always_comb begin
+    for (int j = 0; j < Fp4Paths; j++) begin
+      placed[j] = PlaceWidth'($signed(s2_path_sum_q[j])) << s2_path_shift_q[j];
+      path_rows[j] = placed[j][PlaceWidth-1:Fp4ProdWidth];
     end
-
-    ywm_dot_fp4_path u_path (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .prod_i (prod),
-        .neg_i  (s2_fp4_neg_q[Fp4PathProducts*j+:Fp4PathProducts]),
-        .shift_i(s2_path_shift_q[j]),
-        .row_o  (path_rows[j])
-    );
   end
 
   // Lanes and C
@@ -394,16 +412,11 @@ module ywm_dot_unit
 
   always_comb begin
     for (int s = 0; s < SlotsPerUnit; s++) begin
-      window_rows[2*s] = signed_row(
-        s2_term_q[2*s] ? {s2_low_prod_q[s], (TermWidth - WideProdWidth)'(0)} >> s2_shift_q[2*s] :
-          '0,
-        s2_neg_q[2*s]
-      );
+      window_rows[2*s] = signed_row({s2_low_prod_q[s], (TermWidth - WideProdWidth)'(0)} >>
+                                    s2_shift_q[2*s], s2_neg_q[2*s]);
 
       narrow_prod = s2_high_prod_q[s][HalfProdWidth-1-:NarrowProdWidth];
-      if (!s2_term_q[2*s+1]) begin
-        high_term = '0;
-      end else if (s2_int_q) begin
+      if (s2_int_q) begin
         high_term = TermWidth'(s2_high_prod_q[s]);
       end else begin
         high_term = {narrow_prod, (TermWidth - NarrowProdWidth)'(0)} >> s2_shift_q[2*s+1];
@@ -418,12 +431,13 @@ module ywm_dot_unit
       window_rows[Lanes] = WindowWidth'($signed(s2_c_bits_q));
     end else begin
       window_rows[Lanes] = signed_row(
-        s2_c_term_q ? {1'b0, s2_c_bits_q[31-:CSigWidth], (TermWidth - 1 - CSigWidth)'(0)} >>
-          s2_c_shift_q : '0,
+        {1'b0, s2_c_bits_q[31-:CSigWidth], (TermWidth - 1 - CSigWidth)'(0)} >> s2_c_shift_q,
         s2_c_neg_q
       );
     end
-    window_rows[Terms] = WindowWidth'(s2_neg_count_q);
+    window_rows[Terms] = {
+      (WindowWidth - TermWidth)'(-s2_neg_count_q), (TermWidth - CountWidth)'(0), s2_neg_count_q
+    };
   end
 
   // Synthesis builds one carry-save tree and a single carry-propagate adder
