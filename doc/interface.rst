@@ -1040,11 +1040,29 @@ The table entry's element size must match the output format. It is 4 bytes
 for raw and FP32, 2 for FP16 and BF16, and 1 for E4M3 and E5M2.
 
 Raw mode (``out_fmt`` 0) writes each acc word unchanged, FP32 and INT32
-alike. The arithmetic modes apply a per-column FP32 scale and bias, then
-ReLU, then conversion to the output format. Their scale and bias vectors
-hold N FP32 values (entry *j* for region column *j*) at chunks
-``scale_base`` and ``bias_base``, contiguous and unswizzled. The arithmetic
-is specified in Numerics.
+alike, and ``relu``, ``scale_en`` and ``bias_en`` have no effect. The
+arithmetic modes apply a per-column FP32 scale and bias, then ReLU, then
+conversion to the output format. With ``acc_int`` set the region's words are
+INT32 and are first converted to FP32. The arithmetic is specified in
+Numerics.
+
+The scale vector holds N FP32 words, word *j* for region column *j*,
+starting at byte 0 of chunk ``scale_base``, contiguous and unswizzled, so
+word *j* is in chunk ``scale_base`` + *j*/4 at byte offset 4·(*j* mod 4).
+The bias vector is laid out the same way from ``bias_base``. A vector is read
+only when its enable bit is set in an arithmetic mode. Its N/4 chunks are
+read once, after the STORE_ACC has started, so a LOAD that writes them must
+be ordered before the STORE_ACC through a barrier. A vector that runs past
+the last chunk of tmem continues at chunk 0. The two vectors may overlap.
+
+The epilogue produces 32 output values per cycle, so a 16-bit output fills
+one 64-byte beat per cycle. FP32 and raw output are limited to one beat of
+16 values per cycle by the write port, and FP8 output fills a beat every
+second cycle. Without stalls, a 64 × 256 tile with FP16 output, scale and
+bias took 559 cycles from the request to its 512th beat, including the
+vector reads and the pipeline fill. This was measured by the epilogue unit
+test (``beat_rate`` in ``dv/unit/epi``, run by ``make test``), which fails
+above 592 cycles.
 
 The arithmetic modes are not built yet. A STORE_ACC that asks for one of
 them, or for ReLU, scale or bias in raw mode, faults with ``ERR_FEATURE``
@@ -1058,10 +1076,12 @@ the tile as one FP32 word after the tile. The word goes to the element at
 ``amax_start`` of store table entry ``amax_tensor``, which must have element
 size 4. It is a one-element box and is written only if that element is in
 bounds. Only values of the region whose output element is inside the store
-tensor's bounds enter the maximum. The result is NaN if any such value is
-NaN and +0 if no element is in bounds. Numerics gives the value that enters
-the maximum in each mode. The absolute maximum is not built yet, and a
-STORE_ACC with ``amax_en`` set faults with ``ERR_FEATURE``.
+tensor's bounds enter the maximum, so rows and columns of the region past
+the tensor's edge do not count. The result is NaN (0x7FC00000) if any such
+value is NaN and +0 if no element is in bounds. Numerics gives the value
+that enters the maximum in each mode, raw mode included. The absolute
+maximum is not built yet, and a STORE_ACC with ``amax_en`` set faults with
+``ERR_FEATURE``.
 
 
 Barriers

@@ -250,19 +250,25 @@ Truncation of a negative term
 Epilogue arithmetic
 -------------------
 
-The epilogue takes each in-bounds accumulator word through the steps below. In raw mode the
-word is passed unchanged and none of them apply.
+The epilogue takes each accumulator word of a STORE_ACC region through the steps below. In
+raw mode the word is written unchanged, and the ReLU, scale and bias settings have no effect.
 
-1. An INT32 word is converted to FP32 with round to nearest even.
+1. An INT32 word is converted to FP32 with round to nearest even. An FP32 word is used as it is.
 2. The value becomes fma(acc, scale, bias) with one rounding to FP32 (nearest even). A disabled
    scale is 1.0 and a disabled bias is -0.0, so with both disabled every value passes unchanged,
-   -0 included.
+   -0 included, except that a NaN becomes 0x7FC00000.
 3. With ReLU, a value whose sign bit is set becomes +0 (this includes -0 and -infinity). A NaN
    stays NaN.
 4. The value is converted to the output format with round to nearest even.
 
 The fma follows IEEE 754 for zero signs, infinities and invalid operations, and every NaN it
-returns is 0x7FC00000.
+returns is 0x7FC00000. The product is exact and is rounded only together with the bias, and
+subnormal operands and results are kept. A sum of non-zero terms that cancels exactly is +0. When
+the product and the bias are both zero, the result is -0 only if both are -0. A non-zero result
+that rounds to zero keeps its sign.
+
+Step 1 rounds before step 2, so an INT32 word can be rounded twice. For example 16,777,217
+(2^24 + 1) is a tie and becomes 16,777,216 before it is scaled.
 
 .. list-table::
    :header-rows: 1
@@ -286,13 +292,18 @@ returns is 0x7FC00000.
      - saturates to 0x7B or 0xFB (57344)
      - 0x7E
 
-An FP8 conversion saturates every value whose rounded magnitude would exceed the largest finite
-value, and also an infinity. For example 464 is a tie between 448 and 480 and becomes 448 in
-E4M3. Results below the smallest subnormal of the output round to a zero of the value's sign.
+Overflow is decided after rounding. An FP16 value of 65,520 or more in magnitude, which rounds
+past 65,504, becomes infinity, and BF16 behaves the same way at its own largest value. An FP8
+conversion saturates every value whose rounded magnitude would exceed the largest finite value,
+and also an infinity. For example 464 is a tie between 448 and 480 and becomes 448 in E4M3.
+Subnormal results are kept in every output format. A value that rounds to zero in the output
+format becomes a zero of its own sign, so -2^-26 gives 0x8000 in FP16.
 
 The absolute maximum of a tile is taken over the in-bounds values after ReLU and before the
 conversion. It is the largest magnitude as FP32 with the sign cleared, +0 when no value is in
-bounds, and 0x7FC00000 if any in-bounds value is a NaN.
+bounds, and 0x7FC00000 if any in-bounds value is a NaN. In raw mode it is taken over the values
+of steps 1 and 2 with scale and bias disabled, that is the FP32 word as it is, or the INT32 word
+converted to FP32.
 
 Verification
 ------------
@@ -337,3 +348,9 @@ words, and each unit draws its C from its own exponent range, so 1,563 array ste
 fused steps per format from 12,504 A rows, 12,504 B rows and 100,032 C words. The tests of
 TF32, FP8, INT8 and FP4 are run but are listed as known issues until those products are in the
 dot unit.
+
+The epilogue unit testbench (``dv/unit/epi``) drives the epilogue alone with an accumulator and
+a tile memory model. It compares every output byte and every absolute maximum with ``epilogue``
+and ``abs_max`` of the model, for every output format with and without ReLU, scale and bias, for
+FP32 and INT32 words, for N from 8 to 256 at every column offset within a 32-word segment, and
+for the special values, ties and saturation cases above.

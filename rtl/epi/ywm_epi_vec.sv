@@ -1,0 +1,179 @@
+// Scale and bias vector buffer, filled from tile memory before a tile is processed.
+module ywm_epi_vec
+  import ywm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                      start_i,
+    input  logic                      scale_en_i,
+    input  logic                      bias_en_i,
+    input  logic [ChunkAddrWidth-1:0] scale_base_i,
+    input  logic [ChunkAddrWidth-1:0] bias_base_i,
+    input  logic [ ColBlockWidth-1:0] n_blocks_m1_i,
+    output logic                      ready_o,
+
+    // TILE MEMORY READ PORT
+    output tmem_rd_req_t                tmem_rd_req_o,
+    input  logic         [DmaLanes-1:0] tmem_rd_gnt_i,
+    input  tmem_rd_rsp_t                tmem_rd_rsp_i,
+
+    // GROUP READ
+    input  logic [            2:0]       group_i,
+    output logic [AccSegWords-1:0][31:0] scale_o,
+    output logic [AccSegWords-1:0][31:0] bias_o
+);
+
+  `include "ywm_assert.svh"
+
+  localparam int unsigned WordsPerChunk = ChunkBytes / 4;
+  localparam int unsigned VecChunks = AccCols / WordsPerChunk;  // 64
+  localparam int unsigned LaneSlots = VecChunks / DmaLanes;  // chunks per lane and vector
+  localparam int unsigned SlotIdxWidth = $clog2(LaneSlots);
+  localparam int unsigned GroupChunks = AccSegWords / WordsPerChunk;  // 8
+  localparam int unsigned NumGroups = VecChunks / GroupChunks;
+
+  // Lane l always fetches chunks 4m + l, so it writes only its own quarter of the buffer and
+  // one request never names two chunks in the same bank.
+  typedef struct packed {
+    logic bias;
+    logic [SlotIdxWidth-1:0] slot;  // m
+  } tag_t;
+
+  // ISSUE
+  logic issuing_q, bias_pass_q, bias_next_q;
+  logic [SlotIdxWidth-1:0] slot_q, last_slot_q;
+  logic [1:0] last_lanes_q;  // lanes used by the last slot, minus one
+  logic [DmaLanes-1:0] en_q, pending, lanes_next;
+  logic [ChunkAddrWidth-1:0] base_q, bias_base_q;
+  logic group_done, vector_done;
+  logic [3:0] outstanding_q;  // granted chunks not yet returned
+
+  assign pending = en_q & ~tmem_rd_gnt_i;
+  assign group_done = issuing_q && (pending == '0);
+  assign vector_done = group_done && (slot_q == last_slot_q);
+
+  // A vector holds N/4 chunks, so every slot but the last uses all four lanes.
+  function automatic logic [DmaLanes-1:0] lanes_of(input logic last, input logic [1:0] used_m1);
+    logic [DmaLanes-1:0] lanes;
+    for (int l = 0; l < DmaLanes; l++) lanes[l] = !last || (l <= int'(used_m1));
+    return lanes;
+  endfunction
+
+  assign lanes_next = lanes_of((slot_q + 1'b1) == last_slot_q, last_lanes_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issuing_q <= 1'b0;
+      bias_pass_q <= 1'b0;
+      bias_next_q <= 1'b0;
+      slot_q <= '0;
+      last_slot_q <= '0;
+      last_lanes_q <= '0;
+      en_q <= '0;
+      base_q <= '0;
+      bias_base_q <= '0;
+    end else if (start_i) begin
+      logic [5:0] chunks_m1;
+      logic [SlotIdxWidth-1:0] last_slot;
+      chunks_m1 = {n_blocks_m1_i, 1'b1};
+      last_slot = SlotIdxWidth'(chunks_m1 >> 2);
+      issuing_q <= scale_en_i || bias_en_i;
+      bias_pass_q <= !scale_en_i;
+      bias_next_q <= scale_en_i && bias_en_i;
+      slot_q <= '0;
+      last_slot_q <= last_slot;
+      last_lanes_q <= chunks_m1[1:0];
+      en_q <= (scale_en_i || bias_en_i) ? lanes_of(last_slot == '0, chunks_m1[1:0]) : '0;
+      base_q <= scale_en_i ? scale_base_i : bias_base_i;
+      bias_base_q <= bias_base_i;
+    end else if (vector_done && bias_next_q) begin
+      bias_pass_q <= 1'b1;
+      bias_next_q <= 1'b0;
+      slot_q <= '0;
+      en_q <= lanes_of(last_slot_q == '0, last_lanes_q);
+      base_q <= bias_base_q;
+    end else if (vector_done) begin
+      issuing_q <= 1'b0;
+      en_q <= '0;
+    end else if (group_done) begin
+      slot_q <= slot_q + 1'b1;
+      en_q   <= lanes_next;
+    end else begin
+      en_q <= pending;
+    end
+  end
+
+  always_comb begin
+    tmem_rd_req_o.en = en_q;
+    for (int l = 0; l < DmaLanes; l++) begin
+      logic [ChunkAddrWidth-1:0] chunk;
+      chunk = base_q + ChunkAddrWidth'({slot_q, 2'(l)});
+      tmem_rd_req_o.bank[l] = chunk[BankWidth-1:0];
+      tmem_rd_req_o.row[l] = chunk[ChunkAddrWidth-1:BankWidth];
+    end
+  end
+
+  // RESPONSES
+  // Responses return TmemReadLatency cycles after their grant on the same lane.
+  tag_t [TmemReadLatency-1:0][DmaLanes-1:0] tag_q;
+  logic [3:0] granted, returned;
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < DmaLanes; l++) begin
+      tag_q[0][l] <= '{bias: bias_pass_q, slot: slot_q};
+    end
+    for (int d = 1; d < TmemReadLatency; d++) tag_q[d] <= tag_q[d-1];
+  end
+
+  always_comb begin
+    granted  = '0;
+    returned = '0;
+    for (int l = 0; l < DmaLanes; l++) begin
+      granted  = granted + 4'(tmem_rd_gnt_i[l]);
+      returned = returned + 4'(tmem_rd_rsp_i.valid[l]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) outstanding_q <= '0;
+    else outstanding_q <= outstanding_q + granted - returned;
+  end
+
+  assign ready_o = !issuing_q && (outstanding_q == '0);
+
+  // BUFFER
+  // Kept in flops rather than a RAM because every cycle reads a whole group of 32 words.
+  logic [1:0][DmaLanes-1:0][LaneSlots-1:0][ChunkWidth-1:0] chunk_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < DmaLanes; l++) begin
+      tag_t tag;
+      tag = tag_q[TmemReadLatency-1][l];
+      if (tmem_rd_rsp_i.valid[l]) chunk_q[tag.bias][l][tag.slot] <= tmem_rd_rsp_i.data[l];
+    end
+  end
+
+  // Group g is chunks 8g to 8g + 7, which are slots 2g and 2g + 1 of every lane.
+  always_comb begin
+    for (int c = 0; c < GroupChunks; c++) begin
+      logic [SlotIdxWidth-1:0] slot;
+      slot = SlotIdxWidth'({group_i, 1'b0}) + SlotIdxWidth'(c / DmaLanes);
+      for (int w = 0; w < WordsPerChunk; w++) begin
+        scale_o[c*WordsPerChunk+w] = chunk_q[0][c%DmaLanes][slot][32*w+:32];
+        bias_o[c*WordsPerChunk+w]  = chunk_q[1][c%DmaLanes][slot][32*w+:32];
+      end
+    end
+  end
+
+  // CHECKS
+  `YWM_STATIC_ASSERT(vec_groups_fit, NumGroups == 8)
+  `YWM_ASSERT(vec_gnt_needs_en, (tmem_rd_gnt_i & ~en_q) == '0)
+  `YWM_ASSERT(vec_rsp_expected, (tmem_rd_rsp_i.valid != '0) |-> (outstanding_q != '0))
+  `YWM_ASSERT(vec_start_when_idle, start_i |-> ready_o)
+  for (genvar l = 0; l < DmaLanes; l++) begin : g_lane_checks
+    `YWM_ASSERT_HANDSHAKE(vec_lane, en_q[l], tmem_rd_gnt_i[l], {
+                          tmem_rd_req_o.bank[l], tmem_rd_req_o.row[l]})
+  end
+
+endmodule
