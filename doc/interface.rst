@@ -963,15 +963,33 @@ B (0 to N − 1) starts at chunk b.base + j·b.stride and holds the K elements
 of output column *j*. Elements are contiguous from element 0, little
 endian, with TF32 held as FP32 words and two FP4 elements per byte (the
 even element in bits 3:0). A row holds row_chunks = K·w/128 chunks for
-element width *w* bits, half that for a sparse A. Each descriptor must
-satisfy
+element width *w* bits (32 for TF32), half that for a sparse A. Each
+descriptor must satisfy
 
     base + (rows − 1)·stride + row_chunks ≤ 16384
 
-with 64 rows for A and N rows for B.
+with 64 rows for A and N rows for B. A dense step takes 32 bytes of each
+row, so the step covering elements *s*·K-slice to (*s* + 1)·K-slice − 1
+reads bytes 32\ *s* to 32\ *s* + 31 of it.
 
-The sparsity metadata and block-scale descriptors are defined when
-sparsity and FP4 are built.
+An FP4 MMA takes the E8M0 block scales of its operands from the
+``scale_a`` and ``scale_b`` descriptors.
+
+* Row *r* of the A scales (0 to 63) starts at chunk
+  scale_a.base + r·scale_a.stride, and row *j* of the B scales (0 to N − 1)
+  at scale_b.base + j·scale_b.stride.
+* A scale row holds K/32 bytes, contiguous from byte 0 of its first chunk.
+  Byte *i* scales elements 32\ *i* to 32\ *i* + 31 of the A or B row with
+  the same index. The remaining bytes of its last chunk are ignored.
+* A scale row occupies row_chunks = ⌈K/512⌉ chunks, and each scale
+  descriptor must satisfy the range rule above with 64 rows for A and N rows
+  for B (``ERR_TMEM_RANGE``).
+* An FP4 MMA whose scale_a.stride or scale_b.stride is 0 has no scales and
+  faults with ``ERR_FORMAT``.
+
+The value of a scale byte and the NaN code 0xFF are given in Numerics.
+Other formats ignore the scale descriptors. The sparsity metadata
+descriptor is defined when sparsity is built.
 
 Conflict-free operand reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -990,6 +1008,11 @@ Every other descriptor is rejected with
 SWZ_16, for example). Rows are always a multiple of 32 bytes, so S = 1
 never holds a row.
 
+A scale descriptor is accepted under the same rule with the row_chunks of a
+scale row. When row_chunks = 1 it is also accepted with S = 1 and mode
+none, because 64 consecutive chunks sit in 64 different banks. Other scale
+descriptors are rejected with ``ERR_ALIGN``.
+
 As an example, take an FP16 A with K = 64. Each row is 128 bytes, which is
 8 chunks, so the stride is 8 chunks and the mode SWZ_8. The LOAD that
 writes A uses the same tmem descriptor (base 0, stride 8, mode SWZ_8)
@@ -1004,8 +1027,13 @@ Accumulator
 ~~~~~~~~~~~
 
 acc holds two tiles of 64 × 256 32-bit words. MMAs write FP32 words, or
-INT32 words for INT8. Accumulator memory is not cleared by reset, so the
-first MMA into a region normally sets ``c_zero``.
+INT32 words for INT8, with INT32 wrapping. Accumulator memory is not cleared
+by reset, so the first MMA into a region normally sets ``c_zero``.
+
+acc does not record which kind of word a cell holds. A C read returns the
+stored 32 bits, which an INT8 MMA takes as INT32 and every other format as
+FP32, so a region switched between INT8 and the float formats should be
+started with ``c_zero``.
 
 MMA issue
 ~~~~~~~~~
@@ -1014,11 +1042,35 @@ The MMA engine fetches an MMA's operands only after the MMA has been handed
 to it, so never before the MMA's wait is met. It holds up to three MMAs
 that are not fully issued (see Timing) and fetches the next MMA's first
 operands while the current one issues. With ``c_zero`` set, the C term of
-the first step is +0 whatever the region holds.
+the first step is +0 whatever the region holds. For INT8 this is integer 0,
+which is the same word.
 
-Chained MMAs with K = 16 and N = 8 on one tile issue at 8 cycles per MMA,
-with no idle array cycle between them. This was measured by the sequencer
-unit test (``chained_k16_n8`` in ``dv/unit/seq``, run by ``make test``).
+An MMA issues N·K/K-slice steps. While every operand read is granted at
+once and no C read waits for the epilogue, the steps of an MMA issue in
+consecutive cycles in every format and at every N, FP4 with its scales
+included, and an MMA handed over in time starts in the cycle after the
+last step of the one before. Chained MMAs with K = 16 and N = 8 on one tile
+thus issue at 8 cycles per MMA, with no idle array cycle between them, and
+so do chained FP4 MMAs with K = 64 and N = 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case (sequencer unit test, ``dv/unit/seq``)
+     - Idle array cycles measured by ``make test``
+   * - ``full_rate_formats``: every format and E4M3 with E5M2, N = 8 with
+       12 passes, N = 24 with 4, N = 256 with 2, and 8 one-pass MMAs at
+       N = 8
+     - 0 in every case
+   * - ``fp4_scale_descriptors``: FP4 at N = 8 and 256, scales with S = 1
+       and by the rule of A and B
+     - 0 in every case
+   * - ``chained_k16_n8``: 24 FP16 and BF16 MMAs, K = 16, N = 8, one block
+       column
+     - 0, 8 cycles per MMA
+   * - ``chained_fp4_k64_n8``: 16 FP4 MMAs, K = 64, N = 8, one block column
+     - 0, 8 cycles per MMA
 
 
 Store from the accumulator
@@ -1133,10 +1185,8 @@ still expected cannot complete, and the next arrival on it fails with
 ``ERR_BAR_COUNT``.
 
 Byte counts are 32 bits wide, in the completion of a LOAD as well as in the
-barrier. A LOAD's box bytes are counted modulo 2\ :sup:`32`, so a box of
-4 GiB or more brings a wrong byte count to its barrier. This is a known
-limit, and software must keep the box of a LOAD that arrives on a barrier
-below 4 GiB (at most 2\ :sup:`32` − 1 bytes).
+barrier. A box of 2\ :sup:`32` bytes or more is rejected at validation with
+``ERR_BOX``, so the count that a LOAD brings is always exact.
 
 Arrivals from the three queues can land in one cycle. They are applied in
 the order load, MMA, store, each against the state left by the one before,
@@ -1274,7 +1324,8 @@ commands, which of several broken rules is logged is free.
      - extent[0]·e, box_size[0]·e or box_start[0]·e not a multiple of 16
      - ``ERR_ALIGN``
    * - LOAD, STORE
-     - Any box_size is 0
+     - Any box_size is 0, or box_size[0]·box_size[1]·box_size[2]·box_size[3]·e
+       ≥ 2\ :sup:`32`
      - ``ERR_BOX``
    * - LOAD, STORE
      - Box rows reach past the end of tmem
@@ -1283,7 +1334,11 @@ commands, which of several broken rules is logged is free.
      - Reserved format, or formats that differ other than E4M3 with E5M2
      - ``ERR_FORMAT``
    * - MMA
-     - K = 0, or K not a multiple of the K-slice (doubled when sparse)
+     - FP4 with ``scale_a.stride`` or ``scale_b.stride`` = 0
+     - ``ERR_FORMAT``
+   * - MMA
+     - K = 0, or K not a multiple of the K-slice of the format (see Matrix
+       multiply), doubled when sparse
      - ``ERR_SHAPE``
    * - MMA
      - col_block·8 + N > 256
@@ -1295,10 +1350,11 @@ commands, which of several broken rules is logged is free.
      - ``sparse`` set, or a format other than FP16 and BF16 (not built yet)
      - ``ERR_FEATURE``
    * - MMA
-     - A or B rows reach past the end of tmem
+     - A or B rows, or with FP4 the scale rows, reach past the end of tmem
      - ``ERR_TMEM_RANGE``
    * - MMA
-     - A or B descriptor outside the conflict-free rule
+     - A or B descriptor, or with FP4 a scale descriptor, outside the
+       conflict-free rule
      - ``ERR_ALIGN``
    * - STORE_ACC
      - Reserved output format
@@ -1363,7 +1419,7 @@ Error codes
      - Feature left out of the build
    * - 8
      - ``ERR_BOX``
-     - Zero box size
+     - Zero box size, or a box of 4 GiB or more
    * - 9
      - ``ERR_BAR_INIT``
      - BARRIER_INIT with zero arrivals
@@ -1577,6 +1633,14 @@ What stands after a fault
        younger commands' boxes.
      - Boxes of the faulting command and of younger started ones. Each byte
        holds its old value or the stored one.
+
+Tensor table entries follow the same rule. A TENSOR younger than the
+faulting command writes its entry when it is dispatched, and it may have
+been dispatched before the fault was found (an AXI error arrives long after
+the faulting command started). Such an entry holds either its old or its new
+value, and which one is free. A younger LOAD or STORE that had started may
+therefore have issued bursts within the box of either entry. Software
+rewrites the table entries it needs after HALT_CLEAR.
 
 A decode error or watchdog fault writes nothing, because the command never
 started. A barrier error is found at retirement, after all the command's
@@ -1914,42 +1978,50 @@ request until it is granted. Arbitration changes timing only, never data.
 
 Each bank grants in this order of priority:
 
+#. The operand port, if its request was denied in the cycle before.
 #. DMA and epilogue lanes that have waited 4 cycles or more (aged lanes).
 #. The operand port.
 #. The other DMA and epilogue lanes.
 
-Within each group of lanes the order is DMA write lanes 0 to 3, then DMA
-read lanes 0 to 3, then epilogue read lanes 0 to 3. An aged lane on any
+Lanes are ordered by how long their request has waited, the longest first.
+Lanes that have waited equally long go in the fixed order DMA write lanes 0
+to 3, DMA read lanes 0 to 3, epilogue read lanes 0 to 3. A lane that
+arrives later therefore never overtakes a waiting one. An aged lane on any
 bank of an operand request denies the whole operand request in that cycle,
-and the other banks of the request are then free for lanes.
+and the other banks of the request are then free for lanes. The operand
+port is thus denied at most one cycle in a row, and an MMA whose operand
+banks meet no lane issues one step per cycle.
 
 The stall bounds below count from the first cycle a request is presented
-to the cycle it is granted, both included. They hold only under the stated
-condition on the requests of each cycle. They were measured by the tile
-memory unit test (``dv/unit/tmem``, run by ``make test``).
+to the cycle it is granted, both included. The operand bound and the
+general lane bound hold for any traffic. The tighter lane bounds hold while
+the stated condition is met in every cycle of the wait. Each bound is
+checked by a concurrent assertion of ``ywm_tmem`` in every test. The tile
+memory unit test (``dv/unit/tmem``, run by ``make test``) reaches the DMA
+write and epilogue read bounds exactly.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 60
+   :widths: 22 12 66
 
    * - Requester
      - Bound (cycles)
      - Condition
-   * - DMA write lane
-     - 5
-     - In every cycle, the DMA write lanes name distinct banks
-   * - DMA read lane
-     - 6
-     - In every cycle, the lanes of each 4-lane port name distinct banks
-   * - Epilogue read lane
-     - 7
-     - In every cycle, the lanes of each 4-lane port name distinct banks
    * - Operand request
-     - 2, and denied at most once in any 5 cycles
-     - In no cycle do two lanes, of one port or of different ports, name
-       one bank
+     - 2
+     - None
+   * - Any lane
+     - 27
+     - None
+   * - DMA write lane
+     - 8
+     - The lanes of each 4-lane port name distinct banks
+   * - DMA read lane
+     - 8
+     - The lanes of each 4-lane port name distinct banks
+   * - Epilogue read lane
+     - 9
+     - The lanes of each 4-lane port name distinct banks
 
-Outside these conditions there is no bound. Lanes of different ports that
-keep meeting on one bank can deny the operand port indefinitely. This is a
-known issue. Its directed case is in the tile memory unit test and is
-marked there as an expected failure.
+While no two lanes, of one port or of different ports, name one bank, the
+operand port is also denied at most once in any 5 consecutive cycles.
