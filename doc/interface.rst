@@ -1104,8 +1104,8 @@ word *j* is in chunk ``scale_base`` + *j*/4 at byte offset 4·(*j* mod 4).
 The bias vector is laid out the same way from ``bias_base``. A vector is read
 only when its enable bit is set in an arithmetic mode. Its N/4 chunks are
 read once, after the STORE_ACC has started, so a LOAD that writes them must
-be ordered before the STORE_ACC through a barrier. A vector that runs past
-the last chunk of tmem continues at chunk 0. The two vectors may overlap.
+be ordered before the STORE_ACC through a barrier. An enabled vector must
+end inside tmem (see Validation), and the two vectors may overlap.
 
 The epilogue produces 32 output values per cycle, so a 16-bit output fills
 one 64-byte beat per cycle. FP32 and raw output are limited to one beat of

@@ -167,10 +167,19 @@ module ywm_epi_vec
   end
 
   // CHECKS
+  localparam logic [ChunkAddrWidth:0] TmemChunks = (ChunkAddrWidth + 1)'(TmemBytes / ChunkBytes);
+  logic [ChunkAddrWidth:0] vec_chunks, scale_end, bias_end;
+
+  assign vec_chunks = (ChunkAddrWidth + 1)'({n_blocks_m1_i, 1'b1}) + 1'b1;
+  assign scale_end  = {1'b0, scale_base_i} + vec_chunks;
+  assign bias_end   = {1'b0, bias_base_i} + vec_chunks;
+
   `YWM_STATIC_ASSERT(vec_groups_fit, NumGroups == 8)
   `YWM_ASSERT(vec_gnt_needs_en, (tmem_rd_gnt_i & ~en_q) == '0)
   `YWM_ASSERT(vec_rsp_expected, (tmem_rd_rsp_i.valid != '0) |-> (outstanding_q != '0))
   `YWM_ASSERT(vec_start_when_idle, start_i |-> ready_o)
+  `YWM_ASSERT(vec_scale_inside_tmem, (start_i && scale_en_i) |-> (scale_end <= TmemChunks))
+  `YWM_ASSERT(vec_bias_inside_tmem, (start_i && bias_en_i) |-> (bias_end <= TmemChunks))
   for (genvar l = 0; l < DmaLanes; l++) begin : g_lane_checks
     `YWM_ASSERT_HANDSHAKE(vec_lane, en_q[l], tmem_rd_gnt_i[l], {
                           tmem_rd_req_o.bank[l], tmem_rd_req_o.row[l]})

@@ -309,36 +309,50 @@ class EpiBench:
                 beat = int(dut.beat_o.value)
                 self.beats.append((beat >> 9, beat >> 2 & 0x7F, beat >> 1 & 1, beat & 1))
 
-    async def run_tile(self, tile, timeout=None):
-        """Send one request and check every beat it returns against the model."""
+    async def send(self, tile, now=False):
+        """Present one request until it is accepted; now drives it in the current cycle."""
         dut = self.dut
-        expected = expected_beats(tile, self.acc)
-        first = len(self.beats)
-        await FallingEdge(dut.clk_i)
+        if not now:
+            await FallingEdge(dut.clk_i)
         dut.req_i.value = tile.packed()
         dut.req_valid_i.value = 1
-        while True:
-            await RisingEdge(dut.clk_i)
-            if dut.req_ready_o.value:
-                break
+        # sampled mid-cycle, so this is the ready of the cycle the request is presented in
+        while not dut.req_ready_o.value:
+            await FallingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
         dut.req_valid_i.value = 0
-        limit = timeout or 4000 + 40 * len(expected)
+
+    async def expect(self, tiles, expected, first, timeout=None):
+        """Wait for the beats of tiles and compare them with the expected lists."""
+        dut = self.dut
+        total = sum(len(beats) for beats in expected)
+        limit = timeout or 4000 + 40 * total
         waited = 0
-        while len(self.beats) - first < len(expected):
+        while len(self.beats) - first < total:
             await RisingEdge(dut.clk_i)
             waited += 1
-            assert waited < limit, f"watchdog: {len(self.beats) - first} of {len(expected)} beats ({tile.describe()})"
-        got = self.beats[first:first + len(expected)]
-        for index, (want, have) in enumerate(zip(expected, got)):
-            data, nbytes, row_last, amax = want
-            mask = (1 << (8 * nbytes)) - 1
-            ok = (have[1] == nbytes and have[2] == row_last and have[3] == amax
-                  and (have[0] & mask) == data)
-            assert ok, (f"beat {index} of {tile.describe()}: expected bytes={nbytes} "
-                        f"row_last={int(row_last)} amax={int(amax)} data={data:#x}, got "
-                        f"bytes={have[1]} row_last={have[2]} amax={have[3]} data={have[0] & mask:#x}")
-        return len(expected)
+            assert waited < limit, (f"watchdog: {len(self.beats) - first} of {total} beats "
+                                    f"({tiles[0].describe()})")
+        got = iter(self.beats[first:first + total])
+        for tile, beats in zip(tiles, expected):
+            for index, want in enumerate(beats):
+                have = next(got)
+                data, nbytes, row_last, amax = want
+                mask = (1 << (8 * nbytes)) - 1
+                ok = (have[1] == nbytes and have[2] == row_last and have[3] == amax
+                      and (have[0] & mask) == data)
+                assert ok, (f"beat {index} of {tile.describe()}: expected bytes={nbytes} "
+                            f"row_last={int(row_last)} amax={int(amax)} data={data:#x}, got "
+                            f"bytes={have[1]} row_last={have[2]} amax={have[3]} "
+                            f"data={have[0] & mask:#x}")
+        return total
+
+    async def run_tile(self, tile, now=False, timeout=None):
+        """Send one request and check every beat it returns against the model."""
+        expected = expected_beats(tile, self.acc)
+        first = len(self.beats)
+        await self.send(tile, now)
+        return await self.expect([tile], [expected], first, timeout)
 
     # STIMULUS
 
@@ -576,24 +590,60 @@ async def beat_rate(dut):
 
 @cocotb.test()
 async def reset_mid_tile(dut):
-    """A reset in the middle of a tile leaves no stale beat, and the next tile is exact."""
+    """A reset in the middle of a tile leaves no stale beat, and a request in the first cycle
+    after the reset is served exactly."""
     bench = EpiBench(dut, seed=19, stall=0.2)
     await bench.start()
-    tile = bench.random_tile(n=128, out_fmt="fp16")
-    await FallingEdge(dut.clk_i)
-    dut.req_i.value = tile.packed()
-    dut.req_valid_i.value = 1
-    await RisingEdge(dut.clk_i)
-    await FallingEdge(dut.clk_i)
-    dut.req_valid_i.value = 0
-    for _ in range(150):
-        await RisingEdge(dut.clk_i)
-    assert bench.beats, "no beat before the reset"
+    for fmt in ("fp16", "raw"):
+        tile = bench.random_tile(n=128, out_fmt=fmt)
+        await bench.send(tile)
+        for _ in range(150):
+            await RisingEdge(dut.clk_i)
+        assert bench.beats, "no beat before the reset"
+        await bench.reset(cycles=2)
+        before = len(bench.beats)
+        await bench.run_tile(bench.random_tile(n=64, out_fmt="bf16"), now=True)
+        assert len(bench.beats) > before
     await bench.reset(cycles=2)
-    before = len(bench.beats)
     for _ in range(20):
         await RisingEdge(dut.clk_i)
         assert not dut.beat_valid_o.value, "beat after reset"
-    assert len(bench.beats) == before
-    for _ in range(3):
-        await bench.run_tile(bench.random_tile())
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """Requests held valid while the previous tile drains run in order without a gap."""
+    bench = EpiBench(dut, seed=20, stall=0.25)
+    await bench.start()
+    rng = bench.rng
+    for bank in range(2):
+        for r in range(ROWS):
+            for c in range(COLS):
+                bench.acc[bank][r][c] = (bench.values.int32() if r % 2
+                                         else bench.values.fp32(rng.choice(ARITH_FORMATS)))
+    tiles, expected = [], []
+    for index in range(10):
+        n = 8 * rng.randint(1, 32)
+        tile = Tile(n, rng.randint(0, 32 - n // 8), rng.choice(["raw"] + ARITH_FORMATS),
+                    relu=rng.random() < 0.5, scale_en=rng.random() < 0.7,
+                    bias_en=rng.random() < 0.7, amax_en=rng.random() < 0.7,
+                    acc_int=rng.random() < 0.3, tile=rng.getrandbits(1))
+        bench.random_bounds(tile)
+        fmt = "fp32" if tile.out_fmt == "raw" else tile.out_fmt
+        tile.scale = [bench.values.scale(fmt) for _ in range(n)]
+        tile.bias = [bench.values.bias(fmt) for _ in range(n)]
+        tile.scale_base = 128 * index
+        tile.bias_base = 4096 + 128 * index
+        bench.place(tile.scale_base, tile.scale)
+        bench.place(tile.bias_base, tile.bias)
+        tiles.append(tile)
+        expected.append(expected_beats(tile, bench.acc))
+    first = len(bench.beats)
+
+    async def sender():
+        await bench.send(tiles[0])
+        for tile in tiles[1:]:
+            await bench.send(tile, now=True)
+
+    cocotb.start_soon(sender())
+    await bench.expect(tiles, expected, first)

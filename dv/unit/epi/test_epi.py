@@ -19,6 +19,7 @@ TESTS = [
     "random_tiles",
     "beat_rate",
     "reset_mid_tile",
+    "back_to_back",
 ]
 # The build without FP8 output repeats the tests that do not depend on the format list.
 NO_FP8_TESTS = ["formats_and_options", "random_tiles"]
