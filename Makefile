@@ -16,7 +16,7 @@ PARAMS_no_sparse := -GEnSparse=0
 PARAMS_no_fp4 := -GEnFp4=0
 PARAMS_no_fp8_out := -GEnFp8Out=0
 
-.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm formal elab synth mutants model clean
+.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm formal elab synth mutants clean
 
 all: lint test elab
 
@@ -30,12 +30,15 @@ lint-%:
 	@echo "lint: $* (slang)"
 	@slang -q -f $(TOP_F) --top ywm_top $(subst -G,-G ,$(PARAMS_$*))
 
-# Test files run side by side, each file in one worker, so a simulator
-# build is never shared between workers.
-TEST_JOBS ?= 4
+# Test cases are spread over the workers one by one. Workers that need one
+# simulator build share it, and the top-level build starts at once in the
+# background while the unit tests run.
+TEST_JOBS ?= $(shell nproc)
+PYTEST_SCHEDULE := -p common.ywm_schedule
 
 test:
-	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist loadfile dv
+	PYTHONPATH=dv $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist load $(PYTEST_SCHEDULE) --prebuild-top \
+	  --durations=15 dv
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
@@ -44,14 +47,14 @@ test-unit:
 	$(PYTHON) -m pytest -q dv/unit
 
 test-top:
-	$(PYTHON) -m pytest -q dv/top
+	$(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist load dv/top
 
-# Longer top-level runs and the FP16 GEMM utilization measurement.
+# every top-level test, with the long random streams
 test-top-long:
-	YWM_TOP_LONG=1 $(PYTHON) -m pytest -q dv/top
+	YWM_TOP_LONG=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist load dv/top
 
 test-gemm:
-	YWM_GEMM=1 $(PYTHON) -m pytest -q -s dv/top -k gemm
+	$(PYTHON) -m pytest -q -s dv/top -k gemm
 
 formal:
 	$(PYTHON) -m pytest -q dv/formal
@@ -68,9 +71,6 @@ MUTANT_UNITS ?= seq acc epi opc cmd
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS)
-
-model:
-	@echo "no protocol model is part of this block"
 
 clean:
 	rm -rf $(BUILD)

@@ -57,6 +57,15 @@ assertions on (``--assert``), random initial values (``--x-initial
 unique``) and a fixed seed. Every cocotb test has a cycle watchdog that
 fails it.
 
+A simulator build is named after its configuration (toplevel, sources,
+parameters and options), so every test file that asks for the same
+configuration uses one build. A file lock around the build lets pytest
+workers share it: the first one compiles and the others find it up to
+date. Each test module and case runs in a directory of its own under
+``run/`` in the build folder, so cases running side by side never write
+the same file. The top-level test files get the shipped builds from
+``ywm_build.top()`` or the ``top_runner`` fixture.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 66
@@ -127,11 +136,18 @@ on cocotbext-axi channel models. The memory adds random latency, random
 ready and valid gaps and out-of-order completion. Every test runs these
 checks:
 
-* an AXI checker on every AR, AW and W beat (burst type, size, length,
-  4 KiB crossing, ID reuse, payload held stable until ready, WLAST);
-* a box checker that fails any read outside an accepted LOAD box and any
-  write or strobe outside an accepted store box, and any write that meets
-  an earlier write still awaiting its B response;
+* an AXI checker on every AR, AW and W beat: burst type, size, length,
+  4 KiB crossing, the constant AxCACHE, AxPROT, AxLOCK and AxQOS values,
+  tag range and reuse, payload and W data held stable until ready, WLAST,
+  and no W beat presented before its AW has been accepted;
+* a box checker that matches every burst to one command, the oldest
+  accepted LOAD (for AR) or store (for AW) whose box holds the burst's
+  bytes and has not had them yet. A burst outside that box, a byte read
+  or written twice by one command, a strobe outside the command's bytes
+  and, for a command that completes, a strobe missing from them all fail.
+  Every completed command must have moved each in-bounds byte of its box.
+  A write that meets an earlier write still awaiting its B response fails
+  too;
 * no AXI valid, ``cmd_ready_o`` or ``pready_o`` high in reset or before the
   third edge after its release;
 * at the end of the stream, RETIRED, the error log, the halted bits,
@@ -182,9 +198,18 @@ checks:
      - Overshooting bytes and an extra arrival, each faulting once
    * - ``halt_clear_then_immediate_command``
      - A command sent right after HALT_CLEAR runs
+   * - ``chained_k16_idle_cycles``
+     - Two chains of dependent K = 16, N = 8 MMAs on one accumulator
+       region, timed from the NOP that opens each to the first AW of the
+       STORE_ACC behind it. The difference over the 32 extra MMAs gives the
+       array cycles per MMA, and the test fails above 9 (one idle cycle).
+   * - ``store_acc_contiguous_rows_merged``
+     - A 64 × 8 FP32 STORE_ACC whose rows are contiguous in memory is one
+       2 KiB run and must go out as two 16-beat bursts
    * - ``gemm_fp16_256`` (``dv/top/tb_gemm.py``)
      - 256 × 256 × 256 FP16 GEMM from plain row-major operands at 160
-       cycles of latency, store included, and its utilization
+       cycles of latency, store included. ``test_gemm_utilization``
+       fails below 85%.
 
 The requirements' corner cases map to these tests: tile edges with zero
 fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load
@@ -207,15 +232,19 @@ Targets
    * - GEMM utilization, FP16
      - ≥ 85%
      - 87.8%
-     - ``make test-gemm``
+     - ``make test`` (``gemm_fp16_256``)
    * - GEMM utilization, FP8
      - ≥ 80%
      - Not built
      -
-   * - Idle array cycles between chained K = 16 MMAs (N = 8)
+   * - Idle array cycles between chained K = 16 MMAs (N = 8), seq unit
      - ≤ 1
      - 0 (8 cycles per MMA)
      - ``make test`` (``chained_k16_n8``)
+   * - Idle array cycles between chained K = 16 MMAs (N = 8), top level
+     - ≤ 1
+     - 0 (8.00 cycles per MMA)
+     - ``make test`` (``chained_k16_idle_cycles``)
    * - Correctly rounded fused steps, FP16 and BF16
      - ≥ 99.9%, none beyond the bound
      - Passes
@@ -238,8 +267,11 @@ Make targets
        three reduced builds, every waiver with a written reason
    * - ``make test``
      - Every pytest file under ``dv``: model, unit, top-level and formal
-       tests, with the targets above. Four long top-level tests are left
-       out (see ``make test-top-long``).
+       tests, with the targets above. The cases are spread one by one over
+       ``TEST_JOBS`` workers (all cores by default). The default top-level
+       build starts in the background at once, and the top-level cases,
+       longest first, follow the unit tests. The two long random streams
+       are left out (see ``make test-top-long``).
    * - ``make elab``
      - Yosys reads the whole design and finds no unintended latch,
        combinational loop, undriven or multiply driven net
@@ -252,11 +284,10 @@ Make targets
        to a copy of the tree and run against the test named in its row.
        The table records the result of each.
    * - ``make test-top-long``
-     - Every top-level test, including ``mma_jobs_directed``,
-       ``mma_full_size_and_exact`` and the two random streams, which take
-       over 100 s of simulation each
+     - Every top-level test, including ``random_stream_seed_11`` and
+       ``random_stream_seed_12``, which take over 100 s of simulation each
    * - ``make test-gemm``
-     - ``gemm_fp16_256`` and its utilization figure
+     - The GEMM utilization runs alone, with their figures printed
    * - ``make synth``
      - Synthesis and stage timing of the full 8 × 8 dot array on ASAP7
 
@@ -274,10 +305,10 @@ failure with its reason, so it does not fail CI.
 
    * - Test
      - Reason
-   * - ``halt_clear_then_immediate_command`` (top)
-     - An MMA accepted just after HALT_CLEAR leaves the accumulator
-       unwritten. It runs when software first polls QSTATUS until the
-       halted bit clears.
+   * - ``store_acc_contiguous_rows_merged`` (top)
+     - STORE_ACC writes one burst per box row (64 bursts of 32 bytes here)
+       instead of merging contiguous rows into runs of up to 2 KiB. Every
+       byte is still written once and inside the box.
    * - ``operand_starvation`` (tmem unit)
      - Lanes of different ports that keep meeting on one bank deny the
        operand port without bound
@@ -300,8 +331,15 @@ Not covered yet
   maximum are not built. Only raw STORE_ACC is tested against the RTL.
 * The tmem operand-port stall has no bound when lanes of different ports
   keep meeting on one bank (the known issue above).
-* The AXI checker does not check the constant AxCACHE, AxPROT, AxLOCK and
-  AxQOS values, nor that the first W beat of a burst follows its AW.
+* The port does not say which command a burst belongs to, so the box
+  checker gives it to the oldest command whose untouched bytes hold it.
+  Where the boxes of two commands in flight partly overlap and the younger
+  one's bursts come first, this can count a burst against the wrong
+  command and fail a legal stream. The load and store engines walk their
+  commands in queue order, which avoids the case.
+* The top-level chained-MMA figure is an average over 32 MMAs, because
+  the array is not visible at the ports. The seq unit test checks every
+  gap.
 * ``make synth`` of the full array has not been completed. One dot unit and
   a 2 × 2 array have been synthesized (see Design review, R8). No layout
   has been run and the synthesized netlist has not been simulated.

@@ -1,13 +1,21 @@
-"""Verilator builds for cocotb tests, driven by the RTL file lists."""
+"""Verilator builds for cocotb tests, shared by every test file and worker that asks for them."""
 
+import fcntl
+import hashlib
+import json
 import os
 import sys
+from contextlib import contextmanager
 from pathlib import Path
 
-from cocotb_tools.runner import Verilator, get_runner
+from cocotb_tools.runner import Verilator
 
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("YWM_BUILD", REPO / "build"))
+
+
+def build_jobs():
+    return os.environ.get("YWM_BUILD_JOBS", str(min(os.cpu_count() or 2, 4)))
 
 
 def read_filelist(flist):
@@ -30,81 +38,145 @@ def read_filelist(flist):
     return sources, incdirs
 
 
-class PortsOnlyVerilator(Verilator):
-    """Verilator runner that makes only the toplevel's own signals visible to cocotb.
+class ProjectVerilator(Verilator):
+    """Verilator runner whose C++ compile obeys YWM_BUILD_JOBS.
 
-    The stock runner marks every signal of the design public, which on the
-    full engine multiplies Verilator's memory and build time.
+    The job count stays off Verilator's own command line, which Verilator compares to
+    decide whether a build is up to date, so builders with different counts share it.
+
+    With ports_only, only the toplevel's own signals are visible to cocotb. The stock
+    runner marks every signal public, which on the full engine multiplies Verilator's
+    memory and build time.
     """
+
+    def __init__(self, ports_only=False):
+        super().__init__()
+        self.ports_only = ports_only
 
     def _build_command(self):
         commands = super()._build_command()
-        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        if self.ports_only:
+            commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        make = commands[1]
+        make[make.index("-j") + 1] = build_jobs()
         return commands
+
+
+@contextmanager
+def locked(path):
+    """Hold an exclusive lock on path for the duration of the block."""
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "a") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
 
 
 def build(name, toplevel, filelists, extra_sources=(), parameters=None,
           defines=None, extra_args=(), ports_only=False):
-    """Build toplevel with Verilator under build/<name> and return the runner.
+    """Build toplevel with Verilator and return the runner.
 
-    With ports_only, cocotb sees the toplevel's signals and nothing below it.
+    The build directory is named after the configuration (toplevel, sources, parameters
+    and options), not after name, so that every test file asking for the same
+    configuration shares one build. A file lock serializes builders: the first one
+    compiles and the others find the build up to date.
     """
     sources, incdirs = [], []
     for flist in filelists:
         file_sources, file_incdirs = read_filelist(flist)
         sources += [s for s in file_sources if s not in sources]
         incdirs += [i for i in file_incdirs if i not in incdirs]
-    sources += [Path(s) for s in extra_sources]
-    runner = get_runner("verilator")
-    if ports_only:
-        runner = PortsOnlyVerilator()
-        control = BUILD / name / "public_ports.vlt"
-        control.parent.mkdir(parents=True, exist_ok=True)
-        control.write_text(f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n')
-        sources.insert(0, control)
-    runner.build(
-        sources=sources,
-        includes=incdirs,
-        hdl_toplevel=toplevel,
-        build_dir=BUILD / name,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=[
-            "--assert",
-            "-Wno-fatal",
-            "-Wno-lint",
-            "-Wno-style",
-            "--x-assign", "unique",
-            "--x-initial", "unique",
-            "-CFLAGS", "-O1",
-            # Small generated functions keep each compiler run within a few GB.
-            "--output-split", "20000",
-            "--output-split-cfuncs", "2000",
-            "-j", os.environ.get("YWM_BUILD_JOBS", str(min(os.cpu_count() or 2, 4))),
-            *extra_args,
-        ],
-        always=False,
-        waves=False,
-    )
+    sources += [Path(s).resolve() for s in extra_sources]
+    parameters = dict(parameters or {})
+    defines = dict(defines or {})
+    build_args = [
+        "--assert",
+        "-Wno-fatal",
+        "-Wno-lint",
+        "-Wno-style",
+        "--x-assign", "unique",
+        "--x-initial", "unique",
+        "-CFLAGS", "-O1",
+        # Small generated functions keep each compiler run within a few GB.
+        "--output-split", "20000",
+        "--output-split-cfuncs", "2000",
+        *extra_args,
+    ]
+    config = json.dumps([toplevel, [str(s) for s in sources], [str(i) for i in incdirs],
+                         sorted(parameters.items()), sorted(defines.items()), build_args,
+                         ports_only], default=str)
+    directory = BUILD / "sim" / f"{toplevel}_{hashlib.sha1(config.encode()).hexdigest()[:10]}"
+
+    runner = ProjectVerilator(ports_only)
+    with locked(directory.with_suffix(".lock")):
+        directory.mkdir(parents=True, exist_ok=True)
+        (directory / "config.json").write_text(config + "\n")
+        if ports_only:
+            control = directory / "public_ports.vlt"
+            text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+            # rewriting an unchanged file would make Verilator regenerate the model
+            if not control.exists() or control.read_text() != text:
+                control.write_text(text)
+            sources.insert(0, control)
+        runner.build(
+            sources=sources,
+            includes=incdirs,
+            hdl_toplevel=toplevel,
+            build_dir=directory,
+            parameters=parameters,
+            defines=defines,
+            build_args=build_args,
+            always=False,
+            waves=False,
+        )
     return runner
+
+
+TOP_TOPLEVEL = "ywm_tb_top"
+TOP_BUILDS = {
+    "default": {},
+    "no_sparse": {"EnSparse": 0},
+    "no_fp4": {"EnFp4": 0},
+    "no_fp8_out": {"EnFp8Out": 0},
+}
+
+
+def top(configuration="default"):
+    """The top-level testbench in one of the shipped builds, shared by every top-level test."""
+    return build(f"top_{configuration}", TOP_TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
+                 extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"],
+                 parameters=TOP_BUILDS[configuration])
+
+
+def run_directory(name, test_module, testcase=None):
+    return BUILD / "run" / name / test_module / (testcase or "all")
 
 
 def run(runner, name, toplevel, test_module, test_dir, testcase=None, seed=1,
         extra_env=None, plusargs=()):
-    """Run cocotb tests of test_module (a module in test_dir) with a fixed seed."""
+    """Run cocotb tests of test_module (a module in test_dir) with a fixed seed.
+
+    Every test module and test case runs in a directory of its own under <build>/run/name,
+    so cases of one build running side by side never share an output file. Returns that
+    directory.
+    """
     # The runner hands its own sys.path to the simulator as PYTHONPATH.
     for path in (str(REPO / "dv"), str(Path(test_dir).resolve())):
         if path not in sys.path:
             sys.path.insert(0, path)
-    env = dict(extra_env or {})
+    directory = run_directory(name, test_module, testcase)
+    directory.mkdir(parents=True, exist_ok=True)
     runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
         testcase=testcase,
-        build_dir=BUILD / name,
-        test_dir=BUILD / name,
+        build_dir=runner.build_dir,
+        test_dir=directory,
         seed=seed,
-        extra_env=env,
+        extra_env=dict(extra_env or {}),
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
-        results_xml=str(BUILD / name / f"results_{test_module}_{testcase or 'all'}.xml"),
+        results_xml=str(directory / "results.xml"),
     )
+    return directory

@@ -1,4 +1,3 @@
-import bisect
 import itertools
 import logging
 import random
@@ -13,6 +12,7 @@ from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource, AxiRSo
                                         AxiWSink)
 
 import cover_points
+from axi_checker import AR_FIELDS, AW_FIELDS, AxiChecker, strobe_runs
 from model import commands as cm
 from model.engine import AxiFaults, Engine, GlobalMemory
 
@@ -261,210 +261,6 @@ class AxiMemory:
                     or not self.b.idle())
 
 
-def strobe_runs(strobe):
-    """(low, high) byte-lane runs of set strobe bits."""
-    runs = []
-    lane = 0
-    while strobe >> lane:
-        if (strobe >> lane) & 1:
-            start = lane
-            while (strobe >> lane) & 1:
-                lane += 1
-            runs.append((start, lane))
-        else:
-            lane += 1
-    return runs
-
-
-# AXI CHECKER
-class Footprints:
-    """In-bounds byte intervals of the accepted commands of one queue, read from the model."""
-
-    def __init__(self, env, queue, opcodes):
-        self.env = env
-        self.queue = queue
-        self.opcodes = opcodes
-        self.cache = {}
-
-    def _items(self):
-        model = self.env.model
-        if model is None:
-            return
-        for (queue, seq), intervals in model.footprints.items():
-            if queue != self.queue or seq >= self.env.accepted[queue]:
-                continue
-            if model.commands[(queue, seq)].opcode not in self.opcodes:
-                continue
-            key = (id(model), seq)
-            if key not in self.cache or self.cache[key][0] is not intervals:
-                self.cache[key] = (intervals, [low for low, _ in intervals],
-                                   [high for _, high in intervals])
-            yield seq, self.cache[key][1], self.cache[key][2]
-
-    def owner(self, low, high, widen=0):
-        """Sequence number of a command whose box holds [low, high), or None.
-
-        With widen, box intervals are rounded out to that many bytes (a write burst may
-        start below an element-aligned box with its strobes off).
-        """
-        for seq, lows, highs in self._items():
-            index = bisect.bisect_right(lows, low + (widen - 1 if widen else 0)) - 1
-            if index < 0:
-                continue
-            box_low, box_high = lows[index], highs[index]
-            if widen:
-                box_low &= ~(widen - 1)
-                box_high = (box_high + widen - 1) & ~(widen - 1)
-            if box_low <= low and high <= box_high:
-                return seq
-        return None
-
-    def contains_any(self, low, high):
-        for _, lows, highs in self._items():
-            index = bisect.bisect_right(lows, low) - 1
-            if index >= 0 and high <= highs[index]:
-                return True
-        return False
-
-    def contains(self, seq, low, high):
-        for item_seq, lows, highs in self._items():
-            if item_seq == seq:
-                index = bisect.bisect_right(lows, low) - 1
-                return index >= 0 and high <= highs[index]
-        return False
-
-
-class AxiChecker:
-    """Protocol and box checks on every AR, AW and W of the manager."""
-
-    def __init__(self, env):
-        self.env = env
-        self.reset_state()
-        self.ar_count = 0
-        self.aw_count = 0
-        self.max_reads = 0
-        self.max_writes = 0
-
-    def reset_state(self):
-        self.load_boxes = Footprints(self.env, cm.Q_LOAD, (cm.OP_LOAD,))
-        self.store_boxes = Footprints(self.env, cm.Q_STORE, (cm.OP_STORE, cm.OP_STORE_ACC))
-        self.reads_out = set()
-        self.writes_out = {}  # awid -> (low, high)
-        self.aw_order = []  # [awid, address, size, beats, owner seq, beats seen]
-        self.early_w = []
-
-    def burst_range(self, address, length, size):
-        step = 1 << size
-        return address, (address & ~(step - 1)) + (length + 1) * step
-
-    def _common(self, kind, ident, address, length, size, burst, limit_ids):
-        fail = self.env.fail
-        if burst != 1:
-            fail(f"{kind} burst type {burst} is not INCR")
-        if size not in (4, 6):
-            fail(f"{kind} size {size} is neither 16 nor 64 bytes")
-        if length > 15:
-            fail(f"{kind} of {length + 1} beats exceeds 16")
-        if address & 0xF and kind == "AR":
-            fail(f"{kind} address {address:#x} not on a 16-byte chunk")
-        low, high = self.burst_range(address, length, size)
-        if (low >> 12) != ((high - 1) >> 12):
-            fail(f"{kind} {address:#x} len {length} crosses a 4 KiB boundary")
-        if ident >= limit_ids:
-            fail(f"{kind} ID {ident} beyond {limit_ids} tags")
-        return low, high
-
-    def on_ar(self, ar):
-        ident, address = ar["arid"], ar["araddr"]
-        low, high = self._common("AR", ident, address, ar["arlen"], ar["arsize"],
-                                 ar["arburst"], 32)
-        self.ar_count += 1
-        cover_points.sample_read(ar["arsize"], ar["arlen"] + 1)
-        if ident in self.reads_out:
-            self.env.fail(f"ARID {ident} reused while its burst is outstanding")
-        self.reads_out.add(ident)
-        self.max_reads = max(self.max_reads, len(self.reads_out))
-        if self.load_boxes.owner(low, high) is None:
-            self.env.fail(f"AR {address:#x}..{high:#x} lies outside every accepted LOAD box")
-
-    def on_aw(self, aw):
-        ident, address = aw["awid"], aw["awaddr"]
-        length, size = aw["awlen"], aw["awsize"]
-        low, high = self._common("AW", ident, address, length, size, aw["awburst"], 16)
-        self.aw_count += 1
-        cover_points.sample_write(aw["awsize"], aw["awlen"] + 1)
-        if ident in self.writes_out:
-            self.env.fail(f"AWID {ident} reused while its burst is outstanding")
-        burst = WrittenBurst(ident, address, [])
-        burst.earlier = list(self.writes_out.values())
-        self.writes_out[ident] = burst
-        self.max_writes = max(self.max_writes, len(self.writes_out))
-        # a write burst may reach past an element-aligned box within its beats, with the
-        # strobes off there; its strobes are checked byte for byte
-        owner = self.store_boxes.owner(low, high, widen=BEAT_BYTES)
-        if owner is None:
-            self.env.fail(f"AW {address:#x}..{high:#x} lies outside every accepted store box")
-        self.aw_order.append([ident, address, size, length + 1, owner, 0, burst])
-        early, self.early_w = self.early_w, []
-        for strobe, last in early:
-            self.on_w(strobe, last)
-
-    def on_w(self, strobe, last):
-        if not self.aw_order:
-            self.early_w.append((strobe, last))
-            return
-        entry = self.aw_order[0]
-        ident, address, size, beats, owner, index, burst = entry
-        step = 1 << size
-        beat_address = address if index == 0 else (address & ~(step - 1)) + index * step
-        lane_low = beat_address & (BEAT_BYTES - 1)
-        lane_high = ((beat_address & ~(step - 1)) & (BEAT_BYTES - 1)) + step
-        for low, high in strobe_runs(strobe):
-            if low < lane_low or high > lane_high:
-                self.env.fail(f"WSTRB {strobe:#x} outside the lanes of beat {beat_address:#x}")
-            lane0 = beat_address & ~(BEAT_BYTES - 1)
-            burst.strobed.append((lane0 + low, lane0 + high))
-            if not self.store_boxes.contains_any(lane0 + low, lane0 + high):
-                self.env.fail(f"W bytes {lane0 + low:#x}..{lane0 + high:#x} outside every "
-                              f"accepted store box")
-        entry[5] += 1
-        if bool(last) != (entry[5] == beats):
-            self.env.fail(f"WLAST {last} on beat {entry[5]} of {beats} (AWID {ident})")
-        if entry[5] == beats:
-            self.aw_order.pop(0)
-            self._check_write_order(burst)
-
-    def _check_write_order(self, burst):
-        """Written bytes of a burst must not meet those of a burst whose B was still owed
-        when this one's AW was issued (the AW must wait for that B)."""
-        for earlier in burst.earlier:
-            for low, high in burst.strobed:
-                for other_low, other_high in earlier.strobed:
-                    if low < other_high and other_low < high:
-                        self.env.fail(f"AW {burst.address:#x} (ID {burst.ident}) writes "
-                                      f"{max(low, other_low):#x} while write ID "
-                                      f"{earlier.ident} to it awaited its B")
-                        return
-
-    def on_r_last(self, ident):
-        self.reads_out.discard(ident)
-
-    def on_b(self, ident):
-        self.writes_out.pop(ident, None)
-
-
-@dataclass
-class WrittenBurst:
-    ident: int
-    address: int
-    strobed: list
-    earlier: list = field(default_factory=list)
-
-
-AR_FIELDS = ("arid", "araddr", "arlen", "arsize", "arburst")
-AW_FIELDS = ("awid", "awaddr", "awlen", "awsize", "awburst")
-
-
 # REGISTERS
 class Registers:
     def __init__(self, env):
@@ -502,6 +298,7 @@ class Env:
         self.model = None
         self.accepted = [0, 0, 0]
         self.accept_cycles = []
+        self.accepted_at = {}  # id(command) -> acceptance cycle
         self.log = logging.getLogger("cocotb.env")
         self.timing = timing or MemoryTiming()
         self.checker = AxiChecker(self)
@@ -611,13 +408,16 @@ class Env:
                 wready = int(dut.m_axi_wready.value)
                 strobe = int(dut.m_axi_wstrb.value)
                 last = int(dut.m_axi_wlast.value)
-                if "w" in held and held["w"] != (strobe, last):
-                    self.fail("W strobe or last changed while waiting for WREADY")
+                data = int(dut.m_axi_wdata.value)
+                if "w" not in held and not checker.w_expected():
+                    self.fail("WVALID high before the AW of its burst was accepted")
+                if "w" in held and held["w"] != (strobe, last, data):
+                    self.fail("W data, strobe or last changed while waiting for WREADY")
                 if wready:
                     held.pop("w", None)
                     checker.on_w(strobe, last)
                 else:
-                    held["w"] = (strobe, last)
+                    held["w"] = (strobe, last, data)
             elif "w" in held:
                 self.fail("WVALID dropped before WREADY")
                 del held["w"]
@@ -710,6 +510,7 @@ class Env:
         if self.first_accept_cycle is None:
             self.first_accept_cycle = self.cycle
         self.accept_cycles.append(self.cycle)
+        self.accepted_at[id(command)] = self.cycle
         cover_points.sample(command)
 
     # COMPLETION
@@ -816,6 +617,8 @@ class Env:
 
         if compare_memory:
             await self.wait_axi_quiet()
+            self.checker.check_complete()
+            problems += self.errors
             differences = model.memory.compare(self.memory, limit=1 << 20)
             ranges = []
             for address, want, got in differences:

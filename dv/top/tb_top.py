@@ -589,3 +589,77 @@ async def halt_clear_then_immediate_command(dut):
         await env.wait_retired(model.retired_counts())
         await env.scoreboard()
     await watchdog(body(), 20000)
+
+
+# TARGETS
+CHAIN_LENGTHS = (8, 40)
+CHAIN_STEP_CYCLES = 8  # 64 x 8 outputs of 16 products on 64 dot units
+CHAIN_IDLE_LIMIT = 1
+
+
+@cocotb.test()
+async def chained_k16_idle_cycles(dut):
+    """Dependent K = 16, N = 8 MMAs into one accumulator tile: at most one idle array cycle
+    between them.
+
+    The array is not visible at the ports, so two chains of different lengths are timed
+    from the acceptance of the NOP that opens them to the first AW of the STORE_ACC that
+    follows them. The fixed latencies cancel in the difference, which leaves the array
+    cycles per MMA.
+    """
+    env = await start(dut, 17, MemoryTiming(read_latency=(4, 8)))
+    rng = np.random.default_rng(17)
+    builder = st.Builder()
+    b = st.place_operand(env.initial, st.float_codes(rng, FP16, (8, 16)), 0x6000_0000, 0)
+    a = st.place_operand(env.initial, st.float_codes(rng, FP16, (64, 16)), 0x6100_0000, 64)
+    ready = builder.barrier(2, a.box_bytes + b.box_bytes)
+    gates = [builder.barrier(1, 0) for _ in CHAIN_LENGTHS]
+    ends = [builder.barrier(1, qsel=cm.Q_MMA) for _ in CHAIN_LENGTHS]
+    builder.sync(idle=True)
+    st.load_operand(builder, a, 1, arrive=ready)
+    st.load_operand(builder, b, 0, arrive=ready)
+    builder.add(cm.Nop(qsel=cm.Q_MMA).wait(ready, 0))
+    builder.sync(idle=True)
+
+    openers = []
+    for chain, length in enumerate(CHAIN_LENGTHS):
+        for index in range(length):
+            command = st.mma(a, b, FP16, 8, 16, tile=1, col_block=7, c_zero=index == 0)
+            if index == 0:
+                command.wait(gates[chain], 0)
+            if index == length - 1:
+                command.arrive(ends[chain])
+            builder.add(command)
+        st.store_acc_region(builder, chain, 0x6800_0000 + chain * 0x1_0000, 1, 7, 8,
+                            wait=(ends[chain], 0))
+        # the NOP comes last, so the MMA queue is full or holds the whole chain when it opens
+        openers.append(builder.add(cm.Nop(qsel=cm.Q_LOAD).arrive(gates[chain])))
+        builder.sync(idle=True)
+    begin(env)
+    await env.run_stream(builder.stream, timeout_cycles=20000)
+
+    spans = []
+    for opener in openers:
+        opened = env.accepted_at[id(opener)]
+        first_aw = next(cycle for cycle in env.checker.aw_cycles if cycle > opened)
+        spans.append(first_aw - opened)
+    per_mma = (spans[1] - spans[0]) / (CHAIN_LENGTHS[1] - CHAIN_LENGTHS[0])
+    idle = per_mma - CHAIN_STEP_CYCLES
+    env.log.info("chained K = 16, N = 8 MMAs: spans %s cycles, %.2f cycles per MMA, %.2f idle",
+                 spans, per_mma, idle)
+    assert idle <= CHAIN_IDLE_LIMIT, f"{idle:.2f} idle array cycles per chained MMA"
+
+
+# BURST SHAPE
+@cocotb.test()
+async def store_acc_contiguous_rows_merged(dut):
+    """A STORE_ACC whose 64 rows of 32 bytes are contiguous in memory makes one 2 KiB run,
+    which the burst rules cut into two 16-beat bursts."""
+    env = await start(dut, 18)
+    rng = np.random.default_rng(18)
+    builder = st.Builder()
+    st.job_stream(builder, env.initial, rng, [st.Job(FP16, 8, 16, 0, 0)], out_base=0x7000_0000)
+    begin(env)
+    await env.run_stream(builder.stream, timeout_cycles=20000)
+    writes = env.checker.aw_count
+    assert writes == 2, f"{writes} write bursts for one contiguous 2 KiB run"

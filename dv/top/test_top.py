@@ -1,3 +1,4 @@
+import re
 import sys
 from pathlib import Path
 
@@ -10,9 +11,8 @@ for path in (str(REPO / "dv"), str(TOP_DIR)):
     if path not in sys.path:
         sys.path.insert(0, path)
 
-from common.ywm_build import BUILD, build, run  # noqa: E402
+from common.ywm_build import TOP_TOPLEVEL as TOPLEVEL, run  # noqa: E402
 
-TOPLEVEL = "ywm_tb_top"
 BUILD_NAME = "top"
 
 TOP_TESTS = [
@@ -34,25 +34,24 @@ TOP_TESTS = [
     "store_slverr_with_write_tags_full",
     "barrier_overshoot_and_extra_arrival",
     "halt_clear_then_immediate_command",
+    "chained_k16_idle_cycles",
+    "store_acc_contiguous_rows_merged",
 ]
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "store_acc_contiguous_rows_merged": "STORE_ACC writes one burst per box row and does not "
+                                        "merge contiguous rows into runs of up to 2 KiB",
+}
 
 
-@pytest.fixture(scope="module")
-def top_runner():
-    return build(BUILD_NAME, TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
-                 extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"])
-
-
-# Over 100 s of simulation each; run with YWM_TOP_LONG=1.
+# Long random runs, taken by make test-top-long only
 LONG_TESTS = {
-    "mma_jobs_directed",
-    "mma_full_size_and_exact",
     "random_stream_seed_11",
     "random_stream_seed_12",
 }
+
+GEMM_TARGETS = {"gemm_fp16_256": 85.0}
 
 
 def _case(name):
@@ -69,9 +68,13 @@ def test_top(top_runner, testcase):
     run(top_runner, BUILD_NAME, TOPLEVEL, "tb_top", TOP_DIR, testcase=testcase, seed=1)
 
 
-@pytest.mark.gemm
-def test_gemm_utilization(top_runner, capsys):
-    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_gemm", TOP_DIR, testcase="gemm_fp16_256", seed=1)
-    result = BUILD / BUILD_NAME / "gemm_fp16_256.txt"
+@pytest.mark.parametrize("testcase", sorted(GEMM_TARGETS))
+def test_gemm_utilization(top_runner, testcase, capsys):
+    directory = run(top_runner, BUILD_NAME, TOPLEVEL, "tb_gemm", TOP_DIR, testcase=testcase,
+                    seed=1)
+    text = (directory / f"{testcase}.txt").read_text()
     with capsys.disabled():
-        print("\n" + result.read_text())
+        print("\n" + text)
+    figures = re.findall(r"= ([0-9.]+)%", text)
+    assert len(figures) == 1, f"no utilization figure in {text!r}"
+    assert float(figures[0]) >= GEMM_TARGETS[testcase], text
