@@ -127,14 +127,57 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/formal/mutants``
      - Equivalence proofs of mutants that no simulation can kill
 
+Top-level environment
+~~~~~~~~~~~~~~~~~~~~~
+
+The top-level environment is built on pyuvm. ``TopTest`` builds ``TopEnv``,
+which holds one agent per port and the scoreboard that their monitors
+feed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Component
+     - Role
+   * - ``CommandAgent``
+     - ``VectorCoreDriver`` plays the vector core. It takes each command
+       stream from ``CommandStreamSequence`` and offers the oldest command
+       whose queue has room, so a full queue never blocks the other two.
+       ``CommandMonitor`` publishes every accepted command, numbered within
+       its queue.
+   * - ``ApbAgent``
+     - ``ApbDriver`` runs ``RegisterSequence`` reads and writes through the
+       cocotbext-apb host. ``ApbMonitor`` publishes every completed
+       transfer.
+   * - ``AxiAgent``
+     - ``AxiMonitor`` samples the manager port at every edge and publishes
+       each handshake. ``AxiResponder`` is the memory subordinate.
+   * - ``Scoreboard``
+     - Feeds accepted commands to the box checker and the cover points,
+       checks every burst as it is seen, and at the end of a stream
+       compares retirements, the error log, halts, barriers and memory with
+       the model.
+
+The test bodies in ``tb_top.py`` and the other top-level modules act as
+virtual sequences. They reach the agents and the scoreboard through
+``Env`` in ``env.py``, which starts ``TopTest`` and offers the stream,
+register and check steps (``send``, ``run_stream``, ``wait_retired``,
+``scoreboard`` and so on).
+
+The memory subordinate uses the cocotbext-axi channel models (AR, R, AW, W
+and B) with their pause generators for ready and valid gaps, but keeps its
+own scheduling instead of cocotbext-axi's ``AxiRam``. ``AxiRam`` serves
+one read burst at a time, in order and with no added latency, so it cannot
+hold 32 reads in flight at 160 cycles of latency, interleave R beats of
+different bursts or complete bursts out of order, which the tests need.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-The top-level tests drive ``ywm_top`` through a vector-core model on the
-command port, cocotbext-apb on the register port and an AXI memory built
-on cocotbext-axi channel models. The memory adds random latency, random
-ready and valid gaps and out-of-order completion. Every test runs these
-checks:
+The top-level tests drive ``ywm_top`` through the environment above. The
+memory adds random latency, random ready and valid gaps and out-of-order
+completion. Every test runs these checks:
 
 * an AXI checker on every AR, AW and W beat: burst type, size, length,
   4 KiB crossing, the constant AxCACHE, AxPROT, AxLOCK and AxQOS values,

@@ -43,7 +43,7 @@ async def registers_after_reset(dut):
         await env.registers.write(REG_WDOG_LIMIT0, 0)
         assert await env.registers.read(REG_WDOG_LIMIT0) == 0x0010_0000, "zero limit taken"
         assert await env.registers.read(REG_QSTATUS) == 0x02_0202
-        await env.registers.host.read(0xFFC, error_expected=True)
+        await env.registers.read(0xFFC, error_expected=True)
     await watchdog(body(), 2000)
 
 
