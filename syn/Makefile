@@ -5,33 +5,98 @@ ifeq ($(strip $(FLOW_HOME)),)
 $(error FLOW_HOME must point at the OpenROAD flow scripts)
 endif
 
-SYN_TOP ?= ywm_dot_array
-SYN_PARAMS ?=
-SYN_VARIANT ?= base
-NUM_CORES ?= 4
+NUM_CORES ?= 3
 WORK := $(CURDIR)/work
+RESULTS := $(WORK)/results/asap7
+LOGS := $(WORK)/logs
+REPORTS := $(WORK)/reports
+MODELS := $(WORK)/models
+CORNERS := WC BC
 
-FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK) \
-	DESIGN_NAME=$(SYN_TOP) FLOW_VARIANT=$(SYN_VARIANT) NUM_CORES=$(NUM_CORES) \
-	VERILOG_TOP_PARAMS="$(SYN_PARAMS)"
-REPORT := $(WORK)/reports/asap7/$(SYN_TOP)/$(SYN_VARIANT)/stage_timing.rpt
+FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WORK)
 
-.PHONY: synth synth-unit timing clean
+# Each unit is synthesized once, slowest first, and the top level is
+# synthesized around them with every unit left as a black box.
+UNITS := ywm_dot_unit ywm_seq ywm_cmd ywm_tmem ywm_tdma ywm_acc ywm_epi ywm_opc ywm_bar
+GLUE_NETLIST := $(RESULTS)/ywm_top/hier/1_2_yosys.v
+BLOCK_NETLIST := $(RESULTS)/ywm_top/hier/ywm_top_block.v
+REPORT := $(REPORTS)/block_timing.rpt
 
-# Full 8 x 8 array
+# The 64 dot units enter the block as a timing model of one unit, because
+# a netlist of all of them takes about 14 GB in the timer.
+MODEL_UNITS := ywm_dot_unit
+NETLIST_UNITS := $(filter-out $(MODEL_UNITS),$(UNITS))
+MODEL_STAMPS := $(foreach unit,$(MODEL_UNITS),$(MODELS)/$(unit).cells)
+
+# Library lists as the flow builds them
+LIB_LIST = $(shell $(FLOW) -s DESIGN_NAME=ywm_top FLOW_VARIANT=hier print-$(1) | sed -n 's/^$(1): //p')
+STA_ENV = SDC_FILE=$(CURDIR)/constraint.sdc CORNERS="$(CORNERS)" MODEL_DIR=$(MODELS) \
+	WC_LIB_FILES="$(call LIB_LIST,WC_LIB_FILES)" BC_LIB_FILES="$(call LIB_LIST,BC_LIB_FILES)"
+STA = /usr/bin/time -f "timer peak memory %M KiB, run time %e s" \
+	sta -no_splash -threads $(1) -exit $(CURDIR)/block_timing.tcl
+
+# One unit alone, for quick turnaround on its own timing
+UNIT ?= ywm_dot_unit
+
+.PHONY: synth netlists timing synth-unit clean FORCE
+
 synth:
-	$(FLOW) synth
-	$(MAKE) timing
+	@mkdir -p $(LOGS) $(REPORTS)
+	@start=$$(date +%s); \
+	$(MAKE) -j$(NUM_CORES) netlists && $(MAKE) timing; status=$$?; \
+	echo "make synth run time: $$(( $$(date +%s) - start )) s" | tee -a $(REPORT); \
+	exit $$status
 
-# One dot unit, for quick turnaround on stage timing
-synth-unit:
-	$(MAKE) synth SYN_TOP=ywm_dot_unit
+netlists: $(MODEL_STAMPS) $(BLOCK_NETLIST)
+
+# The flow decides itself whether a netlist is out of date.
+$(RESULTS)/%/base/1_2_yosys.v: FORCE
+	@mkdir -p $(LOGS)
+	@echo "synthesizing $*"
+	@$(FLOW) DESIGN_NAME=$* FLOW_VARIANT=base NUM_CORES=1 $@ > $(LOGS)/$*.log 2>&1 || \
+		{ tail -20 $(LOGS)/$*.log; exit 1; }
+
+$(GLUE_NETLIST): FORCE
+	@mkdir -p $(LOGS)
+	@echo "synthesizing ywm_top around the units"
+	@$(FLOW) DESIGN_NAME=ywm_top FLOW_VARIANT=hier NUM_CORES=1 SYNTH_BLACKBOXES="$(UNITS)" \
+		$@ > $(LOGS)/ywm_top.log 2>&1 || { tail -20 $(LOGS)/ywm_top.log; exit 1; }
+
+# The timer does not read parameter lists on instances, and a synthesized
+# unit has none left, so they are removed from the top level.
+$(BLOCK_NETLIST): $(foreach unit,$(NETLIST_UNITS),$(RESULTS)/$(unit)/base/1_2_yosys.v) $(GLUE_NETLIST)
+	cat $(filter-out $(GLUE_NETLIST),$^) > $@
+	awk '/^  [A-Za-z_][A-Za-z0-9_$$]* #\($$/ { module = $$1; skip = 1; next } \
+		skip && /^  \) / { sub(/^  \)/, "  " module); skip = 0 } \
+		!skip { print }' $(GLUE_NETLIST) >> $@
+
+# A unit that enters as a model is timed alone first, which reports its
+# stages and writes one model per corner.
+$(MODELS)/%.cells: $(RESULTS)/%/base/1_2_yosys.v
+	@mkdir -p $(MODELS) $(REPORTS)
+	@if [ ! $@ -nt $< ]; then \
+		echo "timing $* alone and writing its model"; \
+		$(STA_ENV) DESIGN_NAME=$* BLOCK_NETLIST=$< TIMING_REPORT=$(REPORTS)/$*_timing.rpt \
+			WRITE_MODEL=1 $(call STA,1) > $(LOGS)/$*_timing.log 2>&1; \
+		tail -1 $(LOGS)/$*_timing.log; \
+		[ -s $(MODELS)/$*_WC.lib ] && [ -s $(MODELS)/$*_BC.lib ] || exit 1; \
+	fi
 
 timing:
-	$(FLOW) run RUN_SCRIPT=$(CURDIR)/stage_timing.tcl RUN_LOG_NAME_STEM=stage_timing \
-		STAGE_REPORT=$(REPORT)
-	@echo "stage timing written to $(REPORT)"
-	@grep -E "^(stage|worst)" $(REPORT)
+	@mkdir -p $(REPORTS)
+	@echo "timing ywm_top"
+	@$(STA_ENV) DESIGN_NAME=ywm_top BLOCK_NETLIST=$(BLOCK_NETLIST) TIMING_REPORT=$(REPORT) \
+		MODEL_UNITS="$(MODEL_UNITS)" $(call STA,$(NUM_CORES)) > $(LOGS)/block_timing.log 2>&1; status=$$?; \
+	tail -1 $(LOGS)/block_timing.log >> $(REPORT); \
+	for unit in $(MODEL_UNITS); do cat $(REPORTS)/$${unit}_timing.rpt >> $(REPORT); done; \
+	cat $(REPORT); exit $$status
+
+synth-unit:
+	@mkdir -p $(LOGS) $(REPORTS)
+	@$(MAKE) $(RESULTS)/$(UNIT)/base/1_2_yosys.v
+	@$(STA_ENV) DESIGN_NAME=$(UNIT) BLOCK_NETLIST=$(RESULTS)/$(UNIT)/base/1_2_yosys.v \
+		TIMING_REPORT=$(REPORTS)/$(UNIT)_timing.rpt $(call STA,$(NUM_CORES)) > $(LOGS)/$(UNIT)_timing.log 2>&1; \
+	status=$$?; cat $(REPORTS)/$(UNIT)_timing.rpt; exit $$status
 
 clean:
 	rm -rf $(WORK)

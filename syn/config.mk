@@ -7,16 +7,41 @@ export DESIGN_NAME ?= ywm_dot_array
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # RTL from the unit file lists
-FILELISTS := rtl/pkg/ywm_pkg.f rtl/dot/ywm_dot.f
-export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell sed -e '/^[-+]/d' -e '/^\/\//d' -e '/^$$/d' $(addprefix $(REPO_ROOT)/,$(FILELISTS))))
+UNIT_FILELIST_ywm_dot_unit := rtl/dot/ywm_dot.f
+UNIT_FILELIST_ywm_dot_array := rtl/dot/ywm_dot.f
+UNIT_FILELIST_ywm_cmd := rtl/common/ywm_common.f rtl/cmd/ywm_cmd.f
+UNIT_FILELIST_ywm_bar := rtl/common/ywm_common.f rtl/bar/ywm_bar.f
+UNIT_FILELIST_ywm_tdma := rtl/common/ywm_common.f rtl/tdma/ywm_tdma.f
+UNIT_FILELIST_ywm_tmem := rtl/common/ywm_common.f rtl/tmem/ywm_tmem.f
+UNIT_FILELIST_ywm_seq := rtl/common/ywm_common.f rtl/seq/ywm_seq.f
+UNIT_FILELIST_ywm_opc := rtl/opc/ywm_opc.f
+UNIT_FILELIST_ywm_acc := rtl/common/ywm_common.f rtl/acc/ywm_acc.f
+UNIT_FILELIST_ywm_epi := rtl/common/ywm_common.f rtl/epi/ywm_epi.f
+
+ifneq ($(UNIT_FILELIST_$(DESIGN_NAME)),)
+FILELISTS := rtl/pkg/ywm_pkg.f $(UNIT_FILELIST_$(DESIGN_NAME))
+SOURCES := $(shell sed -e '/^[-+]/d' -e '/^\/\//d' -e '/^$$/d' $(addprefix $(REPO_ROOT)/,$(FILELISTS)))
+else
+SOURCES := $(shell sed -n -e 's/^-f //p' $(REPO_ROOT)/rtl/ywm_top.f | \
+	sed -e 's|^|$(REPO_ROOT)/|' | xargs sed -e '/^[-+]/d' -e '/^\/\//d' -e '/^$$/d') rtl/top/ywm_top.sv
+endif
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(SOURCES))
 export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
 export VERILOG_TOP_PARAMS ?=
 export SDC_FILE = $(REPO_ROOT)/syn/constraint.sdc
+
+# Tile memory and accumulator banks
+MACROS := fakeram_256x128 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+export SYNTH_BLACKBOXES ?=
+# The operand unpack unrolls past the frontend's default limit of 4,000.
+export SYNTH_SLANG_ARGS = --unroll-limit=65536
 
 # Corners
 export CORNER = WC

@@ -4,14 +4,20 @@ set clock_period 3125
 
 create_clock -name $clock_name -period $clock_period [get_ports $clock_port]
 
-# Every data input of the dot array is launched by a register in opc or seq
-# and every output is captured by a register in acc, so the port budgets are
-# a clock-to-Q and a short wire rather than a share of the cycle.
+# The ports of ywm_top meet the logic of the compute tile and get a fifth of
+# the period. Every port of a unit synthesized alone is launched or captured
+# by a register of a neighbouring unit, so its budget is a clock-to-Q and a
+# short wire.
+if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "ywm_top" } {
+  set port_delay 625
+} else {
+  set port_delay 150
+}
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max 150 -clock $clock_name $data_inputs
+set_input_delay -max $port_delay -clock $clock_name $data_inputs
 set_input_delay -min 20 -clock $clock_name $data_inputs
-set_output_delay -max 150 -clock $clock_name [all_outputs]
+set_output_delay -max $port_delay -clock $clock_name [all_outputs]
 set_output_delay -min 0 -clock $clock_name [all_outputs]
 
 # The reset is asserted asynchronously and released through the top-level
