@@ -283,28 +283,13 @@ the parameters.
 Features not built yet
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Several features of this specification are not built yet in any of the
-four builds, whatever the parameters and BUILD say. A command that needs
-one of them faults at dispatch with ``ERR_FEATURE``, in the same way as a
-command that needs a feature left out of the build, and does nothing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Command
-     - Faults with ``ERR_FEATURE`` when
-   * - MMA
-     - ``sparse`` is set, or ``a_fmt`` or ``b_fmt`` is TF32, E4M3, E5M2,
-       INT8 or FP4. Only dense FP16 and BF16 MMAs run.
-   * - STORE_ACC
-     - ``out_fmt`` is not raw, or any of ``relu``, ``scale_en``,
-       ``bias_en`` and ``amax_en`` is set. Only the raw output runs.
-
-The rules of Validation that come ahead of ``ERR_FEATURE`` still apply
-first, so such a command can also fault with ``ERR_FORMAT`` or
-``ERR_SHAPE``. The sections on these features describe the behaviour they
-will have once built.
+2:4 sparsity is not built yet in any of the four builds, whatever the
+parameters and BUILD say. An MMA with ``sparse`` set faults at dispatch with
+``ERR_FEATURE``, in the same way as a command that needs a feature left out
+of the build, and does nothing. The rules of Validation that come ahead of
+``ERR_FEATURE`` still apply first, so such an MMA can also fault with
+``ERR_FORMAT`` or ``ERR_SHAPE``. The sections on sparsity describe the
+behaviour it will have once built.
 
 
 Reset
@@ -1116,9 +1101,7 @@ vector reads and the pipeline fill. This was measured by the epilogue unit
 test (``beat_rate`` in ``dv/unit/epi``, run by ``make test``), which fails
 above 592 cycles.
 
-The arithmetic modes are not built yet. A STORE_ACC that asks for one of
-them, or for ReLU, scale or bias in raw mode, faults with ``ERR_FEATURE``
-(see Features not built yet).
+In raw mode ``relu``, ``scale_en`` and ``bias_en`` have no effect.
 
 Absolute maximum
 ~~~~~~~~~~~~~~~~
@@ -1131,9 +1114,7 @@ bounds. Only values of the region whose output element is inside the store
 tensor's bounds enter the maximum, so rows and columns of the region past
 the tensor's edge do not count. The result is NaN (0x7FC00000) if any such
 value is NaN and +0 if no element is in bounds. Numerics gives the value
-that enters the maximum in each mode, raw mode included. The absolute
-maximum is not built yet, and a STORE_ACC with ``amax_en`` set faults with
-``ERR_FEATURE``.
+that enters the maximum in each mode, raw mode included.
 
 
 Barriers
@@ -1347,7 +1328,7 @@ commands, which of several broken rules is logged is free.
      - ``sparse`` in a build without sparsity, or FP4 in a build without FP4
      - ``ERR_FEATURE``
    * - MMA
-     - ``sparse`` set, or a format other than FP16 and BF16 (not built yet)
+     - ``sparse`` set (not built yet)
      - ``ERR_FEATURE``
    * - MMA
      - A or B rows, or with FP4 the scale rows, reach past the end of tmem
@@ -1369,10 +1350,6 @@ commands, which of several broken rules is logged is free.
      - E4M3 or E5M2 output in a build without FP8 output
      - ``ERR_FEATURE``
    * - STORE_ACC
-     - Output format other than raw, or ``relu``, ``scale_en``, ``bias_en``
-       or ``amax_en`` set (not built yet)
-     - ``ERR_FEATURE``
-   * - STORE_ACC
      - ``amax_en`` set and the amax entry's element size is not 4
      - ``ERR_FORMAT``
    * - STORE_ACC
@@ -1382,9 +1359,6 @@ commands, which of several broken rules is logged is free.
    * - BARRIER_INIT
      - ``arrivals`` = 0
      - ``ERR_BAR_INIT``
-
-While the absolute maximum is not built, a STORE_ACC with ``amax_en`` set
-faults with ``ERR_FEATURE`` before its amax entry is checked.
 
 
 Error codes

@@ -42,9 +42,10 @@ OUT_NAMES = {cm.OUT_FP32: "fp32", cm.OUT_FP16: "fp16", cm.OUT_BF16: "bf16",
 # BUILT FEATURES
 # Commands that need a path the hardware does not have yet fault with ERR_FEATURE. Widen
 # these as the operand formats, sparsity and the epilogue arithmetic land.
-BUILT_FORMATS = frozenset({cm.FMT_FP16, cm.FMT_BF16})
+BUILT_FORMATS = frozenset({cm.FMT_FP16, cm.FMT_BF16, cm.FMT_TF32, cm.FMT_E4M3, cm.FMT_E5M2,
+                           cm.FMT_INT8, cm.FMT_FP4})
 SPARSE_BUILT = False
-EPILOGUE_RAW_ONLY = True
+EPILOGUE_RAW_ONLY = False
 
 
 class ModelError(Exception):

@@ -60,14 +60,14 @@ module ywm_cmd_decode
   // Datapaths are switched on here one by one as they are integrated. A command
   // that needs one still off faults with ERR_FEATURE rather than return
   // unspecified results.
-  localparam bit BuiltTf32 = 1'b0;
-  localparam bit BuiltE4m3 = 1'b0;
-  localparam bit BuiltE5m2 = 1'b0;
-  localparam bit BuiltInt8 = 1'b0;
-  localparam bit BuiltFp4 = 1'b0;
+  localparam bit BuiltTf32 = 1'b1;
+  localparam bit BuiltE4m3 = 1'b1;
+  localparam bit BuiltE5m2 = 1'b1;
+  localparam bit BuiltInt8 = 1'b1;
+  localparam bit BuiltFp4 = 1'b1;
   localparam bit BuiltSparse = 1'b0;
-  localparam bit BuiltEpilogue = 1'b0;  // output formats other than raw, ReLU, scale, bias
-  localparam bit BuiltAmax = 1'b0;
+  localparam bit BuiltEpilogue = 1'b1;  // output formats other than raw, ReLU, scale, bias
+  localparam bit BuiltAmax = 1'b1;
 
   localparam bit HasSparse = BuiltSparse || BuildAll;
   localparam bit HasEpilogue = BuiltEpilogue || BuildAll;
