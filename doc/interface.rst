@@ -1116,6 +1116,11 @@ the tensor's edge do not count. The result is NaN (0x7FC00000) if any such
 value is NaN and +0 if no element is in bounds. Numerics gives the value
 that enters the maximum in each mode, raw mode included.
 
+The amax element may lie inside the tile's own box or overlap another
+write in flight. Its write is ordered after the tile's writes like any
+overlapping write (see Store ordering), so the amax word is what stands in
+those four bytes.
+
 
 Barriers
 --------
