@@ -33,7 +33,8 @@ The model is in ``dv/model``.
        step for whole 8 × 8 blocks
    * - ``stimulus.py``
      - Random operands with exponents spread over a chosen number of
-       binades
+       binades, exact-value operands for NumPy checks, and the tile-memory
+       byte layout of operand and scale rows
 
 The model does not model time. It runs the queue heads in turn, which
 gives the same result as the engine whenever every access shared by two
@@ -41,6 +42,14 @@ queues is ordered by a barrier, as Interface requires. Reading tile or
 accumulator memory that was never written, or that a cancelled or faulted
 command may have left partly written, raises an error in the model instead
 of predicting a value.
+
+A TENSOR that is cancelled behind a fault found after its command started
+(an AXI, barrier or 2:4 index error) may already have written its entry.
+The model keeps both values of such an entry, gives a cancelled LOAD or
+store behind it the union of both footprints, and raises an error if a
+later command uses the entry before a TENSOR writes it again. The sparse
+operand layout is not defined yet, so the model raises an error for a
+sparse MMA even when sparsity is switched on.
 
 The model follows the built feature set. MMAs in formats other than FP16
 and BF16, sparse MMAs and STORE_ACCs other than raw fault with
@@ -56,6 +65,15 @@ are built and run with Verilator through ``dv/common/ywm_build.py``, with
 assertions on (``--assert``), random initial values (``--x-initial
 unique``) and a fixed seed. Every cocotb test has a cycle watchdog that
 fails it.
+
+A simulator build is named after its configuration (toplevel, sources,
+parameters and options), so every test file that asks for the same
+configuration uses one build. A file lock around the build lets pytest
+workers share it: the first one compiles and the others find it up to
+date. Each test module and case runs in a directory of its own under
+``run/`` in the build folder, so cases running side by side never write
+the same file. The top-level test files get the shipped builds from
+``ywm_build.top()`` or the ``top_runner`` fixture.
 
 .. list-table::
    :header-rows: 1
@@ -75,8 +93,23 @@ fails it.
        sparse selection, FP4 block masking, and the accuracy check of
        100,000 random steps per float format against the exact sum
    * - ``dv/model/tests/test_epilogue_math.py``
-     - Epilogue FMA, conversions and INT32 to FP32 against softfloatpy,
-       FP8 saturation, ReLU and the absolute maximum
+     - Epilogue FMA, every output conversion, INT32 to FP32 and the whole
+       chain against softfloatpy, over random words and the subnormal range
+       of each output format. Ties to even, saturation, NaN and infinity.
+       The FMA's single rounding against fractions. ReLU and the absolute
+       maximum.
+   * - ``dv/model/tests/test_mma_formats.py``
+     - MMAs of TF32, E4M3, E5M2, both mixed FP8 pairs, INT8 and FP4 through
+       LOADs of their byte layout: chained with C from the accumulator
+       against float64 matmul, the block path against the scalar step with
+       specials, INT8 wrap and integer C zero, TF32 operand rounding, the FP4
+       nibble order and the design review's R9 case, and the decode rules of
+       the scale descriptors and of the largest box
+   * - ``dv/model/tests/test_store_acc.py``
+     - STORE_ACC in every output format with ReLU, scale and bias from FP32
+       and INT32 words, against the word epilogue and against NumPy on exact
+       values, edge boxes, the absolute maximum (NaN, empty, out of bounds,
+       inside the tile's own box), and the scale and bias range rule
    * - ``dv/unit/common/test_common.py``
      - FIFO, RAM wrappers and reset synchronizer
    * - ``dv/unit/bar/test_bar.py``
@@ -113,6 +146,9 @@ fails it.
        and bubbled steps through the array
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
+   * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
+     - The format, timing, epilogue and GEMM tests listed under Formats
+       and the epilogue
    * - ``dv/top/test_errors.py``
      - The error-path tests listed below (``tb_errors.py``,
        ``tb_errors_decode.py``) on the default build
@@ -124,20 +160,70 @@ fails it.
    * - ``dv/formal/mutants``
      - Equivalence proofs of mutants that no simulation can kill
 
+Top-level environment
+~~~~~~~~~~~~~~~~~~~~~
+
+The top-level environment is built on pyuvm. ``TopTest`` builds ``TopEnv``,
+which holds one agent per port and the scoreboard that their monitors
+feed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Component
+     - Role
+   * - ``CommandAgent``
+     - ``VectorCoreDriver`` plays the vector core. It takes each command
+       stream from ``CommandStreamSequence`` and offers the oldest command
+       whose queue has room, so a full queue never blocks the other two.
+       ``CommandMonitor`` publishes every accepted command, numbered within
+       its queue.
+   * - ``ApbAgent``
+     - ``ApbDriver`` runs ``RegisterSequence`` reads and writes through the
+       cocotbext-apb host. ``ApbMonitor`` publishes every completed
+       transfer.
+   * - ``AxiAgent``
+     - ``AxiMonitor`` samples the manager port at every edge and publishes
+       each handshake. ``AxiResponder`` is the memory subordinate.
+   * - ``Scoreboard``
+     - Feeds accepted commands to the box checker and the cover points,
+       checks every burst as it is seen, and at the end of a stream
+       compares retirements, the error log, halts, barriers and memory with
+       the model.
+
+The test bodies in ``tb_top.py`` and the other top-level modules act as
+virtual sequences. They reach the agents and the scoreboard through
+``Env`` in ``env.py``, which starts ``TopTest`` and offers the stream,
+register and check steps (``send``, ``run_stream``, ``wait_retired``,
+``scoreboard`` and so on).
+
+The memory subordinate uses the cocotbext-axi channel models (AR, R, AW, W
+and B) with their pause generators for ready and valid gaps, but keeps its
+own scheduling instead of cocotbext-axi's ``AxiRam``. ``AxiRam`` serves
+one read burst at a time, in order and with no added latency, so it cannot
+hold 32 reads in flight at 160 cycles of latency, interleave R beats of
+different bursts or complete bursts out of order, which the tests need.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-The top-level tests drive ``ywm_top`` through a vector-core model on the
-command port, cocotbext-apb on the register port and an AXI memory built
-on cocotbext-axi channel models. The memory adds random latency, random
-ready and valid gaps and out-of-order completion. Every test runs these
-checks:
+The top-level tests drive ``ywm_top`` through the environment above. The
+memory adds random latency, random ready and valid gaps and out-of-order
+completion. Every test runs these checks:
 
-* an AXI checker on every AR, AW and W beat (burst type, size, length,
-  4 KiB crossing, ID reuse, payload held stable until ready, WLAST);
-* a box checker that fails any read outside an accepted LOAD box and any
-  write or strobe outside an accepted store box, and any write that meets
-  an earlier write still awaiting its B response;
+* an AXI checker on every AR, AW and W beat: burst type, size, length,
+  4 KiB crossing, the constant AxCACHE, AxPROT, AxLOCK and AxQOS values,
+  tag range and reuse, payload and W data held stable until ready, WLAST,
+  and no W beat presented before its AW has been accepted;
+* a box checker that matches every burst to one command, the oldest
+  accepted LOAD (for AR) or store (for AW) whose box holds the burst's
+  bytes and has not had them yet. A burst outside that box, a byte read
+  or written twice by one command, a strobe outside the command's bytes
+  and, for a command that completes, a strobe missing from them all fail.
+  Every completed command must have moved each in-bounds byte of its box.
+  A write that meets an earlier write still awaiting its B response fails
+  too;
 * no AXI valid, ``cmd_ready_o`` or ``pready_o`` high in reset or before the
   third edge after its release;
 * at the end of the stream, RETIRED, the error log, the halted bits,
@@ -188,16 +274,88 @@ checks:
      - Overshooting bytes and an extra arrival, each faulting once
    * - ``halt_clear_then_immediate_command``
      - A command sent right after HALT_CLEAR runs
+   * - ``chained_k16_idle_cycles``
+     - Two chains of dependent K = 16, N = 8 MMAs on one accumulator
+       region, timed from the NOP that opens each to the first AW of the
+       STORE_ACC behind it. The difference over the 32 extra MMAs gives the
+       array cycles per MMA, and the test fails above 9 (one idle cycle).
+   * - ``store_acc_contiguous_rows_merged``
+     - A 64 × 8 FP32 STORE_ACC whose rows are contiguous in memory is one
+       2 KiB run and must go out as two 16-beat bursts
    * - ``gemm_fp16_256`` (``dv/top/tb_gemm.py``)
      - 256 × 256 × 256 FP16 GEMM from plain row-major operands at 160
-       cycles of latency, store included, and its utilization
+       cycles of latency, store included. ``test_gemm_utilization``
+       fails below 85%.
 
 The requirements' corner cases map to these tests: tile edges with zero
 fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load
 to ``axi_error_mid_load_other_queues_drain``. Subnormal products cancelling
 to zero are in ``directed_corners`` of the dot unit test and in the model's
-numerics tests. E4M3 against E5M2 specials and duplicate 2:4 indices need
-formats and sparsity that are not built yet.
+numerics tests. E4M3 against E5M2 specials are in ``format_e4m3_e5m2`` and
+``format_e5m2_e4m3`` and in the model's numerics tests, and fail at the top
+level until FP8 is built. Duplicate 2:4 indices need sparsity, which is not
+built yet.
+
+Formats and the epilogue
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run on the same build and environment as the others. They give
+the model every feature, so a command that the design faults with
+``ERR_FEATURE`` fails the comparison. A fault that the model does not
+expect ends the test at once and writes the stream and the log entry to a
+case file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``format_<a>`` and ``format_<a>_<b>`` (``tb_formats.py``)
+     - For FP16, BF16, TF32, E4M3, E5M2, both mixed FP8 pairs, INT8 and FP4
+       with block scales: LOAD, three chained MMAs with specials on tile 0,
+       two chained MMAs on exact values on tile 1, a third MMA taking C from
+       tile 0 after it was stored, and raw STORE_ACCs. Every byte against
+       the model, and the exact job against float64 matmul.
+   * - ``step_rate_<a>`` (``tb_formats.py``)
+     - One step per cycle in a long MMA of each format, measured at the
+       ports (see below)
+   * - ``chained_k16_n8_fp16`` (``tb_formats.py``)
+     - Chained K = 16, N = 8 FP16 MMAs on one block, at most one idle array
+       cycle between them, measured at the ports
+   * - ``epilogue_formats_fp32_acc``, ``epilogue_formats_int32_acc``
+     - Every output format with each combination of ReLU, scale and bias,
+       from FP32 words and from INT32 words of INT8 MMAs above 2\ :sup:`24`
+   * - ``epilogue_widths_and_offsets``,
+       ``epilogue_raw_widths_and_offsets``
+     - Every column offset with N = 8 and with the widest N that fits, in
+       every output format and in raw mode
+   * - ``epilogue_every_width_and_offset``
+     - Every N from 8 to 256 at every offset that fits (long run)
+   * - ``epilogue_edge_tiles``
+     - Boxes with rows and columns outside the tensor on every side, in every
+       format, with the absolute maximum over the in-bounds values only
+       (Design review, S6)
+   * - ``epilogue_amax_nan``
+     - A NaN in bounds gives a NaN maximum, and the same rows clipped away
+       do not
+   * - ``epilogue_amax_positions``
+     - The amax element at every in-bounds position of a 4-D tensor and in
+       every 4-byte lane of a beat, at out-of-bounds positions, and inside
+       the tile's own output box
+   * - ``gemm_fp8_256``, ``gemm_fp16_256_fp16_out``, ``gemm_fp8_256_fp32_out``
+       (``tb_gemm.py``)
+     - The GEMM of ``gemm_fp16_256`` with E4M3 inputs and FP16 output, with
+       FP16 inputs and FP16 output, and with E4M3 inputs and raw FP32 output
+
+The step rate is measured from the command port and ``irq_o`` only. An MMA
+of N = 256 with its interrupt flag waits on a barrier, and a NOP in the load
+queue opens it. We count the cycles from the NOP's acceptance to ``irq_o``
+for an MMA of 2 K-slices and one of 10, and the difference must equal the
+2,048 extra array steps. Dispatch, operand fetch and pipeline latency are
+the same in both and cancel. The chained test uses the same method with
+chains of 8 and 24 MMAs queued behind the barrier, and the 16 extra MMAs
+must take at most 16 × 9 cycles.
 
 Error paths
 ~~~~~~~~~~~
@@ -206,8 +364,7 @@ The error-path tests use the same environment and checks as the other
 top-level tests. Each one also reads the error log word by word (queue,
 opcode, code, sequence number, all 40 detail bits and the unlisted bits,
 which must be zero) and compares IRQ_STATUS with the bits that the model's
-retirements imply. The tests of one file run in a single simulator process,
-and a test that the process did not reach is run again on its own.
+retirements imply.
 
 .. list-table::
    :header-rows: 1
@@ -251,8 +408,9 @@ and a test that the process did not reach is run again on its own.
      - Every IRQ_STATUS bit from its event, masked by IRQ_ENABLE, cleared one
        at a time, and no retirement bit from a cancelled command
    * - ``interrupt_event_in_clear_cycle``
-     - A retirement, a queue going empty and a fault, each cleared one cycle
-       before, in and after the cycle of its event
+     - Every bit (a fault, and a flagged retirement and a queue going empty
+       in each queue), cleared one cycle before, in and after the cycle of
+       its event
    * - ``reset_during_loads``, ``reset_during_stores``,
        ``reset_during_store_acc``, ``reset_during_mmas``
      - Reset with each kind of traffic in flight, a command and an APB write
@@ -261,7 +419,7 @@ and a test that the process did not reach is run again on its own.
    * - One test per row of Validation in ``tb_errors_decode.py``
      - Each broken rule alone, with a legal neighbour where the rule has a
        boundary, the rule order of MMA and STORE_ACC, and the rows of the
-       FP4 scale descriptors and of the largest box
+       FP4 scale descriptors, the largest box and the epilogue vectors
 
 A decode case waits on a barrier that nothing initializes. A command that
 breaks a rule faults at once, and a legal one ends through the watchdog, so
@@ -286,15 +444,32 @@ Targets
    * - GEMM utilization, FP16
      - ≥ 85%
      - 87.8%
-     - ``make test-gemm``
-   * - GEMM utilization, FP8
+     - ``make test`` (``gemm_fp16_256``)
+   * - GEMM utilization, FP16, FP16 output through the epilogue
+     - ≥ 85%
+     - Not built
+     - ``make test`` (``gemm_fp16_256_fp16_out``)
+   * - GEMM utilization, FP8, FP16 output
      - ≥ 80%
      - Not built
-     -
+     - ``make test`` (``gemm_fp8_256``)
+   * - GEMM utilization, FP8, raw FP32 output
+     - Reported only
+     - Not built
+     - ``make test-top-long`` (``gemm_fp8_256_fp32_out``)
    * - Idle array cycles between chained K = 16 MMAs (N = 8)
      - ≤ 1
      - 0 (8 cycles per MMA)
-     - ``make test`` (``chained_k16_n8``)
+     - ``make test`` (``chained_k16_n8`` in the seq unit test, and
+       ``chained_k16_n8_fp16`` and ``chained_k16_idle_cycles`` at the top level)
+   * - Array steps per cycle in a long MMA, FP16 and BF16
+     - 1
+     - 1 (2,048 cycles for 2,048 steps)
+     - ``make test`` (``step_rate_fp16``, ``step_rate_bf16``)
+   * - Array steps per cycle, TF32, E4M3, E5M2, INT8 and FP4
+     - 1
+     - Not built
+     - ``make test`` (``step_rate_<format>``)
    * - Correctly rounded fused steps, FP16 and BF16
      - ≥ 99.9%, none beyond the bound
      - Passes
@@ -317,8 +492,11 @@ Make targets
        three reduced builds, every waiver with a written reason
    * - ``make test``
      - Every pytest file under ``dv``: model, unit, top-level and formal
-       tests, with the targets above. Four long top-level tests are left
-       out (see ``make test-top-long``).
+       tests, with the targets above. The cases are spread one by one over
+       ``TEST_JOBS`` workers (all cores by default). The default top-level
+       build starts in the background at once, and the top-level cases,
+       longest first, follow the unit tests. The two long random streams
+       are left out (see ``make test-top-long``).
    * - ``make elab``
      - Yosys reads the whole design and finds no unintended latch,
        combinational loop, undriven or multiply driven net
@@ -331,11 +509,10 @@ Make targets
        to a copy of the tree and run against the test named in its row.
        The table records the result of each.
    * - ``make test-top-long``
-     - Every top-level test, including ``mma_jobs_directed``,
-       ``mma_full_size_and_exact`` and the two random streams, which take
-       over 100 s of simulation each
+     - Every top-level test, including ``random_stream_seed_11`` and
+       ``random_stream_seed_12``, which take over 100 s of simulation each
    * - ``make test-gemm``
-     - ``gemm_fp16_256`` and its utilization figure
+     - The GEMM utilization runs alone, with their figures printed
    * - ``make synth``
      - Synthesis and stage timing of the full 8 × 8 dot array on ASAP7
 
@@ -353,10 +530,10 @@ failure with its reason, so it does not fail CI.
 
    * - Test
      - Reason
-   * - ``halt_clear_then_immediate_command`` (top)
-     - An MMA accepted just after HALT_CLEAR leaves the accumulator
-       unwritten. It runs when software first polls QSTATUS until the
-       halted bit clears.
+   * - ``store_acc_contiguous_rows_merged`` (top)
+     - STORE_ACC writes one burst per box row (64 bursts of 32 bytes here)
+       instead of merging contiguous rows into runs of up to 2 KiB. Every
+       byte is still written once and inside the box.
    * - ``operand_starvation`` (tmem unit)
      - Lanes of different ports that keep meeting on one bank deny the
        operand port without bound
@@ -366,17 +543,16 @@ failure with its reason, so it does not fail CI.
    * - ``younger_tensor_after_read_error`` (top)
      - The model cancels a younger TENSOR outright, so the box checker
        rejects the bursts of a younger LOAD that used the new entry
-   * - ``copy_box_of_4_gib`` (top)
-     - A LOAD or STORE whose box holds 2\ :sup:`32` bytes or more passes
-       validation. The model does not apply this rule either.
-   * - ``fp4_scale_stride_zero`` (top)
-     - An FP4 MMA with a scale stride of 0 faults with ``ERR_FEATURE`` or
-       ``ERR_SHAPE`` instead of ``ERR_FORMAT``. The model does not apply
-       this rule either.
+   * - ``format_*`` and ``step_rate_*`` other than FP16 and BF16, every
+       ``epilogue_*`` test but ``epilogue_raw_widths_and_offsets``, and the
+       three GEMMs of ``dv/top/test_gemm.py``
+     - Not built yet. The MMA or STORE_ACC faults with ``ERR_FEATURE``.
    * - ``fp4_scale_past_tile_memory``, ``fp4_scale_conflict_free_rule``,
-       ``store_acc_amax_element_size`` (top)
-     - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the absolute
-       maximum are left out.
+       ``store_acc_amax_element_size``,
+       ``store_acc_vectors_past_tile_memory`` (top)
+     - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the epilogue
+       arithmetic are left out. The model does not apply the scale and bias
+       vector range rule yet.
 
 Not covered yet
 ---------------
@@ -393,6 +569,15 @@ Not covered yet
   maximum are not built. Only raw STORE_ACC is tested against the RTL.
 * The tmem operand-port stall has no bound when lanes of different ports
   keep meeting on one bank (the known issue above).
+* The port does not say which command a burst belongs to, so the box
+  checker gives it to the oldest command whose untouched bytes hold it.
+  Where the boxes of two commands in flight partly overlap and the younger
+  one's bursts come first, this can count a burst against the wrong
+  command and fail a legal stream. The load and store engines walk their
+  commands in queue order, which avoids the case.
+* The top-level chained-MMA figure is an average over 32 MMAs, because
+  the array is not visible at the ports. The seq unit test checks every
+  gap.
 * Faults of two queues recorded in one cycle, and a fault meeting ERR_POP
   on a full log, are not tested at the top level, because the cycle of a
   fault cannot be steered from the ports.
@@ -403,8 +588,6 @@ Not covered yet
   its entry (Interface, What stands after a fault). Only
   ``younger_tensor_after_read_error`` exercises this. The other error-path
   tests write their table entries ahead of any faulting command.
-* The AXI checker does not check the constant AxCACHE, AxPROT, AxLOCK and
-  AxQOS values, nor that the first W beat of a burst follows its AW.
 * ``make synth`` of the full array has not been completed. One dot unit and
   a 2 × 2 array have been synthesized (see Design review, R8). No layout
   has been run and the synthesized netlist has not been simulated.

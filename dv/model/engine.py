@@ -1,3 +1,4 @@
+import itertools
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -5,7 +6,7 @@ import numpy as np
 
 from . import commands as cm
 from .formats import FINITE, INF, NAN, ZERO, decode
-from .numerics import fused_step
+from .numerics import abs_max, epilogue as epilogue_word, fused_step, int32_to_fp32
 
 # GEOMETRY
 NUM_QUEUES = 3
@@ -25,17 +26,26 @@ PAGE_BYTES = 4096
 
 SLICE = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 8, cm.FMT_E4M3: 32,
          cm.FMT_E5M2: 32, cm.FMT_INT8: 32, cm.FMT_FP4: 64}
+SCALE_BLOCK = 32
+SCALE_NAN = 0xFF
+MAX_BOX_BYTES = 1 << 32
 ELEMENT_BITS = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 32, cm.FMT_E4M3: 8,
                 cm.FMT_E5M2: 8, cm.FMT_INT8: 8, cm.FMT_FP4: 4}
 OUT_BYTES = {cm.OUT_RAW: 4, cm.OUT_FP32: 4, cm.OUT_FP16: 2, cm.OUT_BF16: 2,
              cm.OUT_E4M3: 1, cm.OUT_E5M2: 1}
+# Faults found after the command started, while younger commands may have started too
+LATE_FAULTS = frozenset({cm.ERR_AXI_SLVERR, cm.ERR_AXI_DECERR, cm.ERR_SPARSE_IDX,
+                         cm.ERR_BAR_UNINIT, cm.ERR_BAR_COUNT, cm.ERR_BAR_BYTES})
+OUT_NAMES = {cm.OUT_FP32: "fp32", cm.OUT_FP16: "fp16", cm.OUT_BF16: "bf16",
+             cm.OUT_E4M3: "e4m3", cm.OUT_E5M2: "e5m2"}
 
 # BUILT FEATURES
 # Commands that need a path the hardware does not have yet fault with ERR_FEATURE. Widen
 # these as the operand formats, sparsity and the epilogue arithmetic land.
-BUILT_FORMATS = frozenset({cm.FMT_FP16, cm.FMT_BF16})
+BUILT_FORMATS = frozenset({cm.FMT_FP16, cm.FMT_BF16, cm.FMT_TF32, cm.FMT_E4M3, cm.FMT_E5M2,
+                           cm.FMT_INT8, cm.FMT_FP4})
 SPARSE_BUILT = False
-EPILOGUE_RAW_ONLY = True
+EPILOGUE_RAW_ONLY = False
 
 
 class ModelError(Exception):
@@ -298,6 +308,29 @@ def _bit_length(values):
     return exps - too_long
 
 
+def _tf32_round(bits):
+    """Vector form of numerics.tf32_round on FP32 bit patterns."""
+    bits = bits.astype(np.int64) & 0xFFFFFFFF
+    special = (bits & 0x7F800000) == 0x7F800000
+    rounded = (bits + 0x0FFF + ((bits >> 13) & 1)) & 0xFFFFE000
+    return np.where(special, bits, rounded)
+
+
+def _decode_operands(fmt, codes):
+    if fmt == "tf32":
+        cls, sign, mant, exp, norm = _decode_fp32(_tf32_round(codes))
+        # rounded values have 13 trailing zero bits, dropped to keep products short
+        return cls, sign, mant >> 13, np.where(cls == 1, exp + 13, exp), norm
+    return tuple(t[codes] for t in _decode_arrays(fmt))
+
+
+def _scale_exponents(scales, products):
+    """Per-element scale exponents and NaN flags of E8M0 scale rows, shape (rows, blocks)."""
+    scales = np.asarray(scales, dtype=np.int64)
+    per_element = np.repeat(scales, products // scales.shape[1], axis=1)
+    return per_element - 127, (scales == SCALE_NAN).any(axis=1)
+
+
 def _decode_fp32(bits):
     bits = bits.astype(np.int64)
     sign = (bits >> 31) & 1
@@ -332,10 +365,11 @@ def _round_fp32(total, lsb):
     return value.view(np.uint32) | (sign << 31)
 
 
-def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits):
+def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits, a_scales=None, b_scales=None):
     """Fused steps of a whole block: a (rows, P), b (cols, P) codes, c (rows, cols) FP32 bits.
 
-    Follows the same contract as numerics.fused_step, element for element.
+    FP4 takes E8M0 scales of shape (rows, P/32) and (cols, P/32). Follows the same
+    contract as numerics.fused_step, element for element.
     """
     rows, products = a_codes.shape
     cols = b_codes.shape[0]
@@ -347,8 +381,16 @@ def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits):
         total = a_values @ b_values.T + c_bits.astype(np.int64)
         return (total & 0xFFFFFFFF).astype(np.uint32)
 
-    a_cls, a_sign, a_mant, a_exp, a_norm = (t[a_codes] for t in _decode_arrays(a_fmt))
-    b_cls, b_sign, b_mant, b_exp, b_norm = (t[b_codes] for t in _decode_arrays(b_fmt))
+    a_cls, a_sign, a_mant, a_exp, a_norm = _decode_operands(a_fmt, a_codes)
+    b_cls, b_sign, b_mant, b_exp, b_norm = _decode_operands(b_fmt, b_codes)
+    a_nan_scale = np.zeros(rows, bool)
+    b_nan_scale = np.zeros(cols, bool)
+    if a_fmt == "fp4":
+        shift, a_nan_scale = _scale_exponents(a_scales, products)
+        a_exp, a_norm = a_exp + shift, a_norm + shift
+    if b_fmt == "fp4":
+        shift, b_nan_scale = _scale_exponents(b_scales, products)
+        b_exp, b_norm = b_exp + shift, b_norm + shift
     a_cls, a_sign, a_mant, a_exp, a_norm = (t[:, None, :] for t in (a_cls, a_sign, a_mant,
                                                                      a_exp, a_norm))
     b_cls, b_sign, b_mant, b_exp, b_norm = (t[None, :, :] for t in (b_cls, b_sign, b_mant,
@@ -360,7 +402,7 @@ def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits):
     p_nan = (a_cls == 3) | (b_cls == 3) | ((a_cls == 2) & (b_cls == 0)) | (
         (a_cls == 0) & (b_cls == 2))
     p_inf = ((a_cls == 2) | (b_cls == 2)) & ~p_nan
-    nan = p_nan.any(axis=2) | (c_cls == 3)
+    nan = p_nan.any(axis=2) | (c_cls == 3) | a_nan_scale[:, None] | b_nan_scale[None, :]
     inf_pos = (p_inf & (p_sign == 0)).any(axis=2) | ((c_cls == 2) & (c_sign == 0))
     inf_neg = (p_inf & (p_sign == 1)).any(axis=2) | ((c_cls == 2) & (c_sign == 1))
 
@@ -434,6 +476,8 @@ class Engine:
         self.error_history = []
         self.error_overflow = 0
         self.footprints = {}  # (queue, seq) -> merged global byte intervals
+        self.irq_status = 0  # IRQ_STATUS bits 6:0
+        self.entry_choices = {}  # (table, index) -> values a late-cancelled TENSOR may leave
         self.commands = {}  # (queue, seq) -> command
         self.tmem.defined[:] = False
         self.acc_defined[:] = False
@@ -484,6 +528,23 @@ class Engine:
     def clear_halt(self, queue):
         self.halted[queue] = False
 
+    # INTERRUPT STATUS
+    def _irq_retired(self, queue, command):
+        """Retire bit of a completed or faulted command with irq set, and the empty bit.
+
+        The empty bit is set whenever every accepted command of the queue has retired.
+        The engine may drain less often while commands overlap, so the bit is exact only
+        for a queue that has drained since the last clear.
+        """
+        if command is not None and command.irq:
+            self.irq_status |= 1 << (1 + queue)
+        if len(self.retirements[queue]) == self.accepted[queue]:
+            self.irq_status |= 1 << (4 + queue)
+
+    def clear_irq(self, mask):
+        """A write of mask to IRQ_STATUS (write one to clear)."""
+        self.irq_status &= ~mask & 0x7F
+
     def wait_met(self, command):
         if not command.wait_en:
             return True
@@ -492,6 +553,9 @@ class Engine:
 
     def _step(self, queue):
         seq, command = self.queues[queue][0]
+        if self._uncertain_entries(command):
+            raise ModelError(f"{command.name()} uses a tensor entry that holds either of two "
+                             f"values after a fault")
         err, detail = self._validate(queue, command)
         if err == cm.ERR_NONE and not self.wait_met(command):
             return False
@@ -511,6 +575,7 @@ class Engine:
                 self._fault(queue, seq, command, err, command.arrive_bar)
                 return True
         self.retirements[queue].append(Retirement(queue, seq, command.opcode, "done"))
+        self._irq_retired(queue, command)
         return True
 
     # FAULTS
@@ -518,40 +583,98 @@ class Engine:
         self.retirements[queue].append(Retirement(queue, seq, command.opcode, "fault", err,
                                                   detail))
         record = ErrorRecord(queue, seq, command.opcode, err, detail, tuple(choices))
+        self.irq_status |= 1
+        self._irq_retired(queue, command)
         self.error_history.append(record)
         if len(self.error_log) < ERR_LOG_DEPTH:
             self.error_log.append(record)
         else:
             self.error_overflow += 1
         self.halted[queue] = True
+        # Younger commands may already have started when the fault is found late: up to the
+        # first one that waits, a TENSOR among them may have written its entry.
+        started = err in LATE_FAULTS
         while self.queues[queue]:
             later_seq, later = self.queues[queue].popleft()
+            if later.opcode == cm.OP_BARRIER_INIT or not self.wait_met(later) or (
+                    self._validate(queue, later)[0] != cm.ERR_NONE):
+                started = False
+            if started and later.opcode == cm.OP_TENSOR:
+                key = (0 if queue == cm.Q_LOAD else 1, later.index)
+                old = self.entry_choices.get(key, [self.tables[key[0]][key[1]]])
+                self.entry_choices[key] = old + [self._tensor_entry(later)]
             self._cancel(queue, later_seq, later)
 
     def _cancel(self, queue, seq, command):
         self.retirements[queue].append(Retirement(queue, seq, command.opcode, "cancel",
                                                   cm.ERR_CANCELLED))
+        self._irq_retired(queue, None)
         self._undefine_effects(queue, seq, command)
 
     def _undefine_effects(self, queue, seq, command):
-        """A cancelled command may have started, so its destination may be partly written."""
-        err, _ = self._validate(queue, command)
-        if err != cm.ERR_NONE:
+        """A cancelled command may have started, so its destination may be partly written.
+
+        With a tensor entry left uncertain by a fault, every choice counts.
+        """
+        if command.opcode == cm.OP_MMA:
+            if self._validate(queue, command)[0] == cm.ERR_NONE:
+                columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
+                self.acc_defined[command.tile, :, columns] = False
             return
-        if command.opcode == cm.OP_LOAD:
-            entry = self.tables[0][command.tensor]
-            self._footprint(queue, seq, entry, command.start, command.size)
-            rows = int(np.prod(command.size[1:]))
-            row_chunks = command.size[0] * entry.esize_bytes // CHUNK_BYTES
-            for row in range(rows):
-                self.tmem.undefine(command.tmem.base + row * command.tmem.stride, row_chunks,
-                                   command.tmem.swizzle)
-        elif command.opcode == cm.OP_MMA:
-            columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
-            self.acc_defined[command.tile, :, columns] = False
-        elif command.opcode in (cm.OP_STORE, cm.OP_STORE_ACC):
-            for low, high in self._store_footprint(queue, seq, command):
-                self.memory.mark_unknown(low, high - low)
+        if command.opcode not in (cm.OP_LOAD, cm.OP_STORE, cm.OP_STORE_ACC):
+            return
+        union = []
+        for _ in self._entry_variants(command):
+            if self._validate(queue, command)[0] != cm.ERR_NONE:
+                continue
+            if command.opcode == cm.OP_LOAD:
+                entry = self.tables[0][command.tensor]
+                union += self._footprint(queue, seq, entry, command.start, command.size)
+                rows = int(np.prod(command.size[1:]))
+                row_chunks = command.size[0] * entry.esize_bytes // CHUNK_BYTES
+                for row in range(rows):
+                    self.tmem.undefine(command.tmem.base + row * command.tmem.stride,
+                                       row_chunks, command.tmem.swizzle)
+            else:
+                footprint = self._store_footprint(queue, seq, command)
+                union += footprint
+                for low, high in footprint:
+                    self.memory.mark_unknown(low, high - low)
+        if union:
+            self.footprints[(queue, seq)] = merge_intervals(union)
+
+    # UNCERTAIN TENSOR ENTRIES
+    @staticmethod
+    def _tensor_entry(command):
+        return TensorEntry(command.esize, command.base, list(command.extent),
+                           list(command.stride))
+
+    def _entry_keys(self, command):
+        if command.opcode not in (cm.OP_LOAD, cm.OP_STORE, cm.OP_STORE_ACC):
+            return []
+        table = 0 if command.opcode == cm.OP_LOAD else 1
+        keys = [(table, command.tensor)]
+        if command.opcode == cm.OP_STORE_ACC and command.amax_en:
+            keys.append((table, command.amax_tensor))
+        return keys
+
+    def _uncertain_entries(self, command):
+        return [key for key in self._entry_keys(command) if key in self.entry_choices]
+
+    def _entry_variants(self, command):
+        """Yield once per combination of the choices of the command's entries, with the
+        tables holding that combination."""
+        keys = self._entry_keys(command)
+        options = [self.entry_choices.get(key, [self.tables[key[0]][key[1]]]) for key in keys]
+        saved = [self.tables[table][index] for table, index in keys]
+        try:
+            for combination in itertools.product(*options):
+                for (table, index), entry in zip(keys, combination):
+                    self.tables[table][index] = entry
+                yield combination
+        finally:
+            for (table, index), entry in zip(keys, saved):
+                self.tables[table][index] = entry
 
     # BARRIERS
     def _arrive(self, bar, nbytes):
@@ -600,6 +723,8 @@ class Engine:
             return cm.ERR_ALIGN, 0
         if any(size == 0 for size in command.size):
             return cm.ERR_BOX, 0
+        if int(np.prod(command.size, dtype=object)) * esize >= MAX_BOX_BYTES:
+            return cm.ERR_BOX, 0
         rows = int(np.prod(command.size[1:]))
         row_chunks = command.size[0] * esize // CHUNK_BYTES
         if command.tmem.base + (rows - 1) * command.tmem.stride + row_chunks > TMEM_CHUNKS:
@@ -615,6 +740,9 @@ class Engine:
         if cm.FMT_RSVD in formats or not (command.a_fmt == command.b_fmt or (
                 command.a_fmt in fp8 and command.b_fmt in fp8)):
             return cm.ERR_FORMAT, 0
+        fp4 = command.a_fmt == cm.FMT_FP4
+        if fp4 and (command.scale_a.stride == 0 or command.scale_b.stride == 0):
+            return cm.ERR_FORMAT, 0
         step = SLICE[command.a_fmt] * (2 if command.sparse else 1)
         if command.k == 0 or command.k % step:
             return cm.ERR_SHAPE, 0
@@ -626,13 +754,17 @@ class Engine:
         if (command.sparse and not self.sparse_built) or not set(formats) <= self.built_formats:
             return cm.ERR_FEATURE, 0
         a_elements = command.k // 2 if command.sparse else command.k
-        checks = ((command.a, ACC_ROWS, self._row_chunks(command.a_fmt, a_elements)),
-                  (command.b, command.n, self._row_chunks(command.b_fmt, command.k)))
-        for desc, rows, row_chunks in checks:
+        checks = [(command.a, ACC_ROWS, self._row_chunks(command.a_fmt, a_elements), False),
+                  (command.b, command.n, self._row_chunks(command.b_fmt, command.k), False)]
+        if fp4:
+            scale_chunks = scale_row_chunks(command.k)
+            checks += [(command.scale_a, ACC_ROWS, scale_chunks, True),
+                       (command.scale_b, command.n, scale_chunks, True)]
+        for desc, rows, row_chunks, _ in checks:
             if desc.base + (rows - 1) * desc.stride + row_chunks > TMEM_CHUNKS:
                 return cm.ERR_TMEM_RANGE, 0
-        for desc, rows, row_chunks in checks:
-            if not conflict_free(desc, row_chunks):
+        for desc, rows, row_chunks, scales in checks:
+            if not conflict_free(desc, row_chunks, scales):
                 return cm.ERR_ALIGN, 0
         return cm.ERR_NONE, 0
 
@@ -652,6 +784,12 @@ class Engine:
             return cm.ERR_FEATURE, 0
         if command.amax_en and table[command.amax_tensor].esize_bytes != 4:
             return cm.ERR_FORMAT, 0
+        if command.out_fmt != cm.OUT_RAW:
+            chunks = command.n * 4 // CHUNK_BYTES
+            for enabled, base in ((command.scale_en, command.scale_base),
+                                  (command.bias_en, command.bias_base)):
+                if enabled and base + chunks > TMEM_CHUNKS:
+                    return cm.ERR_TMEM_RANGE, 0
         return cm.ERR_NONE, 0
 
     # EXECUTION
@@ -659,8 +797,9 @@ class Engine:
         """Returns (error, detail, arrival bytes, other acceptable details)."""
         opcode = command.opcode
         if opcode == cm.OP_TENSOR:
-            self.tables[0 if queue == cm.Q_LOAD else 1][command.index] = TensorEntry(
-                command.esize, command.base, list(command.extent), list(command.stride))
+            table = 0 if queue == cm.Q_LOAD else 1
+            self.tables[table][command.index] = self._tensor_entry(command)
+            self.entry_choices.pop((table, command.index), None)
             return cm.ERR_NONE, 0, 0, ()
         if opcode == cm.OP_BARRIER_INIT:
             self.barriers[command.bar] = Barrier(0, True, command.arrivals, command.bytes,
@@ -754,20 +893,56 @@ class Engine:
         err, detail = self._write_global(queue, seq, writes)
         return err, detail, 0, ()
 
+    def _epilogue_vector(self, base, n):
+        """N FP32 words of a scale or bias vector, contiguous and unswizzled from chunk base."""
+        chunks = n * 4 // CHUNK_BYTES
+        return [int(word) for word in self.tmem.read(base, chunks, cm.SWZ_NONE).view("<u4")]
+
     def _store_acc(self, queue, seq, command):
-        if command.out_fmt != cm.OUT_RAW or command.amax_en:
-            raise NotImplementedError("only the raw STORE_ACC is modelled so far")
         entry = self.tables[1][command.tensor]
         columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
         if not self.acc_defined[command.tile, :, columns].all():
             raise ModelError("STORE_ACC reads an accumulator region never written")
         words = self.acc[command.tile, :, columns]
+        raw = command.out_fmt == cm.OUT_RAW
+        scales = biases = None
+        if not raw and command.scale_en:
+            scales = self._epilogue_vector(command.scale_base, command.n)
+        if not raw and command.bias_en:
+            biases = self._epilogue_vector(command.bias_base, command.n)
+        out_bytes = OUT_BYTES[command.out_fmt]
+        dtype = {4: "<u4", 2: "<u2", 1: "u1"}[out_bytes]
         self._store_footprint(queue, seq, command)
+
         writes = []
+        seen = []  # values entering the absolute maximum
         for row, (lo, hi), address in box_rows(entry, command.start, [command.n, ACC_ROWS, 1, 1]):
             if address is None:
                 continue
-            writes.append((address, words[row, lo:hi].astype("<u4").view(np.uint8).copy()))
+            if raw:
+                values = [int(word) for word in words[row, lo:hi]]
+                outputs = values
+                if command.acc_int:
+                    values = [int32_to_fp32(word) for word in values]
+            else:
+                outputs, values = [], []
+                for column in range(lo, hi):
+                    out, value = epilogue_word(
+                        int(words[row, column]),
+                        None if scales is None else scales[column],
+                        None if biases is None else biases[column],
+                        command.relu, OUT_NAMES[command.out_fmt], command.acc_int)
+                    outputs.append(out)
+                    values.append(value)
+            seen += values
+            writes.append((address, np.asarray(outputs, dtype=dtype).view(np.uint8).copy()))
+
+        if command.amax_en:
+            amax_entry = self.tables[1][command.amax_tensor]
+            for _, _, address in box_rows(amax_entry, command.amax_start, [1, 1, 1, 1]):
+                if address is not None:
+                    amax = np.asarray([abs_max(seen)], dtype="<u4").view(np.uint8).copy()
+                    writes.append((address, amax))
         err, detail = self._write_global(queue, seq, writes)
         return err, detail, 0, ()
 
@@ -786,13 +961,26 @@ class Engine:
                 out[row] = data[:elements * bits // 8].view(f"<u{bits // 8}")
         return out
 
+    def scale_rows(self, desc, rows, k):
+        """E8M0 scale bytes of rows, shape (rows, K/32): byte i scales elements 32i to 32i+31."""
+        chunks = scale_row_chunks(k)
+        out = np.zeros((rows, k // SCALE_BLOCK), dtype=np.int64)
+        for row in range(rows):
+            data = self.tmem.read(desc.base + row * desc.stride, chunks, desc.swizzle)
+            out[row] = data[:k // SCALE_BLOCK]
+        return out
+
     def _mma(self, command):
-        if command.sparse or cm.FMT_FP4 in (command.a_fmt, command.b_fmt):
-            raise NotImplementedError("sparse and FP4 operand layouts are not modelled yet")
+        if command.sparse:
+            raise NotImplementedError("the sparse operand layout is not modelled yet")
         a_name = cm.FMT_NAMES[command.a_fmt]
         b_name = cm.FMT_NAMES[command.b_fmt]
         a_codes = self.operand_codes(command.a, ACC_ROWS, command.a_fmt, command.k)
         b_codes = self.operand_codes(command.b, command.n, command.b_fmt, command.k)
+        a_scales = b_scales = None
+        if command.a_fmt == cm.FMT_FP4:
+            a_scales = self.scale_rows(command.scale_a, ACC_ROWS, command.k)
+            b_scales = self.scale_rows(command.scale_b, command.n, command.k)
         columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
         if command.c_zero:
             acc = np.zeros((ACC_ROWS, command.n), dtype=np.uint32)
@@ -802,26 +990,32 @@ class Engine:
             acc = self.acc[command.tile, :, columns].copy()
 
         step = SLICE[command.a_fmt]
-        vector = self.fast and command.a_fmt != cm.FMT_TF32
+        blocks = step // SCALE_BLOCK
         for first in range(0, command.k, step):
             a_slice = a_codes[:, first:first + step]
             b_slice = b_codes[:, first:first + step]
-            if vector:
-                acc = fused_block(a_name, b_name, a_slice, b_slice, acc)
+            scales = (None, None)
+            if a_scales is not None:
+                block = first // SCALE_BLOCK
+                scales = (a_scales[:, block:block + blocks], b_scales[:, block:block + blocks])
+            if self.fast:
+                acc = fused_block(a_name, b_name, a_slice, b_slice, acc, *scales)
             else:
-                acc = self.scalar_block(a_name, b_name, a_slice, b_slice, acc)
+                acc = self.scalar_block(a_name, b_name, a_slice, b_slice, acc, *scales)
         self.acc[command.tile, :, columns] = acc
         self.acc_defined[command.tile, :, columns] = True
         return cm.ERR_NONE, 0, 0, ()
 
     @staticmethod
-    def scalar_block(a_name, b_name, a_slice, b_slice, acc):
+    def scalar_block(a_name, b_name, a_slice, b_slice, acc, a_scales=None, b_scales=None):
         out = np.zeros_like(acc)
         for row in range(a_slice.shape[0]):
             a_row = [int(x) for x in a_slice[row]]
+            row_scales = None if a_scales is None else [int(x) for x in a_scales[row]]
             for col in range(b_slice.shape[0]):
-                out[row, col] = fused_step(a_name, b_name, a_row,
-                                           [int(x) for x in b_slice[col]], int(acc[row, col]))
+                col_scales = None if b_scales is None else [int(x) for x in b_scales[col]]
+                out[row, col] = fused_step(a_name, b_name, a_row, [int(x) for x in b_slice[col]],
+                                           int(acc[row, col]), row_scales, col_scales)
         return out
 
     # RESULTS
@@ -832,9 +1026,20 @@ class Engine:
         return self.barriers[bar]
 
 
-def conflict_free(desc, row_chunks):
-    """Operand descriptor rule: power-of-two stride with its own swizzle, or odd multiple of 64."""
+def scale_row_chunks(k):
+    """Chunks of one E8M0 scale row: K/32 bytes, one per 32 logical K positions."""
+    return -(-k // (SCALE_BLOCK * CHUNK_BYTES))
+
+
+def conflict_free(desc, row_chunks, scales=False):
+    """Operand descriptor rule: power-of-two stride with its own swizzle, or odd multiple of 64.
+
+    A scale row of one chunk may also sit at stride 1 without swizzle, since 64
+    consecutive chunks fall in 64 banks.
+    """
     stride = desc.stride
+    if scales and stride == 1 and row_chunks == 1 and desc.swizzle == cm.SWZ_NONE:
+        return True
     if stride in (2, 4, 8, 16, 32, 64) and desc.base % stride == 0 and (
             desc.swizzle == stride.bit_length() - 1):
         return row_chunks <= stride
