@@ -1495,8 +1495,11 @@ the beat size. The other address channel fields are constant.
   bytes. It is issued only if the element is in bounds. The STORE_ACC
   completes, and arrives on its barrier, after the B responses of the tile
   and of this burst.
-* Box rows that are contiguous in memory are merged into runs of up to
-  2 KiB, and each run is then cut into bursts by the rules above.
+* Box rows of a LOAD or STORE that are contiguous in memory are merged into
+  runs of up to 2 KiB, and each run is then cut into bursts by the rules
+  above. A STORE_ACC writes every box row in bursts of its own, because the
+  epilogue delivers the region row by row. A narrow region therefore takes
+  one burst per row.
 
 Tags
 ~~~~

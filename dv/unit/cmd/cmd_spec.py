@@ -9,9 +9,12 @@ ESIZE_BYTES = {0: 1, 1: 2, 2: 4}
 FORMAT_BITS = {0: 16, 1: 16, 2: 32, 3: 8, 4: 8, 5: 8, 6: 4}
 FORMAT_SLICE = {0: 16, 1: 16, 2: 8, 3: 32, 4: 32, 5: 32, 6: 64}
 OUT_ESIZE = {0: 2, 1: 2, 2: 1, 3: 1, 4: 0, 5: 0}
-# Features built so far, and everything with build["AllBuilt"] set.
-BUILT_FORMATS = (FP16, BF16)
-ALL_FORMATS = (FP16, BF16, TF32, E4M3, E5M2, INT8, FP4)
+# Features built so far, as Features not built yet lists them. The testbench can switch on
+# every one of them with build["AllBuilt"].
+BUILT_FORMATS = (FP16, BF16, TF32, E4M3, E5M2, INT8, FP4)
+SPARSE_BUILT = False
+EPILOGUE_BUILT = True
+AMAX_BUILT = True
 
 
 def route(beat):
@@ -94,8 +97,11 @@ def validate(beat, tables, build):
             return "SHAPE"
         if out in (OUT_E4M3, OUT_E5M2) and not build["EnFp8Out"]:
             return "FEATURE"
-        if not build["AllBuilt"] and (out != OUT_RAW or fields["relu"] or fields["scale_en"]
-                                      or fields["bias_en"] or fields["amax_en"]):
+        epilogue = EPILOGUE_BUILT or build["AllBuilt"]
+        if not epilogue and (out != OUT_RAW or fields["relu"] or fields["scale_en"]
+                             or fields["bias_en"]):
+            return "FEATURE"
+        if fields["amax_en"] and not (AMAX_BUILT or build["AllBuilt"]):
             return "FEATURE"
         if fields["amax_en"] and table[fields["amax_tensor"]]["esize"] != 2:
             return "FORMAT"
@@ -117,8 +123,9 @@ def validate(beat, tables, build):
             return "SHAPE"
         if (fields["sparse"] and not build["EnSparse"]) or (FP4 in (a, b) and not build["EnFp4"]):
             return "FEATURE"
-        built = ALL_FORMATS if build["AllBuilt"] else BUILT_FORMATS
-        if (fields["sparse"] and not build["AllBuilt"]) or a not in built or b not in built:
+        every = build["AllBuilt"]
+        if (fields["sparse"] and not (SPARSE_BUILT or every)) \
+                or not every and (a not in BUILT_FORMATS or b not in BUILT_FORMATS):
             return "FEATURE"
         a_chunks = k * FORMAT_BITS[a] // 8 // (2 if fields["sparse"] else 1) // 16
         b_chunks = k * FORMAT_BITS[b] // 8 // 16

@@ -109,11 +109,16 @@ class Env:
     def tmem_byte(self, addr, mode):
         return (self.tmem_shadow[swizzle_index(addr >> 4, mode)] >> (8 * (addr & 15))) & 0xFF
 
-    def acc_write_random(self, seed):
+    def acc_write_random(self, seed, finite=False):
+        """Random acc segments; with finite, no FP32 word is an infinity or NaN."""
         rng = random.Random(seed)
         self.acc_words = {}
         for index in range(1024):
             word = rng.getrandbits(1024)
+            if finite:
+                for k in range(32):
+                    if (word >> (32 * k + 23)) & 0xFF == 0xFF:
+                        word &= ~(1 << (32 * k + 30))
             self.dut.u_acc.mem[index].value = word
             self.acc_words[index] = word
 
@@ -630,6 +635,36 @@ async def store_acc_amax(dut):
     outside = [AMAX_TENSOR.addr(start) for start, inside in AMAX_CASES if not inside]
     assert not any(b["lo"] is not None and b["lo"] <= a < b["hi"]
                    for b in env.axi.aw_log for a in outside), "out-of-bounds maximum written"
+
+
+@cocotb.test()
+async def store_acc_amax_epilogue(dut):
+    """Raw STORE_ACC with the maximum from the epilogue itself, over the in-bounds values only."""
+    env = Env(dut, 30)
+    await env.start()
+    env.acc_write_random(22, finite=True)
+    env.axi.fill_random(23)
+    initial = env.axi.mem.copy()
+    tensor = Tensor(MEM_BASE + 0x1000, 4, [40, 70, 1, 1], [0, 160, 160 * 70, 160 * 70])
+    expected = {}
+    for slot, (start, tile, col_block, n, amax_start) in enumerate([
+            ([-3, 10, 0, 0], 1, 2, 24, [2, 1, 1, 1]),
+            ([30, -20, 0, 0], 0, 20, 96, [0, 0, 0, 0]),
+            ([0, 0, 1, 0], 1, 0, 16, [4, 2, 1, 1])]):
+        words = [env.acc_word(tile, r, col_block * 8 + c) & 0x7FFFFFFF
+                 for r in range(64) for c in range(n)
+                 if tensor.inside([start[0] + c, start[1] + r, start[2], start[3]])]
+        expected.update(expect_store_acc(env.acc_word, tensor, start, tile, col_block, n))
+        expected.update(expect_amax(AMAX_TENSOR, amax_start, max(words, default=0)))
+        env.axi.write_allowed |= set(expected)
+        await env.send("store", store_req(slot, tensor, Box(start, [n, 64, 1, 1]),
+                                          acc={"tile": tile, "col_block": col_block, "n": n},
+                                          amax=(AMAX_TENSOR, amax_start)))
+    await env.wait_done("store", 3)
+    await ClockCycles(dut.clk_i, 20)
+    assert all(d["err"] == ERR["NONE"] for d in env.store_done), env.store_done
+    check_memory(env, expected, initial)
+    env.check_axi()
 
 
 @cocotb.test()

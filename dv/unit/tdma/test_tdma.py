@@ -22,6 +22,7 @@ TESTS = [
     "store_acc_raw",
     "store_acc_amax",
     "store_acc_amax_abort",
+    "store_acc_amax_epilogue",
     "store_error_tags_full",
     "reset_mid_traffic",
     "axi_ram_round_trip",
