@@ -249,6 +249,13 @@ case file.
        two chained MMAs on exact values on tile 1, a third MMA taking C from
        tile 0 after it was stored, and raw STORE_ACCs. Every byte against
        the model, and the exact job against float64 matmul.
+   * - ``formats_random_stream_built``, ``formats_random_stream_seed_71``,
+       ``formats_random_stream_seed_72`` (``tb_formats.py``)
+     - Seven random jobs of every format pair under random latency and
+       backpressure: random K, N, tile and offset, chains with C from the
+       accumulator, specials, and a store through a random epilogue with a
+       random edge and the absolute maximum. The first draws only FP16 and
+       BF16 jobs with raw stores. The seeded two are long runs.
    * - ``step_rate_<a>`` (``tb_formats.py``)
      - One step per cycle in a long MMA of each format, measured at the
        ports (see below)
@@ -481,7 +488,8 @@ failure with its reason, so it does not fail CI.
      - An FP4 MMA with a scale stride of 0 faults with ``ERR_FEATURE`` or
        ``ERR_SHAPE`` instead of ``ERR_FORMAT``. The model does not apply
        this rule either.
-   * - ``format_*`` and ``step_rate_*`` other than FP16 and BF16, every
+   * - ``format_*`` and ``step_rate_*`` other than FP16 and BF16, the two
+       seeded ``formats_random_stream_*`` runs, every
        ``epilogue_*`` test but ``epilogue_raw_widths_and_offsets``, and the
        three GEMMs of ``dv/top/test_gemm.py``
      - Not built yet. The MMA or STORE_ACC faults with ``ERR_FEATURE``.

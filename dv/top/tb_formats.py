@@ -277,3 +277,98 @@ async def chained_k16_n8_fp16(dut):
     dut._log.info(text)
     report("chained_k16_n8_fp16", text)
     assert idle <= extra_mmas, text
+
+
+# RANDOM STREAMS
+PAIRS = [("fp16", "fp16"), ("bf16", "bf16"), ("tf32", "tf32"), ("e4m3", "e4m3"),
+         ("e5m2", "e5m2"), ("e4m3", "e5m2"), ("e5m2", "e4m3"), ("int8", "int8"), ("fp4", "fp4")]
+OUT_FORMATS = [cm.OUT_RAW, cm.OUT_FP32, cm.OUT_FP16, cm.OUT_BF16, cm.OUT_E4M3, cm.OUT_E5M2]
+OUT_ESIZE = {cm.OUT_RAW: cm.ESZ_4, cm.OUT_FP32: cm.ESZ_4, cm.OUT_FP16: cm.ESZ_2,
+             cm.OUT_BF16: cm.ESZ_2, cm.OUT_E4M3: cm.ESZ_1, cm.OUT_E5M2: cm.ESZ_1}
+
+
+async def random_stream(dut, seed, jobs=7, built_only=False):
+    """Random jobs of every format pair, one after another under random latency and
+    backpressure. A job loads its operands once the previous job's store has read the
+    accumulator, runs one to three chained MMAs (the first taking C from the accumulator
+    at times), and stores the region through a random epilogue with a random edge and the
+    absolute maximum. With built_only, only FP16 and BF16 jobs with raw stores are drawn."""
+    timing = MemoryTiming(read_latency=(4, 120), write_latency=(4, 80), r_stall=0.2,
+                          w_stall=0.2, b_stall=0.2, ar_stall=0.1, aw_stall=0.1)
+    env = await start(dut, seed, timing)
+    rng = np.random.default_rng(seed)
+    builder = st.Builder()
+    builder.store_tensor(7, cm.ESZ_4, OUT_BASE + 0x800_0000, [64, 1, 1, 1], [0, 0, 0])
+    previous = None
+    written = set()  # (tile, column block) holding words of an earlier job
+    for number in range(jobs):
+        a_fmt, b_fmt = PAIRS[rng.integers(2 if built_only else len(PAIRS))]
+        k = int(rng.integers(1, 7)) * SLICES[a_fmt]
+        n = 8 * int(rng.integers(1, 33))
+        col_block = int(rng.integers(0, 33 - n // 8))
+        tile = int(rng.integers(2))
+        blocks = {(tile, block) for block in range(col_block, col_block + n // 8)}
+        c_from_acc = blocks <= written and a_fmt != "int8" and rng.random() < 0.5
+        written |= blocks
+
+        staging = Staging(env.initial, 0x1000_0000 + number * 0x100_0000)
+        a = random_operand(rng, a_fmt, 64, k, specials=rng.random() < 0.3).stage(staging)
+        b = random_operand(rng, b_fmt, n, k, specials=rng.random() < 0.3).stage(staging)
+        loaded = staging.finish(builder, wait=previous)
+        done = builder.barrier(1, qsel=cm.Q_MMA)
+        stored = builder.barrier(1, qsel=cm.Q_STORE)
+        builder.add(cm.Nop(qsel=cm.Q_MMA).wait(loaded, 0))
+        chain = int(rng.integers(1, 4))
+        for index in range(chain):
+            command = mma(a, b, n, tile, col_block, c_zero=index == 0 and not c_from_acc)
+            builder.add(command.arrive(done) if index == chain - 1 else command)
+
+        out_fmt = OUT_FORMATS[0 if built_only else rng.integers(len(OUT_FORMATS))]
+        arithmetic = out_fmt != cm.OUT_RAW
+        columns, rows = int(rng.integers(n // 2, n + 9)), int(rng.integers(40, 70))
+        esize = OUT_ESIZE[out_fmt]
+        row_stride = -(-columns * cm.ESIZE_BYTES[esize] // 16) * 16
+        builder.store_tensor(number % 7, esize, OUT_BASE + number * 0x10_0000,
+                             [columns, rows, 1, 1], [row_stride, row_stride * rows,
+                                                     row_stride * rows])
+        vectors = {}
+        if arithmetic:
+            vector_staging = Staging(env.initial, 0x2000_0000 + number * 0x10_0000,
+                                     first_chunk=12288)
+            for name in ("scale", "bias"):
+                words = (rng.uniform(-2, 2, n) * np.exp2(rng.integers(-8, 8, n)))
+                vectors[name] = vector_staging.vector(words.astype(np.float32).view(np.uint32))
+            vector_staging.finish(builder, wait=previous)
+            builder.add(cm.Nop(qsel=cm.Q_STORE).wait(builder.next_bar - 1, 0))
+        command = cm.StoreAcc(tensor=number % 7, start=[int(rng.integers(-4, 5)),
+                                                        int(rng.integers(-4, 5)), 0, 0],
+                              tile=tile, col_block=col_block, n=n, out_fmt=out_fmt,
+                              relu=arithmetic and rng.random() < 0.5,
+                              scale_en=arithmetic and rng.random() < 0.7,
+                              bias_en=arithmetic and rng.random() < 0.7,
+                              scale_base=vectors.get("scale", 0), bias_base=vectors.get("bias", 0),
+                              acc_int=a_fmt == "int8", amax_en=not built_only, amax_tensor=7,
+                              amax_start=[number, 0, 0, 0])
+        builder.add(command.wait(done, 0).arrive(stored))
+        previous = (stored, 0)
+        if a_fmt == "int8":
+            # INT32 words would be read as FP32 by a later job's C
+            written -= blocks
+    begin(env)
+    await run_stream(env, builder.stream, 400000)
+    assert env.model.error_history == []
+
+
+@cocotb.test()
+async def formats_random_stream_built(dut):
+    await random_stream(dut, 70, built_only=True)
+
+
+@cocotb.test()
+async def formats_random_stream_seed_71(dut):
+    await random_stream(dut, 71)
+
+
+@cocotb.test()
+async def formats_random_stream_seed_72(dut):
+    await random_stream(dut, 72)

@@ -1,5 +1,6 @@
 import random
 
+import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
@@ -205,7 +206,15 @@ async def run_stream(env, stream, timeout_cycles):
     instead of leaving the other queues to wait for the cycle budget.
     """
     async def body():
-        await env.send(stream)
+        # a queue blocked behind the fault can stall the sender, so faults are watched
+        # while it runs
+        sender = cocotb.start_soon(env.send(stream))
+        while not sender.done():
+            await check_no_new_faults(env)
+            env.check()
+            for _ in range(64):
+                await RisingEdge(env.dut.clk)
+        await sender
         target = env.model.retired_counts()
         while any(seen < want for seen, want in zip(await env.retired(), target)):
             await check_no_new_faults(env)

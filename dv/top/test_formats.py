@@ -19,10 +19,13 @@ FORMAT_TESTS = ["format_fp16", "format_bf16", "format_tf32", "format_e4m3", "for
 RATE_TESTS = ["step_rate_fp16", "step_rate_bf16", "step_rate_tf32", "step_rate_e4m3",
               "step_rate_e5m2", "step_rate_e4m3_e5m2", "step_rate_int8", "step_rate_fp4"]
 TIMING_TESTS = RATE_TESTS + ["chained_k16_n8_fp16"]
+RANDOM_TESTS = ["formats_random_stream_built", "formats_random_stream_seed_71",
+                "formats_random_stream_seed_72"]
+LONG_TESTS = {"formats_random_stream_seed_71", "formats_random_stream_seed_72"}
 
 NOT_BUILT = "not built yet"
-KNOWN_ISSUES = {name: NOT_BUILT for name in FORMAT_TESTS + RATE_TESTS
-                if not name.endswith(("fp16", "bf16"))}
+KNOWN_ISSUES = {name: NOT_BUILT for name in FORMAT_TESTS + RATE_TESTS + RANDOM_TESTS
+                if not name.endswith(("fp16", "bf16", "built"))}
 
 
 @pytest.fixture(scope="module")
@@ -35,10 +38,13 @@ def _case(name):
     marks = []
     if name in KNOWN_ISSUES:
         marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=False))
+    if name in LONG_TESTS:
+        marks.append(pytest.mark.top_long)
     return pytest.param(name, marks=marks)
 
 
-@pytest.mark.parametrize("testcase", [_case(name) for name in FORMAT_TESTS + TIMING_TESTS])
+@pytest.mark.parametrize("testcase", [_case(name)
+                                      for name in FORMAT_TESTS + TIMING_TESTS + RANDOM_TESTS])
 def test_formats(top_runner, testcase, capsys):
     out_dir = run(top_runner, BUILD_NAME, TOPLEVEL, "tb_formats", TOP_DIR, testcase=testcase,
                   seed=1) or BUILD / BUILD_NAME
