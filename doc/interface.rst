@@ -283,28 +283,13 @@ the parameters.
 Features not built yet
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Several features of this specification are not built yet in any of the
-four builds, whatever the parameters and BUILD say. A command that needs
-one of them faults at dispatch with ``ERR_FEATURE``, in the same way as a
-command that needs a feature left out of the build, and does nothing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Command
-     - Faults with ``ERR_FEATURE`` when
-   * - MMA
-     - ``sparse`` is set, or ``a_fmt`` or ``b_fmt`` is TF32, E4M3, E5M2,
-       INT8 or FP4. Only dense FP16 and BF16 MMAs run.
-   * - STORE_ACC
-     - ``out_fmt`` is not raw, or any of ``relu``, ``scale_en``,
-       ``bias_en`` and ``amax_en`` is set. Only the raw output runs.
-
-The rules of Validation that come ahead of ``ERR_FEATURE`` still apply
-first, so such a command can also fault with ``ERR_FORMAT`` or
-``ERR_SHAPE``. The sections on these features describe the behaviour they
-will have once built.
+2:4 sparsity is not built yet in any of the four builds, whatever the
+parameters and BUILD say. An MMA with ``sparse`` set faults at dispatch with
+``ERR_FEATURE``, in the same way as a command that needs a feature left out
+of the build, and does nothing. The rules of Validation that come ahead of
+``ERR_FEATURE`` still apply first, so such an MMA can also fault with
+``ERR_FORMAT`` or ``ERR_SHAPE``. The sections on sparsity describe the
+behaviour it will have once built.
 
 
 Reset
@@ -1092,15 +1077,31 @@ The table entry's element size must match the output format. It is 4 bytes
 for raw and FP32, 2 for FP16 and BF16, and 1 for E4M3 and E5M2.
 
 Raw mode (``out_fmt`` 0) writes each acc word unchanged, FP32 and INT32
-alike. The arithmetic modes apply a per-column FP32 scale and bias, then
-ReLU, then conversion to the output format. Their scale and bias vectors
-hold N FP32 values (entry *j* for region column *j*) at chunks
-``scale_base`` and ``bias_base``, contiguous and unswizzled. The arithmetic
-is specified in Numerics.
+alike, and ``relu``, ``scale_en`` and ``bias_en`` have no effect. The
+arithmetic modes apply a per-column FP32 scale and bias, then ReLU, then
+conversion to the output format. With ``acc_int`` set the region's words are
+INT32 and are first converted to FP32. The arithmetic is specified in
+Numerics.
 
-The arithmetic modes are not built yet. A STORE_ACC that asks for one of
-them, or for ReLU, scale or bias in raw mode, faults with ``ERR_FEATURE``
-(see Features not built yet).
+The scale vector holds N FP32 words, word *j* for region column *j*,
+starting at byte 0 of chunk ``scale_base``, contiguous and unswizzled, so
+word *j* is in chunk ``scale_base`` + *j*/4 at byte offset 4·(*j* mod 4).
+The bias vector is laid out the same way from ``bias_base``. A vector is read
+only when its enable bit is set in an arithmetic mode. Its N/4 chunks are
+read once, after the STORE_ACC has started, so a LOAD that writes them must
+be ordered before the STORE_ACC through a barrier. An enabled vector must
+end inside tmem (see Validation), and the two vectors may overlap.
+
+The epilogue produces 32 output values per cycle, so a 16-bit output fills
+one 64-byte beat per cycle. FP32 and raw output are limited to one beat of
+16 values per cycle by the write port, and FP8 output fills a beat every
+second cycle. Without stalls, a 64 × 256 tile with FP16 output, scale and
+bias took 559 cycles from the request to its 512th beat, including the
+vector reads and the pipeline fill. This was measured by the epilogue unit
+test (``beat_rate`` in ``dv/unit/epi``, run by ``make test``), which fails
+above 592 cycles.
+
+In raw mode ``relu``, ``scale_en`` and ``bias_en`` have no effect.
 
 Absolute maximum
 ~~~~~~~~~~~~~~~~
@@ -1110,10 +1111,10 @@ the tile as one FP32 word after the tile. The word goes to the element at
 ``amax_start`` of store table entry ``amax_tensor``, which must have element
 size 4. It is a one-element box and is written only if that element is in
 bounds. Only values of the region whose output element is inside the store
-tensor's bounds enter the maximum. The result is NaN if any such value is
-NaN and +0 if no element is in bounds. Numerics gives the value that enters
-the maximum in each mode. The absolute maximum is not built yet, and a
-STORE_ACC with ``amax_en`` set faults with ``ERR_FEATURE``.
+tensor's bounds enter the maximum, so rows and columns of the region past
+the tensor's edge do not count. The result is NaN (0x7FC00000) if any such
+value is NaN and +0 if no element is in bounds. Numerics gives the value
+that enters the maximum in each mode, raw mode included.
 
 
 Barriers
@@ -1327,7 +1328,7 @@ commands, which of several broken rules is logged is free.
      - ``sparse`` in a build without sparsity, or FP4 in a build without FP4
      - ``ERR_FEATURE``
    * - MMA
-     - ``sparse`` set, or a format other than FP16 and BF16 (not built yet)
+     - ``sparse`` set (not built yet)
      - ``ERR_FEATURE``
    * - MMA
      - A or B rows, or with FP4 the scale rows, reach past the end of tmem
@@ -1349,18 +1350,15 @@ commands, which of several broken rules is logged is free.
      - E4M3 or E5M2 output in a build without FP8 output
      - ``ERR_FEATURE``
    * - STORE_ACC
-     - Output format other than raw, or ``relu``, ``scale_en``, ``bias_en``
-       or ``amax_en`` set (not built yet)
-     - ``ERR_FEATURE``
-   * - STORE_ACC
      - ``amax_en`` set and the amax entry's element size is not 4
      - ``ERR_FORMAT``
+   * - STORE_ACC
+     - Output format other than raw, with ``scale_en`` set and
+       scale_base + N/4 > 16384, or ``bias_en`` set and bias_base + N/4 > 16384
+     - ``ERR_TMEM_RANGE``
    * - BARRIER_INIT
      - ``arrivals`` = 0
      - ``ERR_BAR_INIT``
-
-While the absolute maximum is not built, a STORE_ACC with ``amax_en`` set
-faults with ``ERR_FEATURE`` before its amax entry is checked.
 
 
 Error codes
@@ -1491,6 +1489,12 @@ the beat size. The other address channel fields are constant.
   aligned and WSTRB selects the bytes of each beat. A STORE_ACC burst may
   address bytes outside the box only with their strobes low, at the end of
   its last beat.
+* The absolute-maximum word of a STORE_ACC is written after every burst of
+  the tile has been issued, by a burst of its own. This burst is one
+  64-byte beat at the address of the element, with WSTRB set on its 4
+  bytes. It is issued only if the element is in bounds. The STORE_ACC
+  completes, and arrives on its barrier, after the B responses of the tile
+  and of this burst.
 * Box rows that are contiguous in memory are merged into runs of up to
   2 KiB, and each run is then cut into bursts by the rules above.
 

@@ -66,6 +66,15 @@ assertions on (``--assert``), random initial values (``--x-initial
 unique``) and a fixed seed. Every cocotb test has a cycle watchdog that
 fails it.
 
+A simulator build is named after its configuration (toplevel, sources,
+parameters and options), so every test file that asks for the same
+configuration uses one build. A file lock around the build lets pytest
+workers share it: the first one compiles and the others find it up to
+date. Each test module and case runs in a directory of its own under
+``run/`` in the build folder, so cases running side by side never write
+the same file. The top-level test files get the shipped builds from
+``ywm_build.top()`` or the ``top_runner`` fixture.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 66
@@ -151,20 +160,70 @@ fails it.
    * - ``dv/formal/mutants``
      - Equivalence proofs of mutants that no simulation can kill
 
+Top-level environment
+~~~~~~~~~~~~~~~~~~~~~
+
+The top-level environment is built on pyuvm. ``TopTest`` builds ``TopEnv``,
+which holds one agent per port and the scoreboard that their monitors
+feed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Component
+     - Role
+   * - ``CommandAgent``
+     - ``VectorCoreDriver`` plays the vector core. It takes each command
+       stream from ``CommandStreamSequence`` and offers the oldest command
+       whose queue has room, so a full queue never blocks the other two.
+       ``CommandMonitor`` publishes every accepted command, numbered within
+       its queue.
+   * - ``ApbAgent``
+     - ``ApbDriver`` runs ``RegisterSequence`` reads and writes through the
+       cocotbext-apb host. ``ApbMonitor`` publishes every completed
+       transfer.
+   * - ``AxiAgent``
+     - ``AxiMonitor`` samples the manager port at every edge and publishes
+       each handshake. ``AxiResponder`` is the memory subordinate.
+   * - ``Scoreboard``
+     - Feeds accepted commands to the box checker and the cover points,
+       checks every burst as it is seen, and at the end of a stream
+       compares retirements, the error log, halts, barriers and memory with
+       the model.
+
+The test bodies in ``tb_top.py`` and the other top-level modules act as
+virtual sequences. They reach the agents and the scoreboard through
+``Env`` in ``env.py``, which starts ``TopTest`` and offers the stream,
+register and check steps (``send``, ``run_stream``, ``wait_retired``,
+``scoreboard`` and so on).
+
+The memory subordinate uses the cocotbext-axi channel models (AR, R, AW, W
+and B) with their pause generators for ready and valid gaps, but keeps its
+own scheduling instead of cocotbext-axi's ``AxiRam``. ``AxiRam`` serves
+one read burst at a time, in order and with no added latency, so it cannot
+hold 32 reads in flight at 160 cycles of latency, interleave R beats of
+different bursts or complete bursts out of order, which the tests need.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-The top-level tests drive ``ywm_top`` through a vector-core model on the
-command port, cocotbext-apb on the register port and an AXI memory built
-on cocotbext-axi channel models. The memory adds random latency, random
-ready and valid gaps and out-of-order completion. Every test runs these
-checks:
+The top-level tests drive ``ywm_top`` through the environment above. The
+memory adds random latency, random ready and valid gaps and out-of-order
+completion. Every test runs these checks:
 
-* an AXI checker on every AR, AW and W beat (burst type, size, length,
-  4 KiB crossing, ID reuse, payload held stable until ready, WLAST);
-* a box checker that fails any read outside an accepted LOAD box and any
-  write or strobe outside an accepted store box, and any write that meets
-  an earlier write still awaiting its B response;
+* an AXI checker on every AR, AW and W beat: burst type, size, length,
+  4 KiB crossing, the constant AxCACHE, AxPROT, AxLOCK and AxQOS values,
+  tag range and reuse, payload and W data held stable until ready, WLAST,
+  and no W beat presented before its AW has been accepted;
+* a box checker that matches every burst to one command, the oldest
+  accepted LOAD (for AR) or store (for AW) whose box holds the burst's
+  bytes and has not had them yet. A burst outside that box, a byte read
+  or written twice by one command, a strobe outside the command's bytes
+  and, for a command that completes, a strobe missing from them all fail.
+  Every completed command must have moved each in-bounds byte of its box.
+  A write that meets an earlier write still awaiting its B response fails
+  too;
 * no AXI valid, ``cmd_ready_o`` or ``pready_o`` high in reset or before the
   third edge after its release;
 * at the end of the stream, RETIRED, the error log, the halted bits,
@@ -215,9 +274,18 @@ checks:
      - Overshooting bytes and an extra arrival, each faulting once
    * - ``halt_clear_then_immediate_command``
      - A command sent right after HALT_CLEAR runs
+   * - ``chained_k16_idle_cycles``
+     - Two chains of dependent K = 16, N = 8 MMAs on one accumulator
+       region, timed from the NOP that opens each to the first AW of the
+       STORE_ACC behind it. The difference over the 32 extra MMAs gives the
+       array cycles per MMA, and the test fails above 9 (one idle cycle).
+   * - ``store_acc_contiguous_rows_merged``
+     - A 64 × 8 FP32 STORE_ACC whose rows are contiguous in memory is one
+       2 KiB run and must go out as two 16-beat bursts
    * - ``gemm_fp16_256`` (``dv/top/tb_gemm.py``)
      - 256 × 256 × 256 FP16 GEMM from plain row-major operands at 160
-       cycles of latency, store included, and its utilization
+       cycles of latency, store included. ``test_gemm_utilization``
+       fails below 85%.
 
 The requirements' corner cases map to these tests: tile edges with zero
 fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load
@@ -303,8 +371,7 @@ The error-path tests use the same environment and checks as the other
 top-level tests. Each one also reads the error log word by word (queue,
 opcode, code, sequence number, all 40 detail bits and the unlisted bits,
 which must be zero) and compares IRQ_STATUS with the bits that the model's
-retirements imply. The tests of one file run in a single simulator process,
-and a test that the process did not reach is run again on its own.
+retirements imply.
 
 .. list-table::
    :header-rows: 1
@@ -359,7 +426,7 @@ and a test that the process did not reach is run again on its own.
    * - One test per row of Validation in ``tb_errors_decode.py``
      - Each broken rule alone, with a legal neighbour where the rule has a
        boundary, the rule order of MMA and STORE_ACC, and the rows of the
-       FP4 scale descriptors and of the largest box
+       FP4 scale descriptors, the largest box and the epilogue vectors
 
 A decode case waits on a barrier that nothing initializes. A command that
 breaks a rule faults at once, and a legal one ends through the watchdog, so
@@ -384,7 +451,7 @@ Targets
    * - GEMM utilization, FP16
      - ≥ 85%
      - 87.8%
-     - ``make test-gemm``
+     - ``make test`` (``gemm_fp16_256``)
    * - GEMM utilization, FP16, FP16 output through the epilogue
      - ≥ 85%
      - Not built
@@ -401,7 +468,7 @@ Targets
      - ≤ 1
      - 0 (8 cycles per MMA)
      - ``make test`` (``chained_k16_n8`` in the seq unit test, and
-       ``chained_k16_n8_fp16`` at the top level)
+       ``chained_k16_n8_fp16`` and ``chained_k16_idle_cycles`` at the top level)
    * - Array steps per cycle in a long MMA, FP16 and BF16
      - 1
      - 1 (2,048 cycles for 2,048 steps)
@@ -432,8 +499,11 @@ Make targets
        three reduced builds, every waiver with a written reason
    * - ``make test``
      - Every pytest file under ``dv``: model, unit, top-level and formal
-       tests, with the targets above. Four long top-level tests are left
-       out (see ``make test-top-long``).
+       tests, with the targets above. The cases are spread one by one over
+       ``TEST_JOBS`` workers (all cores by default). The default top-level
+       build starts in the background at once, and the top-level cases,
+       longest first, follow the unit tests. The two long random streams
+       are left out (see ``make test-top-long``).
    * - ``make elab``
      - Yosys reads the whole design and finds no unintended latch,
        combinational loop, undriven or multiply driven net
@@ -446,11 +516,10 @@ Make targets
        to a copy of the tree and run against the test named in its row.
        The table records the result of each.
    * - ``make test-top-long``
-     - Every top-level test, including ``mma_jobs_directed``,
-       ``mma_full_size_and_exact`` and the two random streams, which take
-       over 100 s of simulation each
+     - Every top-level test, including ``random_stream_seed_11`` and
+       ``random_stream_seed_12``, which take over 100 s of simulation each
    * - ``make test-gemm``
-     - ``gemm_fp16_256`` and its utilization figure
+     - The GEMM utilization runs alone, with their figures printed
    * - ``make synth``
      - Synthesis and stage timing of the full 8 × 8 dot array on ASAP7
 
@@ -468,10 +537,10 @@ failure with its reason, so it does not fail CI.
 
    * - Test
      - Reason
-   * - ``halt_clear_then_immediate_command`` (top)
-     - An MMA accepted just after HALT_CLEAR leaves the accumulator
-       unwritten. It runs when software first polls QSTATUS until the
-       halted bit clears.
+   * - ``store_acc_contiguous_rows_merged`` (top)
+     - STORE_ACC writes one burst per box row (64 bursts of 32 bytes here)
+       instead of merging contiguous rows into runs of up to 2 KiB. Every
+       byte is still written once and inside the box.
    * - ``operand_starvation`` (tmem unit)
      - Lanes of different ports that keep meeting on one bank deny the
        operand port without bound
@@ -481,22 +550,17 @@ failure with its reason, so it does not fail CI.
    * - ``younger_tensor_after_read_error`` (top)
      - The model cancels a younger TENSOR outright, so the box checker
        rejects the bursts of a younger LOAD that used the new entry
-   * - ``copy_box_of_4_gib`` (top)
-     - A LOAD or STORE whose box holds 2\ :sup:`32` bytes or more passes
-       validation. The model does not apply this rule either.
-   * - ``fp4_scale_stride_zero`` (top)
-     - An FP4 MMA with a scale stride of 0 faults with ``ERR_FEATURE`` or
-       ``ERR_SHAPE`` instead of ``ERR_FORMAT``. The model does not apply
-       this rule either.
    * - ``format_*`` and ``step_rate_*`` other than FP16 and BF16, the two
        seeded ``formats_random_stream_*`` runs, every
        ``epilogue_*`` test but ``epilogue_raw_widths_and_offsets``, and the
        three GEMMs of ``dv/top/test_gemm.py``
      - Not built yet. The MMA or STORE_ACC faults with ``ERR_FEATURE``.
    * - ``fp4_scale_past_tile_memory``, ``fp4_scale_conflict_free_rule``,
-       ``store_acc_amax_element_size`` (top)
-     - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the absolute
-       maximum are left out.
+       ``store_acc_amax_element_size``,
+       ``store_acc_vectors_past_tile_memory`` (top)
+     - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the epilogue
+       arithmetic are left out. The model does not apply the scale and bias
+       vector range rule yet.
 
 Not covered yet
 ---------------
@@ -513,6 +577,15 @@ Not covered yet
   maximum are not built. Only raw STORE_ACC is tested against the RTL.
 * The tmem operand-port stall has no bound when lanes of different ports
   keep meeting on one bank (the known issue above).
+* The port does not say which command a burst belongs to, so the box
+  checker gives it to the oldest command whose untouched bytes hold it.
+  Where the boxes of two commands in flight partly overlap and the younger
+  one's bursts come first, this can count a burst against the wrong
+  command and fail a legal stream. The load and store engines walk their
+  commands in queue order, which avoids the case.
+* The top-level chained-MMA figure is an average over 32 MMAs, because
+  the array is not visible at the ports. The seq unit test checks every
+  gap.
 * Faults of two queues recorded in one cycle, and a fault meeting ERR_POP
   on a full log, are not tested at the top level, because the cycle of a
   fault cannot be steered from the ports.
@@ -523,8 +596,6 @@ Not covered yet
   its entry (Interface, What stands after a fault). Only
   ``younger_tensor_after_read_error`` exercises this. The other error-path
   tests write their table entries ahead of any faulting command.
-* The AXI checker does not check the constant AxCACHE, AxPROT, AxLOCK and
-  AxQOS values, nor that the first W beat of a burst follows its AW.
 * ``make synth`` of the full array has not been completed. One dot unit and
   a 2 × 2 array have been synthesized (see Design review, R8). No layout
   has been run and the synthesized netlist has not been simulated.
