@@ -9,9 +9,8 @@ for path in (str(REPO / "dv"), str(TOP_DIR)):
     if path not in sys.path:
         sys.path.insert(0, path)
 
-from common.ywm_build import build, run  # noqa: E402
+from common.ywm_build import TOP_TOPLEVEL as TOPLEVEL, run  # noqa: E402
 
-TOPLEVEL = "ywm_tb_top"
 BUILD_NAME = "top"
 
 EPILOGUE_TESTS = [
@@ -30,11 +29,6 @@ NOT_BUILT = "not built yet"
 KNOWN_ISSUES = {name: NOT_BUILT for name in EPILOGUE_TESTS
                 if name != "epilogue_raw_widths_and_offsets"}
 
-
-@pytest.fixture(scope="module")
-def top_runner():
-    return build(BUILD_NAME, TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
-                 extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"])
 
 
 def _case(name):

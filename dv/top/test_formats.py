@@ -9,9 +9,8 @@ for path in (str(REPO / "dv"), str(TOP_DIR)):
     if path not in sys.path:
         sys.path.insert(0, path)
 
-from common.ywm_build import BUILD, build, run  # noqa: E402
+from common.ywm_build import TOP_TOPLEVEL as TOPLEVEL, run  # noqa: E402
 
-TOPLEVEL = "ywm_tb_top"
 BUILD_NAME = "top"
 
 FORMAT_TESTS = ["format_fp16", "format_bf16", "format_tf32", "format_e4m3", "format_e5m2", "format_e4m3_e5m2",
@@ -28,11 +27,6 @@ KNOWN_ISSUES = {name: NOT_BUILT for name in FORMAT_TESTS + RATE_TESTS + RANDOM_T
                 if not name.endswith(("fp16", "bf16", "built"))}
 
 
-@pytest.fixture(scope="module")
-def top_runner():
-    return build(BUILD_NAME, TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
-                 extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"])
-
 
 def _case(name):
     marks = []
@@ -47,7 +41,7 @@ def _case(name):
                                       for name in FORMAT_TESTS + TIMING_TESTS + RANDOM_TESTS])
 def test_formats(top_runner, testcase, capsys):
     out_dir = run(top_runner, BUILD_NAME, TOPLEVEL, "tb_formats", TOP_DIR, testcase=testcase,
-                  seed=1) or BUILD / BUILD_NAME
+                  seed=1)
     if testcase in TIMING_TESTS:
         with capsys.disabled():
             for found in sorted(Path(out_dir).glob(f"{testcase}*.txt")):

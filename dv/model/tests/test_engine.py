@@ -316,6 +316,9 @@ OPERAND_B = cm.TmemDesc(4096, 4, cm.SWZ_4)
 FP4_SCALES = dict(scale_a=cm.TmemDesc(8192, 1, cm.SWZ_NONE),
                   scale_b=cm.TmemDesc(8320, 1, cm.SWZ_NONE))
 FULL_BUILD = dict(built_formats=set(cm.FMT_NAMES), sparse_built=True, epilogue_raw_only=False)
+# the ERR_FEATURE rule is checked with the smallest built set, whatever the switches say
+UNBUILT = dict(built_formats={cm.FMT_FP16, cm.FMT_BF16}, sparse_built=False,
+               epilogue_raw_only=True)
 
 
 def dispatch_error(engine, command):
@@ -348,7 +351,7 @@ def store_acc_tables(engine):
     (cm.FMT_BF16, cm.FMT_BF16, 32, True),
 ])
 def test_mma_not_built_faults_with_feature(a_fmt, b_fmt, k, sparse):
-    engine = Engine()
+    engine = Engine(**UNBUILT)
     scales = FP4_SCALES if a_fmt == cm.FMT_FP4 else {}
     command = cm.Mma(a_fmt=a_fmt, b_fmt=b_fmt, k=k, sparse=sparse, a=OPERAND_A, b=OPERAND_B,
                      **scales)
@@ -360,14 +363,14 @@ def test_mma_not_built_faults_with_feature(a_fmt, b_fmt, k, sparse):
 
 
 def test_mma_built_formats_still_run():
-    assert BUILT_FORMATS == {cm.FMT_FP16, cm.FMT_BF16}
+    assert {cm.FMT_FP16, cm.FMT_BF16} <= BUILT_FORMATS
     for fmt in (cm.FMT_FP16, cm.FMT_BF16):
         command = cm.Mma(a_fmt=fmt, b_fmt=fmt, k=32, a=OPERAND_A, b=OPERAND_B)
-        assert Engine()._validate(cm.Q_MMA, command) == (cm.ERR_NONE, 0)
+        assert Engine(**UNBUILT)._validate(cm.Q_MMA, command) == (cm.ERR_NONE, 0)
 
 
 def test_mma_feature_rule_order():
-    engine = Engine()
+    engine = Engine(**UNBUILT)
     cases = [
         # format and shape come first
         (cm.Mma(a_fmt=cm.FMT_INT8, b_fmt=cm.FMT_E4M3, k=32, a=OPERAND_A, b=OPERAND_B),
@@ -420,7 +423,7 @@ def test_reduced_builds_keep_their_feature_faults():
     dict(tensor=0, amax_en=True, amax_tensor=0),
 ])
 def test_store_acc_arithmetic_faults_with_feature(fields):
-    engine = Engine()
+    engine = Engine(**UNBUILT)
     store_acc_tables(engine)
     command = cm.StoreAcc(n=8, **fields)
     assert dispatch_error(engine, command) == (cm.ERR_FEATURE, 0)
@@ -432,7 +435,7 @@ def test_store_acc_arithmetic_faults_with_feature(fields):
 
 
 def test_store_acc_feature_rule_order():
-    engine = Engine()
+    engine = Engine(**UNBUILT)
     store_acc_tables(engine)
     cases = [
         (cm.StoreAcc(tensor=0, out_fmt=6, relu=True), cm.ERR_FORMAT),
@@ -451,7 +454,7 @@ def test_store_acc_feature_rule_order():
 
 
 def test_feature_fault_cancels_younger_commands():
-    engine = Engine()
+    engine = Engine(**UNBUILT)
     engine.submit(cm.BarrierInit(bar=3, arrivals=1, qsel=cm.Q_MMA))
     engine.submit(cm.Mma(a_fmt=cm.FMT_INT8, b_fmt=cm.FMT_INT8, k=32, a=OPERAND_A,
                          b=OPERAND_B).arrive(3))
@@ -466,7 +469,7 @@ def test_feature_fault_cancels_younger_commands():
 
 
 def test_store_acc_element_aligned_start_is_legal():
-    engine = Engine()
+    engine = Engine(**UNBUILT)
     engine.acc[0, :, 40:48] = np.arange(64 * 8, dtype=np.uint32).reshape(64, 8)
     engine.acc_defined[0, :, 40:48] = True
     engine.submit(cm.Tensor(index=3, esize=cm.ESZ_4, base=0x8000, extent=[20, 60, 1, 1],
