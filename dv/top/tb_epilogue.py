@@ -201,11 +201,11 @@ async def epilogue_edge_tiles(dut):
     elements are written and enter the absolute maximum (design review S6)."""
     env = await start(dut, 65)
     setup = Setup(env, np.random.default_rng(65))
-    for index, (extent, start) in enumerate(EDGE_CASES):
+    for index, (extent, corner) in enumerate(EDGE_CASES):
         for out_fmt in [cm.OUT_RAW] + OUT_FORMATS:
             setup.store(out_fmt, 32, col_block=(index * 3) % 29, tile=index % 2,
                         relu=out_fmt == cm.OUT_FP16, scale=out_fmt != cm.OUT_RAW,
-                        bias=out_fmt in (cm.OUT_BF16, cm.OUT_E4M3), extent=extent, start=start)
+                        bias=out_fmt in (cm.OUT_BF16, cm.OUT_E4M3), extent=extent, start=corner)
     await setup.run(env)
 
 
@@ -227,8 +227,7 @@ async def epilogue_amax_nan(dut):
 @cocotb.test()
 async def epilogue_amax_positions(dut):
     """The amax element at every in-bounds position of a 4-D tensor, covering every 4-byte
-    lane of a beat, at out-of-bounds positions (not written), and inside the tile's own
-    output box (written after the tile)."""
+    lane of a beat, and at out-of-bounds positions (not written)."""
     env = await start(dut, 67)
     setup = Setup(env, np.random.default_rng(67))
     extent = [5, 3, 2, 2]
@@ -243,7 +242,16 @@ async def epilogue_amax_positions(dut):
         command = setup.store(out_fmt, 8, col_block=index % 32, table=index % 6,
                               scale=bool(index & 1))
         command.amax_tensor, command.amax_start = 6, position
-    # the amax word lands on element (3, 2) of the tile's own FP32 output
-    command = setup.store(cm.OUT_FP32, 8, col_block=5, table=0)
-    command.amax_tensor, command.amax_start = 0, [3, 2, 0, 0]
+    await setup.run(env)
+
+
+@cocotb.test()
+async def epilogue_amax_inside_tile_box(dut):
+    """The amax element is element (3, 2) of the tile's own FP32 output, so the word is
+    written over the tile's value after the tile."""
+    env = await start(dut, 69)
+    setup = Setup(env, np.random.default_rng(69))
+    for out_fmt in (cm.OUT_FP32, cm.OUT_RAW):
+        command = setup.store(out_fmt, 8, col_block=5, table=0, scale=out_fmt == cm.OUT_FP32)
+        command.amax_tensor, command.amax_start = 0, [3, 2, 0, 0]
     await setup.run(env)

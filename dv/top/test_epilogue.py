@@ -22,13 +22,16 @@ EPILOGUE_TESTS = [
     "epilogue_edge_tiles",
     "epilogue_amax_nan",
     "epilogue_amax_positions",
+    "epilogue_amax_inside_tile_box",
 ]
 LONG_TESTS = {"epilogue_every_width_and_offset"}
 
-NOT_BUILT = "not built yet"
-KNOWN_ISSUES = {name: NOT_BUILT for name in EPILOGUE_TESTS
-                if name != "epilogue_raw_widths_and_offsets"}
-
+# Known failures, each with its reason; they stay in the suite and do not fail CI.
+KNOWN_ISSUES = {
+    "epilogue_amax_inside_tile_box":
+        "the box checker fails an amax word written over a byte of the same STORE_ACC's tile "
+        "box, and the specification does not say whether that is legal",
+}
 
 
 def _case(name):

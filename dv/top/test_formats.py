@@ -13,8 +13,8 @@ from common.ywm_build import TOP_TOPLEVEL as TOPLEVEL, run  # noqa: E402
 
 BUILD_NAME = "top"
 
-FORMAT_TESTS = ["format_fp16", "format_bf16", "format_tf32", "format_e4m3", "format_e5m2", "format_e4m3_e5m2",
-                "format_e5m2_e4m3", "format_int8", "format_fp4"]
+FORMAT_TESTS = ["format_fp16", "format_bf16", "format_tf32", "format_e4m3", "format_e5m2",
+                "format_e4m3_e5m2", "format_e5m2_e4m3", "format_int8", "format_fp4"]
 RATE_TESTS = ["step_rate_fp16", "step_rate_bf16", "step_rate_tf32", "step_rate_e4m3",
               "step_rate_e5m2", "step_rate_e4m3_e5m2", "step_rate_int8", "step_rate_fp4"]
 TIMING_TESTS = RATE_TESTS + ["chained_k16_n8_fp16"]
@@ -22,10 +22,8 @@ RANDOM_TESTS = ["formats_random_stream_built", "formats_random_stream_seed_71",
                 "formats_random_stream_seed_72"]
 LONG_TESTS = {"formats_random_stream_seed_71", "formats_random_stream_seed_72"}
 
-NOT_BUILT = "not built yet"
-KNOWN_ISSUES = {name: NOT_BUILT for name in FORMAT_TESTS + RATE_TESTS + RANDOM_TESTS
-                if not name.endswith(("fp16", "bf16", "built"))}
-
+# Known failures, each with its reason; they stay in the suite and do not fail CI.
+KNOWN_ISSUES = {}
 
 
 def _case(name):

@@ -19,9 +19,8 @@ GEMM_TESTS = ["gemm_fp16_256_fp16_out", "gemm_fp8_256", "gemm_fp8_256_fp32_out"]
 # reported beside the FP8 figure, without a target of its own
 LONG_TESTS = {"gemm_fp8_256_fp32_out"}
 
-NOT_BUILT = "not built yet"
-KNOWN_ISSUES = {name: NOT_BUILT for name in GEMM_TESTS}
-
+# Known failures, each with its reason; they stay in the suite and do not fail CI.
+KNOWN_ISSUES = {}
 
 
 def _case(name):
