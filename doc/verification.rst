@@ -551,9 +551,9 @@ failure with its reason, so it does not fail CI.
        rejects the bursts of a younger LOAD that used the new entry
    * - ``epilogue_amax_inside_tile_box`` (top)
      - The absolute-maximum element lies inside the STORE_ACC's own tile
-       box. The design writes the word over the tile's value, and the box
-       checker fails the second write of those bytes by one command.
-       Interface does not say whether such a box is legal.
+       box, which Interface allows. The design writes the word over the
+       tile's value, and the box checker fails the second write of those
+       bytes by one command.
    * - ``fp4_scale_past_tile_memory``, ``fp4_scale_conflict_free_rule``,
        ``store_acc_amax_element_size``,
        ``store_acc_vectors_past_tile_memory`` (top)

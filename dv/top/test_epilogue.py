@@ -29,8 +29,8 @@ LONG_TESTS = {"epilogue_every_width_and_offset"}
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
 KNOWN_ISSUES = {
     "epilogue_amax_inside_tile_box":
-        "the box checker fails an amax word written over a byte of the same STORE_ACC's tile "
-        "box, and the specification does not say whether that is legal",
+        "the box checker fails the amax word written over a byte of the same STORE_ACC's tile "
+        "box, which Interface allows",
 }
 
 
