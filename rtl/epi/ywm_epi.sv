@@ -303,6 +303,7 @@ module ywm_epi
   );
 
   // LANES
+  // A raw tile without the maximum leaves the lanes idle.
   logic [Lanes-1:0][31:0] lane_value, lane_out;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
@@ -311,7 +312,7 @@ module ywm_epi
     ) u_lane (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .en_i   (advance),
+        .en_i   (advance && lanes_on),
         .int_i  (acc_int_q),
         .relu_i (relu_q && !raw),
         .fmt_i  (out_fmt_q),
