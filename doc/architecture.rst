@@ -204,9 +204,12 @@ The store walker enumerates the box the same way. A STORE reads its source
 chunks through the 4-lane DMA read port. A STORE_ACC first sends the
 epilogue its parameters and the in-bounds row and column ranges, then
 consumes epilogue beats (one row at a time, up to 64 bytes per beat, then
-the absolute-maximum word). Each burst takes one of 16 write tags, used as
-AWID. An AW that overlaps an outstanding write burst waits for that burst's
-B response. A command is done when all its B responses are in.
+the absolute-maximum word). The walker then walks the one-element box of
+the absolute maximum under the same command, so its burst follows the
+tile's and the command is done only after both. Each burst takes one of 16
+write tags, used as AWID. An AW that overlaps an outstanding write burst
+waits for that burst's B response. A command is done when all its B
+responses are in.
 
 MMA step
 ~~~~~~~~
@@ -265,13 +268,14 @@ nothing of its own in seq or acc.
    * - 2
      - dot stage 2, compare with C's exponent (C arrives at ``CLatency`` = 2), shift amounts
    * - 3
-     - dot stage 3, alignment into the window, truncation, negation, FP4 block sums
+     - dot stage 3, FP4 block sums, alignment into the window, truncation, negation, compression
+       and carry-propagate add
    * - 4
-     - dot stage 4, compression to two rows
+     - dot stage 4, magnitude of the window sum
    * - 5
-     - dot stage 5, carry-propagate add and leading-zero count
+     - dot stage 5, leading-zero count and normalize
    * - 6
-     - dot stage 6, normalize, round, pack, specials
+     - dot stage 6, round, pack, specials, INT32 result
    * - 7
      - result leaves the array (``StepLatency`` = 7) and is written to acc
 
