@@ -1101,8 +1101,6 @@ vector reads and the pipeline fill. This was measured by the epilogue unit
 test (``beat_rate`` in ``dv/unit/epi``, run by ``make test``), which fails
 above 592 cycles.
 
-In raw mode ``relu``, ``scale_en`` and ``bias_en`` have no effect.
-
 Absolute maximum
 ~~~~~~~~~~~~~~~~
 
