@@ -266,10 +266,11 @@ nothing of its own in seq or acc.
    * - 1
      - dot stage 1, significand products beside the product-exponent maximum tree
    * - 2
-     - dot stage 2, compare with C's exponent (C arrives at ``CLatency`` = 2), shift amounts
+     - dot stage 2, compare with C's exponent (C arrives at ``CLatency`` = 2), shift amounts,
+       masked FP4 block sums
    * - 3
-     - dot stage 3, FP4 block sums, alignment into the window, truncation, negation, compression
-       and carry-propagate add
+     - dot stage 3, alignment into the window, truncation, negation, compression and
+       carry-propagate add
    * - 4
      - dot stage 4, magnitude of the window sum
    * - 5

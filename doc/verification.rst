@@ -140,10 +140,11 @@ the same file. The top-level test files get the shipped builds from
      - Single and chained MMAs with forwarding, two tiles, backpressure,
        abort, the ``ERR_FEATURE`` path, reset in mid-traffic, and seq with
        the real accumulator and epilogue
-   * - ``dv/unit/dot/test_dot.py``, ``test_dot_directed.py``
-     - Random FP16 and BF16 steps, directed numeric corners, the zero flag
-       of C, 100,000-step accuracy runs for FP16 and BF16, back-to-back
-       and bubbled steps through the array
+   * - ``dv/unit/dot/test_dot.py``
+     - Random steps of every format and format pair, directed numeric
+       corners of every format, the zero flag of C, 100,000-step accuracy
+       runs for every float format, back-to-back and bubbled steps through
+       the array
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``

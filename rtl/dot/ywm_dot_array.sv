@@ -3,8 +3,9 @@ module ywm_dot_array
   import ywm_pkg::*;
   import ywm_num_pkg::*;
 #(
-    parameter int unsigned Rows = 8,
-    parameter int unsigned Cols = 8
+    parameter int unsigned Rows  = 8,
+    parameter int unsigned Cols  = 8,
+    parameter bit          EnFp4 = 1'b1
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
@@ -24,7 +25,9 @@ module ywm_dot_array
   for (genvar r = 0; r < BlockRows; r++) begin : g_row
     for (genvar c = 0; c < BlockCols; c++) begin : g_col
       if (r < Rows && c < Cols) begin : g_unit
-        ywm_dot_unit u_unit (
+        ywm_dot_unit #(
+            .EnFp4(EnFp4)
+        ) u_unit (
             .clk_i    (clk_i),
             .rst_ni   (rst_ni),
             .mode_i   (opc_i.mode),

@@ -1,7 +1,11 @@
 // Sixteen multiplier slots, each two 8 x 8 partial-product arrays forming one 11 x 11, two 8 x 8 or four 4 x 4 products.
 module ywm_dot_mul_bank
   import ywm_num_pkg::*;
-(
+#(
+    parameter bit EnFp4 = 1'b1
+) (
+    input  logic                                                clk_i,        // assertions only
+    input  logic                                                rst_ni,
     input  prod_mode_e                                          mode_i,
     input  unit_operand_t                                       a_i,
     input  unit_operand_t                                       b_i,
@@ -28,7 +32,7 @@ module ywm_dot_mul_bank
   logic wide;
   logic split;
   assign wide  = (mode_i == PM_WIDE);
-  assign split = (mode_i == PM_FP4);
+  assign split = EnFp4 && (mode_i == PM_FP4);
 
   // With FP4 each array forms two 4 x 4 products, so the cells that cross
   // the two quarters are cleared.
@@ -168,15 +172,11 @@ module ywm_dot_mul_bank
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Columns between the two narrow products stay zero in every mode.
-  logic unused_gap;
-  always_comb begin
-    unused_gap = 1'b0;
-    for (int s = 0; s < SlotsPerUnit; s++) begin
-      unused_gap = unused_gap ^ (^total[s][HighOffset-1:HalfProdWidth]);
-    end
+  // ASSERTIONS
+  // Both hold for any operand bits, so the product fields never overlap.
+  for (genvar s = 0; s < SlotsPerUnit; s++) begin : g_slot_asserts
+    `YWM_ASSERT(split_gap_clear, wide || total[s][HighOffset-1:HalfProdWidth] == '0)
+    `YWM_ASSERT(wide_fits, !wide || total[s][MatrixCols-1:WideProdWidth] == '0)
   end
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

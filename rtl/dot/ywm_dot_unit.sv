@@ -1,7 +1,9 @@
 // Fused dot unit summing one K-slice of products with C in a fixed-point window and rounding once.
 module ywm_dot_unit
   import ywm_num_pkg::*;
-(
+#(
+    parameter bit EnFp4 = 1'b1  // without it the FP4 paths are removed
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  prod_mode_e            mode_i,
@@ -49,9 +51,13 @@ module ywm_dot_unit
   logic [Fp4Products-1:0][Fp4ExpWidth:0] fp4_exp;
 
   assign is_int = (mode_i == PM_INT);
-  assign is_fp4 = (mode_i == PM_FP4);
+  assign is_fp4 = EnFp4 && (mode_i == PM_FP4);
 
-  ywm_dot_mul_bank u_mul_bank (
+  ywm_dot_mul_bank #(
+      .EnFp4(EnFp4)
+  ) u_mul_bank (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
       .mode_i     (mode_i),
       .a_i        (a_i),
       .b_i        (b_i),
@@ -221,7 +227,7 @@ module ywm_dot_unit
   );
 
   assign s1_int  = (s1_mode_q == PM_INT);
-  assign s1_fp4  = (s1_mode_q == PM_FP4);
+  assign s1_fp4  = EnFp4 && (s1_mode_q == PM_FP4);
   assign c_float = !s1_int;
 
   // A zero C from c_zero_i is +0.0, or integer 0.

@@ -9,21 +9,24 @@ NAME = "dot"
 TOP = "ywm_dot_tb"
 FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/opc/ywm_opc.f", "rtl/dot/ywm_dot.f"]
 
+# Both test modules share one simulator build of the full array.
 TESTS = [
-    "random_fp16_bf16",
-    "directed_corners",
-    "c_zero_flag",
-    "accuracy_fp16",
-    "accuracy_bf16",
-    "random_other_formats",
-    "directed_other_formats",
-    "directed_fp4",
-    "fp4_block_masking",
-    "accuracy_tf32",
-    "accuracy_e4m3",
-    "accuracy_e5m2",
-    "accuracy_e4m3_e5m2",
-    "accuracy_fp4",
+    ("tb_dot", "random_fp16_bf16"),
+    ("tb_dot", "directed_corners"),
+    ("tb_dot", "c_zero_flag"),
+    ("tb_dot", "accuracy_fp16"),
+    ("tb_dot", "accuracy_bf16"),
+    ("tb_dot", "random_other_formats"),
+    ("tb_dot", "directed_other_formats"),
+    ("tb_dot", "directed_fp4"),
+    ("tb_dot", "fp4_block_masking"),
+    ("tb_dot", "accuracy_tf32"),
+    ("tb_dot", "accuracy_e4m3"),
+    ("tb_dot", "accuracy_e5m2"),
+    ("tb_dot", "accuracy_e4m3_e5m2"),
+    ("tb_dot", "accuracy_fp4"),
+    ("tb_dot_directed", "directed_back_to_back"),
+    ("tb_dot_directed", "directed_with_bubbles"),
 ]
 
 
@@ -32,7 +35,6 @@ def runner():
     return build(NAME, TOP, FILELISTS, extra_sources=[HERE / "ywm_dot_tb.sv"], ports_only=True)
 
 
-@pytest.mark.parametrize("testcase", TESTS)
-def test_dot(runner, testcase):
-    run(runner, NAME, TOP, "tb_dot", HERE, testcase=testcase, seed=1)
-
+@pytest.mark.parametrize("module,testcase", TESTS, ids=[name for _, name in TESTS])
+def test_dot(runner, module, testcase):
+    run(runner, NAME, TOP, module, HERE, testcase=testcase, seed=1)
