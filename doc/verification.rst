@@ -191,7 +191,9 @@ completion. Every test runs these checks:
   and no W beat presented before its AW has been accepted;
 * a box checker that matches every burst to one command, the oldest
   accepted LOAD (for AR) or store (for AW) whose box holds the burst's
-  bytes and has not had them yet. A burst outside that box, a byte read
+  bytes and has not had them yet. Commands that the model completes are
+  taken before faulted and cancelled ones, so a retry of a faulted
+  command's box after HALT_CLEAR keeps its own bursts. A burst outside that box, a byte read
   or written twice by one command, a strobe outside the command's bytes
   and, for a command that completes, a strobe missing from them all fail.
   Every completed command must have moved each in-bounds byte of its box.
@@ -391,9 +393,9 @@ Make targets
    * - ``make test``
      - Every pytest file under ``dv``: model, unit, top-level and formal
        tests, with the targets above. The cases are spread one by one over
-       ``TEST_JOBS`` workers (all cores by default). The default top-level
-       build starts in the background at once, and the top-level cases,
-       longest first, follow the unit tests. The two long random streams
+       ``TEST_JOBS`` workers (all cores by default). The four shipped
+       top-level builds start in the background at once, and the top-level
+       cases, longest first, follow the unit tests. The two long random streams
        are left out (see ``make test-top-long``).
    * - ``make elab``
      - Yosys reads the whole design and finds no unintended latch,
@@ -469,7 +471,8 @@ Not covered yet
 * The tmem operand-port stall has no bound when lanes of different ports
   keep meeting on one bank (the known issue above).
 * The port does not say which command a burst belongs to, so the box
-  checker gives it to the oldest command whose untouched bytes hold it.
+  checker gives it to the oldest command whose untouched bytes hold it,
+  completed commands first.
   Where the boxes of two commands in flight partly overlap and the younger
   one's bursts come first, this can count a burst against the wrong
   command and fail a legal stream. The load and store engines walk their

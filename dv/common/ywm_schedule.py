@@ -1,5 +1,3 @@
-"""pytest plugin for make test: start the top-level build early and order the tests for xdist."""
-
 import os
 import threading
 
@@ -11,7 +9,7 @@ from common import ywm_build
 LATE = ("dv/top/",)
 FIRST_OF_LATE = ("gemm", "utilization", "random", "full_size", "directed", "chained")
 
-_builder = None
+_builders = []
 
 
 def _is_controller(config):
@@ -20,7 +18,7 @@ def _is_controller(config):
 
 def pytest_addoption(parser):
     parser.addoption("--prebuild-top", action="store_true",
-                     help="build the default top-level simulator in the background at start")
+                     help="build the shipped top-level simulators in the background at start")
 
 
 def pytest_collection_modifyitems(session, config, items):
@@ -33,29 +31,33 @@ def pytest_collection_modifyitems(session, config, items):
 
 
 def pytest_sessionstart(session):
-    global _builder
     config = session.config
     if not (_is_controller(config) and config.getoption("prebuild_top")):
         return
-    # The build holds a lock that the top-level test files wait on, so they start the
+    # Each build holds a lock that the top-level test files wait on, so they start the
     # moment it is ready. A build that fails here fails again, reported, in those tests.
-    _builder = threading.Thread(target=_build_top, daemon=True)
-    _builder.start()
+    # The default build goes first, and the reduced ones follow in a second thread.
+    reduced = [name for name in ywm_build.TOP_BUILDS if name != "default"]
+    for names in (["default"], reduced):
+        builder = threading.Thread(target=_build_top, args=(names,), daemon=True)
+        builder.start()
+        _builders.append(builder)
 
 
-def _build_top():
-    try:
-        ywm_build.top()
-    except Exception as error:  # noqa: BLE001
-        print(f"background top-level build failed: {error}", flush=True)
+def _build_top(names):
+    for name in names:
+        try:
+            ywm_build.top(name)
+        except (Exception, SystemExit) as error:  # noqa: BLE001
+            print(f"background build of top level {name} failed: {error}", flush=True)
 
 
 def pytest_sessionfinish(session):
-    if _builder is not None:
-        _builder.join()
+    for builder in _builders:
+        builder.join()
 
 
 def pytest_report_header(config):
     if config.getoption("prebuild_top"):
-        return f"top-level build started in the background, {os.cpu_count()} cores"
+        return f"top-level builds started in the background, {os.cpu_count()} cores"
     return None

@@ -130,8 +130,9 @@ class AxiChecker:
     """Protocol and box checks on every AR, AW and W of the manager.
 
     Every burst is matched to one command: the oldest accepted LOAD (for AR) or store (for
-    AW) whose box holds the burst's bytes and has not yet had them. A command's bursts take
-    its in-bounds bytes exactly once, and a command that completes has taken all of them.
+    AW) whose box holds the burst's bytes and has not yet had them, taking first the
+    commands that complete. A command's bursts take its in-bounds bytes exactly once, and
+    a command that completes has taken all of them.
     """
 
     def __init__(self, env):
@@ -199,11 +200,19 @@ class AxiChecker:
     def _owner(self, queue, low, claim_of, exclusive_claims=True):
         """Oldest tracked command whose box gives the burst a claim not yet taken.
 
-        A STORE_ACC burst may address box bytes that it leaves to a later burst, strobes
-        low, so for it only the bytes already written count as taken.
+        Commands that the model completes come first. A faulted or cancelled command keeps
+        bytes it never moved, and a later command over the same box (a retry after
+        HALT_CLEAR) must not lose its bursts to it. A STORE_ACC burst may address box bytes
+        that it leaves to a later burst, strobes low, so for it only the bytes already
+        written count as taken.
         """
+        model = self.env.model
+        status = {r.seq: r.status for r in model.retirements[queue]} if model else {}
+        tracked = sorted(self._tracked(queue),
+                         key=lambda bytes_: (status.get(bytes_.seq, "done") != "done",
+                                             bytes_.seq))
         refused = None
-        for bytes_ in self._tracked(queue):
+        for bytes_ in tracked:
             claim = claim_of(bytes_)
             if claim is None:
                 continue

@@ -1,5 +1,6 @@
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
+import registers as regs
 from model import commands as cm
 
 N_BINS = [8, 16, 64, 128, 192, 256]
@@ -38,6 +39,20 @@ def sample_read(size, beats):
 
 @CoverPoint("top.axi.aw_size", xf=lambda size, beats: size, bins=[4, 6])
 def sample_write(size, beats):
+    pass
+
+
+PER_QUEUE = (regs.RETIRED0, regs.POINTERS0, regs.WDOG_LIMIT0)
+REGISTERS = sorted({value + 4 * queue * (value in PER_QUEUE)
+                    for name, value in vars(regs).items()
+                    if name.isupper() and name != "ID_VALUE" and isinstance(value, int)
+                    for queue in range(3)})
+
+
+@CoverPoint("top.apb.register", xf=lambda access: access.address, bins=REGISTERS)
+@CoverPoint("top.apb.write", xf=lambda access: access.write, bins=[False, True])
+@CoverPoint("top.apb.slverr", xf=lambda access: access.error, bins=[False, True])
+def sample_access(access):
     pass
 
 

@@ -40,7 +40,6 @@ class Scoreboard(uvm_scoreboard):
         self.commands = Feed("commands", self, self.write_command)
         self.axi = Feed("axi", self, self.write_axi)
         self.apb = Feed("apb", self, self.write_access)
-        self.accesses = []
 
     def connect_phase(self):
         self.env = self.cdb_get("env")
@@ -73,7 +72,7 @@ class Scoreboard(uvm_scoreboard):
             self.env.last_b_cycle = event.cycle
 
     def write_access(self, access):
-        self.accesses.append(access)
+        cover_points.sample_access(access)
 
     # END OF STREAM
     async def read_error_log(self):
