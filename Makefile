@@ -16,7 +16,7 @@ PARAMS_no_sparse := -GEnSparse=0
 PARAMS_no_fp4 := -GEnFp4=0
 PARAMS_no_fp8_out := -GEnFp8Out=0
 
-.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm formal elab synth mutants clean
+.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm coverage formal elab synth mutants clean
 
 all: lint test elab
 
@@ -55,6 +55,18 @@ test-top-long:
 
 test-gemm:
 	$(PYTHON) -m pytest -q -s dv/top -k gemm
+
+# Line and branch coverage of rtl/ over the unit and top-level tests, and the
+# top-level cover points. Not part of CI yet.
+COVERAGE_BUILD := $(YWM_BUILD)/coverage
+
+# The figures are reported even when a test fails, and the target fails then.
+coverage:
+	status=0; \
+	YWM_COVERAGE=1 YWM_BUILD=$(COVERAGE_BUILD) PYTHONPATH=dv $(PYTHON) -m pytest -q \
+	  -n $(TEST_JOBS) --dist load $(PYTEST_SCHEDULE) --prebuild-top dv/unit dv/top || status=$$?; \
+	$(PYTHON) scripts/coverage.py --build $(COVERAGE_BUILD) || status=1; \
+	exit $$status
 
 formal:
 	$(PYTHON) -m pytest -q dv/formal

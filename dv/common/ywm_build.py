@@ -12,6 +12,7 @@ from cocotb_tools.runner import Verilator
 
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("YWM_BUILD", REPO / "build"))
+COVERAGE = os.environ.get("YWM_COVERAGE") == "1"
 
 
 def build_jobs():
@@ -89,6 +90,8 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
         sources += [s for s in file_sources if s not in sources]
         incdirs += [i for i in file_incdirs if i not in incdirs]
     sources += [Path(s).resolve() for s in extra_sources]
+    if COVERAGE:
+        sources.insert(0, REPO / "dv" / "common" / "coverage_waivers.vlt")
     parameters = dict(parameters or {})
     defines = dict(defines or {})
     build_args = [
@@ -102,6 +105,7 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
         # Small generated functions keep each compiler run within a few GB.
         "--output-split", "20000",
         "--output-split-cfuncs", "2000",
+        *(["--coverage-line", "--coverage-user"] if COVERAGE else []),
         *extra_args,
     ]
     config = json.dumps([toplevel, [str(s) for s in sources], [str(i) for i in incdirs],
