@@ -540,19 +540,14 @@ failure with its reason, so it does not fail CI.
    * - ``random_other_formats``, ``directed_other_formats``,
        ``fp4_block_masking`` (dot unit)
      - TF32, FP8, INT8 and FP4 products are not built
-   * - ``younger_tensor_after_read_error`` (top)
-     - The model cancels a younger TENSOR outright, so the box checker
-       rejects the bursts of a younger LOAD that used the new entry
+   * - ``load_slverr_first_beat``, ``store_error_mid_burst_store_acc`` (top)
+     - The AXI checker gives the bursts of a command sent again after
+       HALT_CLEAR to the older command that faulted on the same box, and
+       then reports the new command incomplete. The memory compare passes.
    * - ``format_*`` and ``step_rate_*`` other than FP16 and BF16, every
        ``epilogue_*`` test but ``epilogue_raw_widths_and_offsets``, and the
        three GEMMs of ``dv/top/test_gemm.py``
      - Not built yet. The MMA or STORE_ACC faults with ``ERR_FEATURE``.
-   * - ``fp4_scale_past_tile_memory``, ``fp4_scale_conflict_free_rule``,
-       ``store_acc_amax_element_size``,
-       ``store_acc_vectors_past_tile_memory`` (top)
-     - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the epilogue
-       arithmetic are left out. The model does not apply the scale and bias
-       vector range rule yet.
 
 Not covered yet
 ---------------
@@ -588,6 +583,8 @@ Not covered yet
   its entry (Interface, What stands after a fault). Only
   ``younger_tensor_after_read_error`` exercises this. The other error-path
   tests write their table entries ahead of any faulting command.
+* The sparse rows of Validation are tested only for ``ERR_FEATURE`` and
+  ``ERR_SHAPE``, because sparsity is not built.
 * ``make synth`` of the full array has not been completed. One dot unit and
   a 2 × 2 array have been synthesized (see Design review, R8). No layout
   has been run and the synthesized netlist has not been simulated.

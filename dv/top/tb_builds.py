@@ -45,7 +45,7 @@ async def no_sparse_build(dut):
              ("sparse, reserved format", mma(a_fmt=RSVD, sparse=True), cm.ERR_FORMAT),
              ("sparse, columns past 256", mma(k=32, sparse=True, col_block=31, n=16),
               cm.ERR_SHAPE),
-             ("E4M3", narrow_mma(E4M3, 32), cm.ERR_FEATURE),
+             ("E4M3", narrow_mma(E4M3, 32), cm.ERR_WATCHDOG),
              ("dense FP16", mma(), cm.ERR_WATCHDOG)]
     await run_cases(dut, 301, cases, features={"en_sparse": False},
                     then=job_then(301, "en_sparse"), budget=20000)
@@ -60,7 +60,8 @@ async def no_fp4_build(dut):
              ("FP4 K 32", fp4_mma(k=32), cm.ERR_SHAPE),
              ("FP4 with FP16", fp4_mma(b_fmt=FP16), cm.ERR_FORMAT),
              ("FP4, columns past 256", fp4_mma(col_block=30, n=24), cm.ERR_SHAPE),
-             ("E5M2", narrow_mma(E5M2, 32), cm.ERR_FEATURE),
+             ("FP4 without scales", fp4_mma(scale_a=desc(1024, 0)), cm.ERR_FORMAT),
+             ("E5M2", narrow_mma(E5M2, 32), cm.ERR_WATCHDOG),
              ("BF16", mma(a_fmt=BF16, b_fmt=BF16), cm.ERR_WATCHDOG)]
     await run_cases(dut, 302, cases, features={"en_fp4": False},
                     then=job_then(302, "en_fp4"), budget=20000)
@@ -75,8 +76,11 @@ async def no_fp8_out_build(dut):
              ("E4M3 into 4 bytes", store_acc(tensor=1, out_fmt=cm.OUT_E4M3), cm.ERR_FORMAT),
              ("E5M2, columns past 256", store_acc(tensor=3, out_fmt=cm.OUT_E5M2, col_block=31,
                                                   n=16), cm.ERR_SHAPE),
-             ("FP16 output", store_acc(tensor=2, out_fmt=cm.OUT_FP16), cm.ERR_FEATURE),
-             ("FP4 MMA", fp4_mma(), cm.ERR_FEATURE),
+             ("E4M3, amax entry of 2 bytes", store_acc(tensor=3, out_fmt=cm.OUT_E4M3,
+                                                       amax_en=True, amax_tensor=2),
+              cm.ERR_FEATURE),
+             ("FP16 output", store_acc(tensor=2, out_fmt=cm.OUT_FP16), cm.ERR_WATCHDOG),
+             ("FP4 MMA", fp4_mma(), cm.ERR_WATCHDOG),
              ("raw", store_acc(), cm.ERR_WATCHDOG)]
     await run_cases(dut, 303, cases, features={"en_fp8_out": False},
                     then=job_then(303, "en_fp8_out"), budget=20000)

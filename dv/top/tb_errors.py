@@ -109,16 +109,13 @@ async def check_log(env, details=None):
 
 # INTERRUPT
 def expected_irq_status(model):
-    """IRQ_STATUS after a stream has drained, with no clear since the model started."""
-    bits = 1 if model.error_history else 0
-    for queue in range(3):
-        for retirement in model.retirements[queue]:
-            command = model.commands[(queue, retirement.seq)]
-            if retirement.status != "cancel" and command.irq:
-                bits |= 2 << queue
-        if model.retirements[queue]:
-            bits |= 16 << queue
-    return bits
+    """IRQ_STATUS once every queue has drained."""
+    return model.irq_status
+
+
+async def clear_irq(env, mask):
+    await write(env, REG_IRQ_STATUS, mask)
+    env.model.clear_irq(mask)
 
 
 async def check_irq(env, expected, enable=IRQ_ALL):
@@ -764,7 +761,7 @@ async def error_log_full(dut):
             await fault(index)
         status = await read(env, REG_ERR_STATUS)
         assert status == 16, f"ERR_STATUS {status:#x} with sixteen records"
-        await write(env, REG_IRQ_STATUS, 1)
+        await clear_irq(env, 1)
 
         # faults on a full log are counted and still raise the error bit
         for index in range(16, 18):
@@ -805,14 +802,13 @@ async def interrupt_bits_enable_and_clear(dut):
             flagged.irq = True
             stream += [cm.Nop(qsel=queue), flagged]
         await drain(env, stream)
-        expected = expected_irq_status(model)
-        assert expected == 0x7E
-        await check_irq(env, expected, enable=0)
+        assert expected_irq_status(model) == 0x7E
+        await check_irq(env, expected_irq_status(model), enable=0)
 
         faulting = cm.BarrierInit(bar=3, arrivals=0, qsel=cm.Q_MMA)
         faulting.irq = True
         await drain(env, [faulting])
-        await check_irq(env, 0x7F, enable=0)
+        await check_irq(env, expected_irq_status(model), enable=0)
 
         # each enable alone raises irq from the cycle after its write
         for bit in range(7):
@@ -825,20 +821,20 @@ async def interrupt_bits_enable_and_clear(dut):
         # writing zero clears nothing, writing one clears that bit alone
         await write(env, REG_IRQ_ENABLE, IRQ_ALL)
         await write(env, REG_IRQ_STATUS, 0)
-        status = 0x7F
         for bit in (3, 0, 6, 1, 5, 2, 4):
-            assert await read(env, REG_IRQ_STATUS) == status
+            assert await read(env, REG_IRQ_STATUS) == model.irq_status
             level = await level_after_write(REG_IRQ_STATUS, 1 << bit)
-            status &= ~(1 << bit)
-            assert level == int(status != 0), f"irq {level} after clearing bit {bit}"
+            model.clear_irq(1 << bit)
+            assert level == int(model.irq_status != 0), f"irq {level} after clearing bit {bit}"
         assert await read(env, REG_IRQ_STATUS) == 0
 
         # a cancelled command with the flag sets no retirement bit, but its queue empties
         cancelled = cm.Nop(qsel=cm.Q_MMA)
         cancelled.irq = True
         await drain(env, [cancelled])
-        assert await read(env, REG_IRQ_STATUS) == 0x20
-        await write(env, REG_IRQ_STATUS, IRQ_ALL)
+        assert model.irq_status == 0x20
+        await check_irq(env, model.irq_status)
+        await clear_irq(env, IRQ_ALL)
         await clear_halt(env, cm.Q_MMA)
         await check_log(env)
         await env.scoreboard()
@@ -879,7 +875,7 @@ async def event_trial(env, command, bit, clear_at=None):
     dut = env.dut
     apb = PinApb(dut)
     await write(env, REG_IRQ_ENABLE, 1 << bit)
-    await write(env, REG_IRQ_STATUS, IRQ_ALL)
+    await clear_irq(env, IRQ_ALL)
     await RisingEdge(dut.clk)
     queue = command.queue()
     counted = env.accepted[queue]
@@ -954,7 +950,7 @@ async def interrupt_event_in_clear_cycle(dut):
                         f"{name}: irq {samples[clear_at:clear_at + 2]} around the clear")
                 if bit == 0:
                     await clear_halt(env, cm.Q_LOAD)
-        await write(env, REG_IRQ_STATUS, IRQ_ALL)
+        await clear_irq(env, IRQ_ALL)
         await check_log(env)
         await env.scoreboard()
     await watchdog(body(), 20000)
@@ -1058,7 +1054,7 @@ async def reset_in_traffic(dut, kind, seed):
         assert await read(env, REG_FREE) == 0x20_2020
         assert await read(env, REG_QSTATUS) == 0x02_0202
         assert await read(env, REG_ERR_STATUS) == 0
-        assert await read(env, REG_IRQ_STATUS) == 0x20
+        assert await read(env, REG_IRQ_STATUS) == fresh.irq_status
         assert await read(env, REG_IRQ_ENABLE) == 0
         assert await read(env, REG_BAR_PHASES) == 0
         await check_barrier(env, 9)

@@ -350,23 +350,25 @@ async def mma_columns_past_tile(dut):
     await run_cases(dut, 223, cases)
 
 
-def not_built_mma():
-    return [
-        ("sparse FP16", mma(k=32, sparse=True, a=desc(0, 4), b=desc(256, 4)), cm.ERR_FEATURE),
-        ("TF32", narrow_mma(TF32, 8), cm.ERR_FEATURE),
-        ("E4M3", narrow_mma(E4M3, 32), cm.ERR_FEATURE),
-        ("E5M2", narrow_mma(E5M2, 32), cm.ERR_FEATURE),
-        ("E4M3 with E5M2", narrow_mma(E4M3, 32, b_fmt=E5M2), cm.ERR_FEATURE),
-        ("E5M2 with E4M3", narrow_mma(E5M2, 32, b_fmt=E4M3), cm.ERR_FEATURE),
-        ("INT8", narrow_mma(INT8, 32), cm.ERR_FEATURE),
-        ("FP4", fp4_mma(), cm.ERR_FEATURE),
-    ]
-
-
 @cocotb.test()
-async def mma_feature_not_built(dut):
-    """Sparse MMAs and formats other than FP16 and BF16 fault with ERR_FEATURE today."""
-    await run_cases(dut, 224, not_built_mma())
+async def mma_sparse_not_built(dut):
+    """Sparse MMAs fault with ERR_FEATURE in every format, and dense ones of every format
+    pass validation."""
+    cases = [("sparse FP16", mma(k=32, sparse=True, a=desc(0, 4), b=desc(256, 4)),
+              cm.ERR_FEATURE),
+             ("sparse BF16", mma(a_fmt=BF16, b_fmt=BF16, sparse=True), cm.ERR_FEATURE),
+             ("sparse E4M3", narrow_mma(E4M3, 64, sparse=True), cm.ERR_FEATURE),
+             ("sparse INT8", narrow_mma(INT8, 64, sparse=True), cm.ERR_FEATURE),
+             ("sparse FP4", fp4_mma(k=128, sparse=True, a=desc(0, 4), b=desc(128, 4)),
+              cm.ERR_FEATURE),
+             ("TF32", narrow_mma(TF32, 8), WATCHDOG),
+             ("E4M3", narrow_mma(E4M3, 32), WATCHDOG),
+             ("E5M2", narrow_mma(E5M2, 32), WATCHDOG),
+             ("E4M3 with E5M2", narrow_mma(E4M3, 32, b_fmt=E5M2), WATCHDOG),
+             ("E5M2 with E4M3", narrow_mma(E5M2, 32, b_fmt=E4M3), WATCHDOG),
+             ("INT8", narrow_mma(INT8, 32), WATCHDOG),
+             ("FP4", fp4_mma(), WATCHDOG)]
+    await run_cases(dut, 224, cases)
 
 
 @cocotb.test()
@@ -500,24 +502,21 @@ async def store_acc_columns_past_tile(dut):
     await run_cases(dut, 243, cases)
 
 
-def not_built_store_acc():
-    return [
-        ("FP32", store_acc(out_fmt=cm.OUT_FP32), cm.ERR_FEATURE),
-        ("FP16", store_acc(tensor=2, out_fmt=cm.OUT_FP16), cm.ERR_FEATURE),
-        ("BF16", store_acc(tensor=2, out_fmt=cm.OUT_BF16), cm.ERR_FEATURE),
-        ("E4M3", store_acc(tensor=3, out_fmt=cm.OUT_E4M3), cm.ERR_FEATURE),
-        ("E5M2", store_acc(tensor=3, out_fmt=cm.OUT_E5M2), cm.ERR_FEATURE),
-        ("raw with ReLU", store_acc(relu=True), cm.ERR_FEATURE),
-        ("raw with scale", store_acc(scale_en=True), cm.ERR_FEATURE),
-        ("raw with bias", store_acc(bias_en=True), cm.ERR_FEATURE),
-        ("raw with absolute maximum", store_acc(amax_en=True, amax_tensor=1), cm.ERR_FEATURE),
-    ]
-
-
 @cocotb.test()
-async def store_acc_feature_not_built(dut):
-    """Every epilogue mode but plain raw faults with ERR_FEATURE today."""
-    await run_cases(dut, 244, not_built_store_acc())
+async def store_acc_output_modes(dut):
+    """Every output format with its element size, and every option, passes validation."""
+    cases = [("FP32", store_acc(out_fmt=cm.OUT_FP32, scale_en=True, bias_en=True,
+                                scale_base=100, bias_base=200), WATCHDOG),
+             ("FP16", store_acc(tensor=2, out_fmt=cm.OUT_FP16, relu=True), WATCHDOG),
+             ("BF16", store_acc(tensor=2, out_fmt=cm.OUT_BF16), WATCHDOG),
+             ("E4M3", store_acc(tensor=3, out_fmt=cm.OUT_E4M3), WATCHDOG),
+             ("E5M2", store_acc(tensor=3, out_fmt=cm.OUT_E5M2, amax_en=True, amax_tensor=1),
+              WATCHDOG),
+             ("raw with ReLU, scale and bias", store_acc(relu=True, scale_en=True,
+                                                         bias_en=True), WATCHDOG),
+             ("raw with absolute maximum", store_acc(amax_en=True, amax_tensor=1), WATCHDOG),
+             ("INT32 words", store_acc(acc_int=True), WATCHDOG)]
+    await run_cases(dut, 244, cases)
 
 
 @cocotb.test()
@@ -578,6 +577,8 @@ async def mma_rule_order(dut):
              ("TF32, columns past 256", narrow_mma(TF32, 8, col_block=31, n=16),
               cm.ERR_SHAPE),
              ("TF32, A past tile memory", narrow_mma(TF32, 8, a=desc(16200, 4)),
+              cm.ERR_TMEM_RANGE),
+             ("sparse, A past tile memory", mma(k=32, sparse=True, a=desc(16200, 4)),
               cm.ERR_FEATURE),
              ("sparse, A outside the conflict-free rule",
               mma(k=32, sparse=True, a=desc(0, 3)), cm.ERR_FEATURE),
@@ -597,8 +598,9 @@ async def store_acc_rule_order(dut):
               cm.ERR_FORMAT),
              ("columns past 256, FP16 output", store_acc(tensor=2, out_fmt=cm.OUT_FP16,
                                                          col_block=31, n=16), cm.ERR_SHAPE),
-             ("ReLU, amax entry of 2 bytes", store_acc(relu=True, amax_en=True,
-                                                       amax_tensor=2), cm.ERR_FEATURE),
-             ("amax entry of 2 bytes", store_acc(amax_en=True, amax_tensor=2),
-              cm.ERR_FEATURE)]
+             ("columns past 256, amax entry of 2 bytes",
+              store_acc(col_block=31, n=16, amax_en=True, amax_tensor=2), cm.ERR_SHAPE),
+             ("amax entry of 2 bytes, scale past tile memory",
+              store_acc(out_fmt=cm.OUT_FP32, scale_en=True, scale_base=16383, amax_en=True,
+                        amax_tensor=2), cm.ERR_FORMAT)]
     await run_cases(dut, 262, cases)

@@ -10,10 +10,9 @@ for path in (str(REPO / "dv"), str(TOP_DIR)):
     if path not in sys.path:
         sys.path.insert(0, path)
 
-from common.ywm_build import build, run  # noqa: E402
+from common.ywm_build import TOP_TOPLEVEL as TOPLEVEL, run  # noqa: E402
 
-TOPLEVEL = "ywm_tb_top"
-BUILD_NAME = "top"  # the default build that test_top.py makes
+BUILD_NAME = "top"
 
 ERROR_TESTS = [
     "load_slverr_first_beat",
@@ -55,7 +54,7 @@ DECODE_TESTS = [
     "mma_format",
     "mma_k_not_a_multiple",
     "mma_columns_past_tile",
-    "mma_feature_not_built",
+    "mma_sparse_not_built",
     "mma_past_tile_memory",
     "mma_conflict_free_rule",
     "fp4_scale_stride_zero",
@@ -64,7 +63,7 @@ DECODE_TESTS = [
     "store_acc_reserved_format",
     "store_acc_element_size",
     "store_acc_columns_past_tile",
-    "store_acc_feature_not_built",
+    "store_acc_output_modes",
     "store_acc_amax_element_size",
     "store_acc_vectors_past_tile_memory",
     "barrier_init_zero_arrivals",
@@ -74,12 +73,12 @@ DECODE_TESTS = [
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
 KNOWN_ISSUES = {
-    "younger_tensor_after_read_error": "the model does not model the younger TENSOR choice "
-                                       "yet",
-    "fp4_scale_past_tile_memory": "not built yet",
-    "fp4_scale_conflict_free_rule": "not built yet",
-    "store_acc_amax_element_size": "not built yet",
-    "store_acc_vectors_past_tile_memory": "not built yet, and the model lacks the rule",
+    "load_slverr_first_beat": "the AXI checker gives the reloaded LOAD's bursts to the LOAD "
+                              "that faulted on the same box, then reports the reload "
+                              "incomplete",
+    "store_error_mid_burst_store_acc": "the AXI checker gives the rewritten STORE_ACC's "
+                                       "bursts to the STORE_ACC that faulted on the same box, "
+                                       "then reports the rewrite incomplete",
 }
 
 
@@ -88,12 +87,6 @@ def case(name, known=KNOWN_ISSUES):
     if name in known:
         marks.append(pytest.mark.xfail(reason=known[name], strict=False))
     return pytest.param(name, marks=marks)
-
-
-@pytest.fixture(scope="module")
-def top_runner():
-    return build(BUILD_NAME, TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
-                 extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"])
 
 
 @pytest.mark.parametrize("testcase", [case(name) for name in ERROR_TESTS])
