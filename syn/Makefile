@@ -17,7 +17,7 @@ FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WO
 
 # Each unit is synthesized once, slowest first, and the top level is
 # synthesized around them with every unit left as a black box.
-UNITS := ywm_dot_unit ywm_seq ywm_cmd ywm_tmem ywm_tdma ywm_acc ywm_epi ywm_opc ywm_bar
+UNITS := ywm_dot_unit ywm_seq ywm_tmem ywm_cmd ywm_tdma ywm_acc ywm_epi ywm_opc ywm_bar
 GLUE_NETLIST := $(RESULTS)/ywm_top/hier/1_2_yosys.v
 BLOCK_NETLIST := $(RESULTS)/ywm_top/hier/ywm_top_block.v
 REPORT := $(REPORTS)/block_timing.rpt
@@ -27,6 +27,13 @@ REPORT := $(REPORTS)/block_timing.rpt
 MODEL_UNITS := ywm_dot_unit
 NETLIST_UNITS := $(filter-out $(MODEL_UNITS),$(UNITS))
 MODEL_STAMPS := $(foreach unit,$(MODEL_UNITS),$(MODELS)/$(unit).cells)
+
+# Most units are mapped with the flow's speed script. The largest control
+# units take its area script, which maps several times faster. seq and tmem
+# must keep the speed script, because the area script's choice computation
+# took over 12 GB on one of them.
+AREA_UNITS := ywm_cmd ywm_tdma ywm_acc ywm_bar
+abc_area = $(if $(filter $(1),$(AREA_UNITS)),1,0)
 
 # Library lists as the flow builds them
 LIB_LIST = $(shell $(FLOW) -s DESIGN_NAME=ywm_top FLOW_VARIANT=hier print-$(1) | sed -n 's/^$(1): //p')
@@ -39,6 +46,7 @@ STA = /usr/bin/time -f "timer peak memory %M KiB, run time %e s" \
 UNIT ?= ywm_dot_unit
 
 .PHONY: synth netlists timing synth-unit clean FORCE
+.PRECIOUS: $(RESULTS)/%/base/1_2_yosys.v
 
 synth:
 	@mkdir -p $(LOGS) $(REPORTS)
@@ -53,13 +61,14 @@ netlists: $(MODEL_STAMPS) $(BLOCK_NETLIST)
 $(RESULTS)/%/base/1_2_yosys.v: FORCE
 	@mkdir -p $(LOGS)
 	@echo "synthesizing $*"
-	@$(FLOW) DESIGN_NAME=$* FLOW_VARIANT=base NUM_CORES=1 $@ > $(LOGS)/$*.log 2>&1 || \
+	@$(FLOW) DESIGN_NAME=$* FLOW_VARIANT=base NUM_CORES=1 ABC_AREA=$(call abc_area,$*) $@ > \
+		$(LOGS)/$*.log 2>&1 || \
 		{ tail -20 $(LOGS)/$*.log; exit 1; }
 
 $(GLUE_NETLIST): FORCE
 	@mkdir -p $(LOGS)
 	@echo "synthesizing ywm_top around the units"
-	@$(FLOW) DESIGN_NAME=ywm_top FLOW_VARIANT=hier NUM_CORES=1 SYNTH_BLACKBOXES="$(UNITS)" \
+	@$(FLOW) DESIGN_NAME=ywm_top FLOW_VARIANT=hier NUM_CORES=1 ABC_AREA=1 SYNTH_BLACKBOXES="$(UNITS)" \
 		$@ > $(LOGS)/ywm_top.log 2>&1 || { tail -20 $(LOGS)/ywm_top.log; exit 1; }
 
 # The timer does not read parameter lists on instances, and a synthesized
