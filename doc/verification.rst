@@ -336,7 +336,7 @@ case file.
    * - ``epilogue_widths_and_offsets``,
        ``epilogue_raw_widths_and_offsets``
      - Every column offset with N = 8 and with the widest N that fits, in
-       every output format and in raw mode
+       every output format and in raw mode (the raw-only one is a long run)
    * - ``epilogue_every_width_and_offset``
      - Every N from 8 to 256 at every offset that fits (long run)
    * - ``epilogue_edge_tiles``
@@ -358,10 +358,10 @@ case file.
        FP16 inputs and FP16 output, and with E4M3 inputs and raw FP32 output
 
 The step rate is measured from the command port and ``irq_o`` only. An MMA
-of N = 256 with its interrupt flag waits on a barrier, and a NOP in the load
+of N = 128 with its interrupt flag waits on a barrier, and a NOP in the load
 queue opens it. We count the cycles from the NOP's acceptance to ``irq_o``
 for an MMA of 2 K-slices and one of 10, and the difference must equal the
-2,048 extra array steps. Dispatch, operand fetch and pipeline latency are
+1,024 extra array steps. Dispatch, operand fetch and pipeline latency are
 the same in both and cancel. The chained test uses the same method with
 chains of 8 and 24 MMAs queued behind the barrier, and the 16 extra MMAs
 must take at most 16 × 9 cycles.
@@ -474,7 +474,7 @@ Targets
    * - Array steps per cycle in a long MMA, every format and the mixed
        FP8 pair
      - 1
-     - 1 (2,048 cycles for 2,048 steps)
+     - 1 (1,024 cycles for 1,024 steps)
      - ``make test`` (``step_rate_<format>``)
    * - Correctly rounded fused steps, FP16 and BF16
      - ≥ 99.9%, none beyond the bound

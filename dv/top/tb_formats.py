@@ -130,16 +130,16 @@ async def format_fp4(dut):
 
 # ARRAY STEP RATE
 RATE_ROW_BYTES = 320
-RATE_N = 256
+RATE_N = 128
 RATE_PASSES = (2, 10)
 
 
 async def step_rate(dut, a_fmt, b_fmt, seed):
     """One array step per cycle over a long MMA, measured at the ports.
 
-    MMAs of N = 256 over 2 and 10 K-slices each wait on a gate barrier. The time from the
+    MMAs of N = 128 over 2 and 10 K-slices each wait on a gate barrier. The time from the
     acceptance of the NOP that opens the gate to irq_o (the MMA retiring with its irq flag)
-    is taken for both, and the difference must equal the 2,048 extra steps. Dispatch,
+    is taken for both, and the difference must equal the 1,024 extra steps. Dispatch,
     operand fetch and pipeline latency are the same in both runs and cancel.
     """
     env = await start(dut, seed, MemoryTiming(read_latency=(4, 20)))

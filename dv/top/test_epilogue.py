@@ -24,7 +24,8 @@ EPILOGUE_TESTS = [
     "epilogue_amax_positions",
     "epilogue_amax_inside_tile_box",
 ]
-LONG_TESTS = {"epilogue_every_width_and_offset"}
+# the raw widths are also among those of epilogue_widths_and_offsets
+LONG_TESTS = {"epilogue_every_width_and_offset", "epilogue_raw_widths_and_offsets"}
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
 KNOWN_ISSUES = {
