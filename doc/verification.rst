@@ -140,10 +140,11 @@ the same file. The top-level test files get the shipped builds from
      - Single and chained MMAs with forwarding, two tiles, backpressure,
        abort, the ``ERR_FEATURE`` path, reset in mid-traffic, and seq with
        the real accumulator and epilogue
-   * - ``dv/unit/dot/test_dot.py``, ``test_dot_directed.py``
-     - Random FP16 and BF16 steps, directed numeric corners, the zero flag
-       of C, 100,000-step accuracy runs for FP16 and BF16, back-to-back
-       and bubbled steps through the array
+   * - ``dv/unit/dot/test_dot.py``
+     - Random steps of every format and format pair, directed numeric
+       corners of every format, the zero flag of C, 100,000-step accuracy
+       runs for every float format, back-to-back and bubbled steps through
+       the array
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
@@ -218,7 +219,9 @@ completion. Every test runs these checks:
   and no W beat presented before its AW has been accepted;
 * a box checker that matches every burst to one command, the oldest
   accepted LOAD (for AR) or store (for AW) whose box holds the burst's
-  bytes and has not had them yet. A burst outside that box, a byte read
+  bytes and has not had them yet. Commands that the model completes are
+  taken before faulted and cancelled ones, so a retry of a faulted
+  command's box after HALT_CLEAR keeps its own bursts. A burst outside that box, a byte read
   or written twice by one command, a strobe outside the command's bytes
   and, for a command that completes, a strobe missing from them all fail.
   Every completed command must have moved each in-bounds byte of its box.
@@ -499,9 +502,9 @@ Make targets
    * - ``make test``
      - Every pytest file under ``dv``: model, unit, top-level and formal
        tests, with the targets above. The cases are spread one by one over
-       ``TEST_JOBS`` workers (all cores by default). The default top-level
-       build starts in the background at once, and the top-level cases,
-       longest first, follow the unit tests. The two long random streams
+       ``TEST_JOBS`` workers (all cores by default). The four shipped
+       top-level builds start in the background at once, and the top-level
+       cases, longest first, follow the unit tests. The two long random streams
        are left out (see ``make test-top-long``).
    * - ``make elab``
      - Yosys reads the whole design and finds no unintended latch,
@@ -554,12 +557,10 @@ failure with its reason, so it does not fail CI.
        box, which Interface allows. The design writes the word over the
        tile's value, and the box checker fails the second write of those
        bytes by one command.
-   * - ``fp4_scale_past_tile_memory``, ``fp4_scale_conflict_free_rule``,
-       ``store_acc_amax_element_size``,
-       ``store_acc_vectors_past_tile_memory`` (top)
-     - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the epilogue
-       arithmetic are left out. The model does not apply the scale and bias
-       vector range rule yet.
+   * - ``load_slverr_first_beat``, ``store_error_mid_burst_store_acc`` (top)
+     - The AXI checker gives the bursts of a command sent again after
+       HALT_CLEAR to the older command that faulted on the same box, and
+       then reports the new command incomplete. The memory compare passes.
 
 Not covered yet
 ---------------
@@ -577,7 +578,8 @@ Not covered yet
 * The tmem operand-port stall has no bound when lanes of different ports
   keep meeting on one bank (the known issue above).
 * The port does not say which command a burst belongs to, so the box
-  checker gives it to the oldest command whose untouched bytes hold it.
+  checker gives it to the oldest command whose untouched bytes hold it,
+  completed commands first.
   Where the boxes of two commands in flight partly overlap and the younger
   one's bursts come first, this can count a burst against the wrong
   command and fail a legal stream. The load and store engines walk their
@@ -595,6 +597,8 @@ Not covered yet
   its entry (Interface, What stands after a fault). Only
   ``younger_tensor_after_read_error`` exercises this. The other error-path
   tests write their table entries ahead of any faulting command.
+* The sparse rows of Validation are tested only for ``ERR_FEATURE`` and
+  ``ERR_SHAPE``, because sparsity is not built.
 * ``make synth`` of the full array has not been completed. One dot unit and
   a 2 × 2 array have been synthesized (see Design review, R8). No layout
   has been run and the synthesized netlist has not been simulated.
