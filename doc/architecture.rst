@@ -145,27 +145,13 @@ of products.
 What is built
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Built now
-     - Not built yet
-   * - Command queues, barriers, registers, error log, watchdogs, interrupt
-     - TF32 operand path
-   * - Load and store DMA with zero fill and AXI error handling
-     - E4M3, E5M2 and INT8 operand paths
-   * - tmem and acc with their arbitration
-     - FP4 with E8M0 block scales
-   * - FP16 and BF16 compute path, seq with forwarding
-     - 2:4 sparsity
-   * - STORE_ACC in raw mode
-     - Epilogue arithmetic (scale, bias, ReLU, conversion) and the
-       absolute maximum
-
-Commands that need a part not built yet are decoded and validated like
-any other and then fault with ERR_FEATURE, so no command runs with
-unspecified results.
+Every unit is built at its final microarchitecture, with every operand
+format (FP16, BF16, TF32, E4M3 and E5M2 mixable, INT8, FP4 with E8M0 block
+scales), the whole epilogue and the absolute maximum. 2:4 sparsity is not
+built yet. The dot unit is sized for the sparse FP4 step (four block paths
+per unit), but seq fetches no metadata and opc selects no B rows, so a
+sparse MMA is decoded and validated like any other and then faults with
+ERR_FEATURE.
 
 Pipelines
 ---------
@@ -298,11 +284,17 @@ Epilogue
 ~~~~~~~~
 
 The epilogue reads the region in output-row order, one 32-word row segment
-per cycle, and processes 32 values per cycle, which fills a 64-byte beat for
-16-bit outputs. Its arithmetic (FP32 scale and bias with one rounding, ReLU,
-conversion) loads the N-entry scale and bias vectors from tmem first. Only
-raw mode is built today. The absolute maximum is tracked over the in-bounds
-values and sent as one extra beat after the tile.
+per cycle, and realigns it into groups of 32 region columns. Each group runs
+through 32 value lanes of nine stages (INT32 conversion in two, the FP32 fma
+in five, output conversion in two), all moving on one enable that comes from
+a two-entry output buffer. The fma multiplies through a carry-save tree and
+adds the addend in a 79-bit window, so the product is rounded only once. A
+packer forms 64-byte beats (two per group for FP32 and raw, one for 16-bit
+outputs, one per two groups for FP8). Before the first group, the enabled
+scale and bias vectors are read from tmem into a flop buffer of 2 x 256
+words. The absolute maximum is a pipelined maximum tree over the in-bounds
+lanes and goes out as one extra beat after the tile, which tdma writes as a
+one-element box.
 
 Memories
 --------
