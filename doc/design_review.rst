@@ -83,9 +83,9 @@ Plan review
      - Missed peak rate
      - Each slot is two 8 × 8 partial-product arrays, which together form
        the 11 × 11 product.
-     - Not built yet. The INT8 products of the dot unit and the INT8 MMA
-       at the top are not built, so neither the directed case nor the
-       cycle count has been run.
+     - ``directed_other_formats`` (32 products of −128 × −128 and INT8
+       wraparound both ways) in the dot unit test, and ``step_rate_int8``
+       (one array step per cycle at the top)
    * - R7
      - STORE_ACC with 16-bit output. A 64-byte beat is one row across four
        8 × 8 blocks, so block reads give 8 useful values per cycle and an
@@ -97,7 +97,8 @@ Plan review
      - The acc bank map is checked in the acc unit test
        (``dv/unit/acc``). ``store_acc_bandwidth`` in the tdma unit test
        reports STORE_ACC cycles per tile (64 × 256 raw in 1,206 cycles).
-       16-bit and FP8 outputs are not built yet.
+       ``beat_rate`` in the epilogue unit test (a 16-bit beat per cycle) and
+       ``gemm_fp8_256`` at the top (83.1% with FP16 output).
    * - R8
      - Dot stage 2 with a 33-input exponent maximum tree and the shift
        subtractions takes about 5 to 6 ns against 3.125 ns.
@@ -117,9 +118,9 @@ Plan review
      - emax is taken over the products and C, each FP4 product is masked
        below 2\ :sup:`emax−48` before the exact block sum, and there is one
        block path per scale block (four when sparse).
-     - Not built yet. The directed case with these values is
-       ``fp4_block_masking`` in the dot unit test, an expected failure until
-       FP4 is built.
+     - ``fp4_block_masking`` (the directed case with these values) and
+       ``random_other_formats`` in the dot unit test, and ``format_fp4`` at
+       the top. The sparse FP4 step is not built yet.
    * - R10
      - Plain-layout GEMM with short K-chunks makes 320 small bursts and
        about 1,600 cycles before the first MMA. FP8 reaches about 78%.
@@ -128,23 +129,25 @@ Plan review
        output tile is issued as N = 64 MMAs over the full K, and the last
        tile is split into column halves.
      - ``gemm_fp16_256`` on plain row-major operands, 87.8% of peak MAC
-       slots for FP16 (``make test-gemm``). FP8 is not built yet.
+       slots for FP16 and ``gemm_fp8_256`` 83.1% for FP8 (``make test``).
    * - R11
      - STORE_ACC wrote the absolute maximum to a bare address outside any
        descriptor's box.
      - Requirement violation
      - The absolute maximum goes to a store-table entry and coordinates, a
        one-element box that is bounds-checked like any other.
-     - The box checker on every AR, AW and W beat in every top test. The
-       absolute maximum is not built yet, so its write is not exercised.
+     - The box checker on every AR, AW and W beat in every top test, with
+       ``epilogue_amax_positions`` placing the absolute maximum at the
+       edges of its tensor.
    * - L1
      - The plan's operand demand of 352 bytes per cycle held only for
        sparse FP16. Sparse FP4 with scales needs 484.
      - Lesser
      - Figure corrected. It is still under the 1,024 bytes per cycle of
        tmem.
-     - Not built yet. Sparsity and FP4 are not built, so the occupancy
-       has not been measured.
+     - Not built yet. Sparsity is not built, so the sparse occupancy has
+       not been measured. Dense FP4 with scales at N = 8 issues one step
+       per cycle (FP4 cases of the seq unit test).
    * - L2
      - "The first cycle after reset release accepts a command" contradicts
        the internal reset synchronizer.
@@ -219,5 +222,75 @@ S3, and has a directed test where the part is built.
      - Wrong result
      - Only elements inside the store tensor's bounds enter the maximum,
        which is NaN if any in-bounds value is NaN.
-     - Specified, not built yet. The absolute maximum is not built, so no
-       test covers it.
+     - ``epilogue_edge_tiles`` at the top and the absolute-maximum edge
+       cases of the epilogue unit test
+
+Findings during the format and epilogue work
+--------------------------------------------
+
+The cases below were found while the model and the tests of the operand
+formats, the epilogue and the error paths were written from the
+specification. They were settled in Interface or Numerics. No separate
+review by outside reviewers was held for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - DMA and epilogue lanes of different ports that keep meeting on one
+       bank deny the operand port without limit.
+     - Hang of the MMA queue
+     - A denied operand request goes ahead of every lane in the next cycle,
+       and lanes are served longest wait first. Interface states a bound
+       for every port, and each port has an assertion of it.
+     - ``operand_starvation`` and ``stall_bounds_reached`` in the tile
+       memory unit test
+   * - F2
+     - A TENSOR younger than a faulting LOAD is dispatched before the AXI
+       error is found. Its table entry was left unspecified, and younger
+       started LOADs may use either entry.
+     - Unspecified result
+     - The entry holds its old or its new value, which one is free, and
+       younger started commands may issue bursts within either box.
+     - ``younger_tensor_after_read_error``
+   * - F3
+     - A LOAD box of 4 GiB or more brings a byte count modulo 2\ :sup:`32`
+       to its barrier.
+     - Wrong barrier state
+     - A LOAD or STORE whose box holds 2\ :sup:`32` bytes or more faults
+       with ``ERR_BOX``.
+     - ``copy_box_of_4_gib``
+   * - F4
+     - An FP4 MMA without scale descriptors had no defined outcome.
+     - Unspecified result
+     - A scale stride of 0 is ``ERR_FORMAT``, checked with the format
+       rules. Scale rows have their own range and conflict-free rules.
+     - ``fp4_scale_stride_zero``, ``fp4_scale_past_tile_memory``,
+       ``fp4_scale_conflict_free_rule``
+   * - F5
+     - Scale and bias vectors that run past the end of tmem wrapped around
+       the chunk address.
+     - Wrong result
+     - Such a STORE_ACC faults with ``ERR_TMEM_RANGE``.
+     - ``store_acc_vectors_past_tile_memory``
+   * - F6
+     - The absolute maximum in raw mode, and of INT32 words, was not
+       defined.
+     - Unspecified result
+     - Numerics takes it over the word with scale and bias disabled, an
+       INT32 word converted to FP32 first. ReLU, scale and bias have no
+       effect in raw mode.
+     - The absolute-maximum cases of the epilogue unit test and
+       ``epilogue_formats_int32_acc``
+   * - F7
+     - An absolute-maximum element inside the tile's own box is written
+       twice by one STORE_ACC.
+     - Unspecified result
+     - Allowed. The word is written after the tile and stands.
+     - ``epilogue_amax_inside_tile_box``
