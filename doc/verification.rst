@@ -557,10 +557,6 @@ failure with its reason, so it does not fail CI.
        box, which Interface allows. The design writes the word over the
        tile's value, and the box checker fails the second write of those
        bytes by one command.
-   * - ``load_slverr_first_beat``, ``store_error_mid_burst_store_acc`` (top)
-     - The AXI checker gives the bursts of a command sent again after
-       HALT_CLEAR to the older command that faulted on the same box, and
-       then reports the new command incomplete. The memory compare passes.
 
 Not covered yet
 ---------------

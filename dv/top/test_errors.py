@@ -72,14 +72,7 @@ DECODE_TESTS = [
 ]
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-KNOWN_ISSUES = {
-    "load_slverr_first_beat": "the AXI checker gives the reloaded LOAD's bursts to the LOAD "
-                              "that faulted on the same box, then reports the reload "
-                              "incomplete",
-    "store_error_mid_burst_store_acc": "the AXI checker gives the rewritten STORE_ACC's "
-                                       "bursts to the STORE_ACC that faulted on the same box, "
-                                       "then reports the rewrite incomplete",
-}
+KNOWN_ISSUES = {}
 
 
 def case(name, known=KNOWN_ISSUES):
