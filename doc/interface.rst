@@ -1495,9 +1495,10 @@ the beat size. The other address channel fields are constant.
 * The absolute-maximum word of a STORE_ACC is written after every burst of
   the tile has been issued, by a burst of its own. This burst is one
   64-byte beat at the address of the element, with WSTRB set on its 4
-  bytes. It is issued only if the element is in bounds. The STORE_ACC
-  completes, and arrives on its barrier, after the B responses of the tile
-  and of this burst.
+  bytes. It is issued only if the element is in bounds. An element inside
+  the tile's own box is thus written twice, and the word stands. The
+  STORE_ACC completes, and arrives on its barrier, after the B responses of
+  the tile and of this burst.
 * Box rows of a LOAD or STORE that are contiguous in memory are merged into
   runs of up to 2 KiB, and each run is then cut into bursts by the rules
   above. A STORE_ACC writes every box row in bursts of its own, because the
