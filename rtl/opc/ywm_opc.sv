@@ -136,8 +136,10 @@ module ywm_opc
   // FP8 AND INT8 HALVES
   // An FP8 significand is normalized to 1.3 and placed at the top of its
   // half, so both FP8 formats leave products in the top eight bits.
-  function automatic void unpack_byte(input fmt_e fmt, input logic [7:0] raw,
-                                      input int unsigned half, inout slot_operand_t operand);
+  function automatic slot_operand_t unpack_byte(input fmt_e fmt, input logic [7:0] raw,
+                                                input int unsigned half,
+                                                input slot_operand_t operand_in);
+    slot_operand_t operand;
     logic [3:0] e4m3_exp;
     logic [2:0] e4m3_frac;
     logic [4:0] e5m2_exp;
@@ -149,6 +151,7 @@ module ywm_opc
     e4m3_frac = raw[2:0];
     e5m2_exp = raw[6:2];
     e5m2_frac = raw[1:0];
+    operand = operand_in;
     sig = '0;
     exp = '0;
     operand.sign[half] = raw[7];
@@ -188,13 +191,16 @@ module ywm_opc
     endcase
     operand.sig[HalfSigWidth*half+:HalfSigWidth] = sig;
     operand.exp[half] = exp;
+    return operand;
   endfunction
 
   // FP4 QUARTERS
   // E2M1 values are multiples of 0.5, so 2|x| is an integer of at most 12.
-  function automatic void unpack_nibble(input logic [3:0] raw, input int unsigned quarter,
-                                        inout slot_operand_t operand);
+  function automatic slot_operand_t unpack_nibble(input logic [3:0] raw, input int unsigned quarter,
+                                                  input slot_operand_t operand_in);
+    slot_operand_t operand;
     logic [1:0] field;
+    operand = operand_in;
     field = raw[2:1];
     operand.sign[quarter] = raw[3];
     operand.zero[quarter] = (raw[2:0] == '0);
@@ -205,6 +211,7 @@ module ywm_opc
       operand.sig[QuarterSigWidth*quarter+:QuarterSigWidth] =
           QuarterSigWidth'({2'b01, raw[0]}) << (field - 2'd1);
     end
+    return operand;
   endfunction
 
   // SLOT UNPACK
@@ -217,13 +224,13 @@ module ywm_opc
     operand = '0;
     unique case (fmt)
       FMT_E4M3, FMT_E5M2, FMT_INT8: begin
-        unpack_byte(fmt, raw[7:0], 0, operand);
-        unpack_byte(fmt, raw[15:8], 1, operand);
+        operand = unpack_byte(fmt, raw[7:0], 0, operand);
+        operand = unpack_byte(fmt, raw[15:8], 1, operand);
       end
       FMT_FP4: begin
         if (fp4_enabled) begin
           for (int q = 0; q < QuartersPerSlot; q++) begin
-            unpack_nibble(raw[4*q+:4], q, operand);
+            operand = unpack_nibble(raw[4*q+:4], q, operand);
           end
         end else begin
           operand.zero = '1;
