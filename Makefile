@@ -56,15 +56,17 @@ test-top-long:
 test-gemm:
 	$(PYTHON) -m pytest -q -s dv/top -k gemm
 
-# Line and branch coverage of rtl/ over the unit and top-level tests, and the
-# top-level cover points. Not part of CI yet.
+# Line and branch coverage of rtl/ over the unit and top-level tests in the
+# default build, and the top-level cover points. Not part of CI yet. The
+# reduced builds only remove logic, so their tests are left out here.
 COVERAGE_BUILD := $(YWM_BUILD)/coverage
 
 # The figures are reported even when a test fails, and the target fails then.
 coverage:
 	status=0; \
 	YWM_COVERAGE=1 YWM_BUILD=$(COVERAGE_BUILD) PYTHONPATH=dv $(PYTHON) -m pytest -q \
-	  -n $(TEST_JOBS) --dist load $(PYTEST_SCHEDULE) --prebuild-top dv/unit dv/top || status=$$?; \
+	  -n $(TEST_JOBS) --dist load $(PYTEST_SCHEDULE) --ignore=dv/top/test_builds.py \
+	  dv/unit dv/top || status=$$?; \
 	$(PYTHON) scripts/coverage.py --build $(COVERAGE_BUILD) || status=1; \
 	exit $$status
 

@@ -515,10 +515,17 @@ Make targets
        ``random_stream_seed_12``, which take over 100 s of simulation each
    * - ``make test-gemm``
      - The GEMM utilization runs alone, with their figures printed
+   * - ``make coverage``
+     - The unit and top-level tests of the default build again, built with
+       Verilator line and branch coverage of ``rtl/`` (testbench files are
+       waived in ``dv/common/coverage_waivers.vlt``, every waiver with its
+       reason), then ``scripts/coverage.py`` merges the runs and fails
+       below 90% of lines or branches or on a cover point bin that no test
+       hit. It is not part of CI yet.
    * - ``make synth``
      - Synthesis and stage timing of the full 8 × 8 dot array on ASAP7
 
-CI runs ``make lint test elab``.
+CI runs ``make lint test elab mutants``.
 
 Known issues
 ------------
@@ -559,11 +566,12 @@ failure with its reason, so it does not fail CI.
 Not covered yet
 ---------------
 
-* No coverage measurement target exists yet, so no line, branch or cover
-  point figure is claimed. The top-level environment samples a few cover
-  points (opcodes, wait and arrive flags, MMA format, N, K, tile and
-  offset, AXI burst sizes and lengths, fault codes) and writes them per
-  run, but nothing checks them.
+* ``make coverage`` has been run on the barrier unit test alone, to try
+  the flow, and not on the whole suite, so no line or branch figure is
+  claimed for the design. The top-level cover points (opcodes, wait and
+  arrive flags, MMA format, N, K, tile and offset, AXI burst sizes and
+  lengths, fault codes, register accesses) are written by each test that
+  reaches the scoreboard, so a test that ends before it adds nothing.
 * TF32, E4M3, E5M2, INT8 and FP4 operands are not built. Their MMAs fault
   with ``ERR_FEATURE``, and only the model tests exercise their numerics.
 * 2:4 sparsity is not built, including the duplicate-index error.

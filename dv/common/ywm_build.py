@@ -76,7 +76,7 @@ def locked(path):
 
 
 def build(name, toplevel, filelists, extra_sources=(), parameters=None,
-          defines=None, extra_args=(), ports_only=False):
+          defines=None, extra_args=(), ports_only=False, log_file=None):
     """Build toplevel with Verilator and return the runner.
 
     The build directory is named after the configuration (toplevel, sources, parameters
@@ -134,6 +134,7 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
             build_args=build_args,
             always=False,
             waves=False,
+            log_file=log_file,
         )
     return runner
 
@@ -147,11 +148,11 @@ TOP_BUILDS = {
 }
 
 
-def top(configuration="default"):
+def top(configuration="default", log_file=None):
     """The top-level testbench in one of the shipped builds, shared by every top-level test."""
     return build(f"top_{configuration}", TOP_TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
                  extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"],
-                 parameters=TOP_BUILDS[configuration])
+                 parameters=TOP_BUILDS[configuration], log_file=log_file)
 
 
 def run_directory(name, test_module, testcase=None):

@@ -46,10 +46,14 @@ def pytest_sessionstart(session):
 
 def _build_top(names):
     for name in names:
+        # the log goes to a file, so that it does not run into pytest's own output
+        log = ywm_build.BUILD / "sim" / f"top_{name}.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
         try:
-            ywm_build.top(name)
+            ywm_build.top(name, log_file=log)
         except (Exception, SystemExit) as error:  # noqa: BLE001
-            print(f"background build of top level {name} failed: {error}", flush=True)
+            print(f"background build of top level {name} failed ({error}), see {log}",
+                  flush=True)
 
 
 def pytest_sessionfinish(session):
