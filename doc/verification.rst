@@ -51,11 +51,11 @@ later command uses the entry before a TENSOR writes it again. The sparse
 operand layout is not defined yet, so the model raises an error for a
 sparse MMA even when sparsity is switched on.
 
-The model follows the built feature set. MMAs in formats other than FP16
-and BF16, sparse MMAs and STORE_ACCs other than raw fault with
+The model follows the built feature set. Sparse MMAs fault with
 ``ERR_FEATURE``, as Interface states. ``BUILT_FORMATS``, ``SPARSE_BUILT``
 and ``EPILOGUE_RAW_ONLY`` at the top of ``engine.py`` (and the matching
-arguments of ``Engine``) widen this as the paths land.
+arguments of ``Engine``) hold the built set, and the model tests of the
+``ERR_FEATURE`` rule pass a smaller set explicitly.
 
 Test files
 ----------
@@ -140,10 +140,11 @@ the same file. The top-level test files get the shipped builds from
      - Single and chained MMAs with forwarding, two tiles, backpressure,
        abort, the ``ERR_FEATURE`` path, reset in mid-traffic, and seq with
        the real accumulator and epilogue
-   * - ``dv/unit/dot/test_dot.py``, ``test_dot_directed.py``
-     - Random FP16 and BF16 steps, directed numeric corners, the zero flag
-       of C, 100,000-step accuracy runs for FP16 and BF16, back-to-back
-       and bubbled steps through the array
+   * - ``dv/unit/dot/test_dot.py``
+     - Random steps of every format and format pair, directed numeric
+       corners of every format, the zero flag of C, 100,000-step accuracy
+       runs for every float format, back-to-back and bubbled steps through
+       the array
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
@@ -302,8 +303,8 @@ Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests run on the same build and environment as the others. They give
-the model every feature, so a command that the design faults with
-``ERR_FEATURE`` fails the comparison. A fault that the model does not
+the model every feature, whatever the built set says, so a
+command that the design faults with ``ERR_FEATURE`` fails the comparison. A fault that the model does not
 expect ends the test at once and writes the stream and the log entry to a
 case file.
 
@@ -319,6 +320,13 @@ case file.
        two chained MMAs on exact values on tile 1, a third MMA taking C from
        tile 0 after it was stored, and raw STORE_ACCs. Every byte against
        the model, and the exact job against float64 matmul.
+   * - ``formats_random_stream_built``, ``formats_random_stream_seed_71``,
+       ``formats_random_stream_seed_72`` (``tb_formats.py``)
+     - Seven random jobs of every format pair under random latency and
+       backpressure: random K, N, tile and offset, chains with C from the
+       accumulator, specials, and a store through a random epilogue with a
+       random edge and the absolute maximum. The first draws only FP16 and
+       BF16 jobs with raw stores. The seeded two are long runs.
    * - ``step_rate_<a>`` (``tb_formats.py``)
      - One step per cycle in a long MMA of each format, measured at the
        ports (see below)
@@ -331,7 +339,7 @@ case file.
    * - ``epilogue_widths_and_offsets``,
        ``epilogue_raw_widths_and_offsets``
      - Every column offset with N = 8 and with the widest N that fits, in
-       every output format and in raw mode
+       every output format and in raw mode (the raw-only one is a long run)
    * - ``epilogue_every_width_and_offset``
      - Every N from 8 to 256 at every offset that fits (long run)
    * - ``epilogue_edge_tiles``
@@ -343,18 +351,20 @@ case file.
        do not
    * - ``epilogue_amax_positions``
      - The amax element at every in-bounds position of a 4-D tensor and in
-       every 4-byte lane of a beat, at out-of-bounds positions, and inside
-       the tile's own output box
+       every 4-byte lane of a beat, and at out-of-bounds positions
+   * - ``epilogue_amax_inside_tile_box``
+     - The amax element inside the tile's own output box, written after the
+       tile
    * - ``gemm_fp8_256``, ``gemm_fp16_256_fp16_out``, ``gemm_fp8_256_fp32_out``
        (``tb_gemm.py``)
      - The GEMM of ``gemm_fp16_256`` with E4M3 inputs and FP16 output, with
        FP16 inputs and FP16 output, and with E4M3 inputs and raw FP32 output
 
 The step rate is measured from the command port and ``irq_o`` only. An MMA
-of N = 256 with its interrupt flag waits on a barrier, and a NOP in the load
+of N = 128 with its interrupt flag waits on a barrier, and a NOP in the load
 queue opens it. We count the cycles from the NOP's acceptance to ``irq_o``
 for an MMA of 2 K-slices and one of 10, and the difference must equal the
-2,048 extra array steps. Dispatch, operand fetch and pipeline latency are
+1,024 extra array steps. Dispatch, operand fetch and pipeline latency are
 the same in both and cancel. The chained test uses the same method with
 chains of 8 and 24 MMAs queued behind the barrier, and the 16 extra MMAs
 must take at most 16 × 9 cycles.
@@ -449,28 +459,25 @@ Targets
      - ``make test`` (``gemm_fp16_256``)
    * - GEMM utilization, FP16, FP16 output through the epilogue
      - ≥ 85%
-     - Not built
+     - 88.3%
      - ``make test`` (``gemm_fp16_256_fp16_out``)
-   * - GEMM utilization, FP8, FP16 output
+   * - GEMM utilization, FP8 (E4M3), FP16 output
      - ≥ 80%
-     - Not built
+     - 83.1%
      - ``make test`` (``gemm_fp8_256``)
-   * - GEMM utilization, FP8, raw FP32 output
+   * - GEMM utilization, FP8 (E4M3), raw FP32 output
      - Reported only
-     - Not built
+     - 82.2%
      - ``make test-top-long`` (``gemm_fp8_256_fp32_out``)
    * - Idle array cycles between chained K = 16 MMAs (N = 8)
      - ≤ 1
      - 0 (8 cycles per MMA)
      - ``make test`` (``chained_k16_n8`` in the seq unit test, and
        ``chained_k16_n8_fp16`` and ``chained_k16_idle_cycles`` at the top level)
-   * - Array steps per cycle in a long MMA, FP16 and BF16
+   * - Array steps per cycle in a long MMA, every format and the mixed
+       FP8 pair
      - 1
-     - 1 (2,048 cycles for 2,048 steps)
-     - ``make test`` (``step_rate_fp16``, ``step_rate_bf16``)
-   * - Array steps per cycle, TF32, E4M3, E5M2, INT8 and FP4
-     - 1
-     - Not built
+     - 1 (1,024 cycles for 1,024 steps)
      - ``make test`` (``step_rate_<format>``)
    * - Correctly rounded fused steps, FP16 and BF16
      - ≥ 99.9%, none beyond the bound
@@ -552,16 +559,15 @@ failure with its reason, so it does not fail CI.
    * - ``younger_tensor_after_read_error`` (top)
      - The model cancels a younger TENSOR outright, so the box checker
        rejects the bursts of a younger LOAD that used the new entry
-   * - ``format_*`` and ``step_rate_*`` other than FP16 and BF16, every
-       ``epilogue_*`` test but ``epilogue_raw_widths_and_offsets``, and the
-       three GEMMs of ``dv/top/test_gemm.py``
-     - Not built yet. The MMA or STORE_ACC faults with ``ERR_FEATURE``.
-   * - ``fp4_scale_past_tile_memory``, ``fp4_scale_conflict_free_rule``,
-       ``store_acc_amax_element_size``,
-       ``store_acc_vectors_past_tile_memory`` (top)
-     - Not built yet. ``ERR_FEATURE`` comes first while FP4 and the epilogue
-       arithmetic are left out. The model does not apply the scale and bias
-       vector range rule yet.
+   * - ``epilogue_amax_inside_tile_box`` (top)
+     - The absolute-maximum element lies inside the STORE_ACC's own tile
+       box, which Interface allows. The design writes the word over the
+       tile's value, and the box checker fails the second write of those
+       bytes by one command.
+   * - ``load_slverr_first_beat``, ``store_error_mid_burst_store_acc`` (top)
+     - The AXI checker gives the bursts of a command sent again after
+       HALT_CLEAR to the older command that faulted on the same box, and
+       then reports the new command incomplete. The memory compare passes.
 
 Not covered yet
 ---------------
@@ -599,6 +605,8 @@ Not covered yet
   its entry (Interface, What stands after a fault). Only
   ``younger_tensor_after_read_error`` exercises this. The other error-path
   tests write their table entries ahead of any faulting command.
+* The sparse rows of Validation are tested only for ``ERR_FEATURE`` and
+  ``ERR_SHAPE``, because sparsity is not built.
 * ``make synth`` of the full array has not been completed. One dot unit and
   a 2 × 2 array have been synthesized (see Design review, R8). No layout
   has been run and the synthesized netlist has not been simulated.

@@ -9,9 +9,8 @@ for path in (str(REPO / "dv"), str(TOP_DIR)):
     if path not in sys.path:
         sys.path.insert(0, path)
 
-from common.ywm_build import build, run  # noqa: E402
+from common.ywm_build import TOP_TOPLEVEL as TOPLEVEL, run  # noqa: E402
 
-TOPLEVEL = "ywm_tb_top"
 BUILD_NAME = "top"
 
 EPILOGUE_TESTS = [
@@ -23,18 +22,17 @@ EPILOGUE_TESTS = [
     "epilogue_edge_tiles",
     "epilogue_amax_nan",
     "epilogue_amax_positions",
+    "epilogue_amax_inside_tile_box",
 ]
-LONG_TESTS = {"epilogue_every_width_and_offset"}
+# the raw widths are also among those of epilogue_widths_and_offsets
+LONG_TESTS = {"epilogue_every_width_and_offset", "epilogue_raw_widths_and_offsets"}
 
-NOT_BUILT = "not built yet"
-KNOWN_ISSUES = {name: NOT_BUILT for name in EPILOGUE_TESTS
-                if name != "epilogue_raw_widths_and_offsets"}
-
-
-@pytest.fixture(scope="module")
-def top_runner():
-    return build(BUILD_NAME, TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
-                 extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"])
+# Known failures, each with its reason; they stay in the suite and do not fail CI.
+KNOWN_ISSUES = {
+    "epilogue_amax_inside_tile_box":
+        "the box checker fails the amax word written over a byte of the same STORE_ACC's tile "
+        "box, which Interface allows",
+}
 
 
 def _case(name):
