@@ -101,8 +101,12 @@ def candidate_lines(root, unit_names):
                 yield unit, str(path.relative_to(root)), number, text, bool(CONTROL.search(code))
 
 
+# units whose RTL is tested through another unit's testbench
+TESTED_WITH = {"opc": "dot"}
+
+
 def catching_test(root, unit):
-    unit_dir = root / "dv" / "unit" / unit
+    unit_dir = root / "dv" / "unit" / TESTED_WITH.get(unit, unit)
     tests = sorted(unit_dir.glob("test_*.py")) if unit_dir.is_dir() else []
     return str(tests[0].relative_to(root)) if tests else "dv/top"
 
