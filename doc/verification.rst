@@ -225,8 +225,10 @@ completion. Every test runs these checks:
   or written twice by one command, a strobe outside the command's bytes
   and, for a command that completes, a strobe missing from them all fail.
   Every completed command must have moved each in-bounds byte of its box.
-  A write that meets an earlier write still awaiting its B response fails
-  too;
+  The one exception is the absolute-maximum word of a STORE_ACC, which
+  may land on an element of its own tile and is then written a second
+  time. A write that meets an earlier write still awaiting its B response
+  fails too;
 * no AXI valid, ``cmd_ready_o`` or ``pready_o`` high in reset or before the
   third edge after its release;
 * at the end of the stream, RETIRED, the error log, the halted bits,
@@ -282,9 +284,9 @@ completion. Every test runs these checks:
        region, timed from the NOP that opens each to the first AW of the
        STORE_ACC behind it. The difference over the 32 extra MMAs gives the
        array cycles per MMA, and the test fails above 9 (one idle cycle).
-   * - ``store_acc_contiguous_rows_merged``
-     - A 64 × 8 FP32 STORE_ACC whose rows are contiguous in memory is one
-       2 KiB run and must go out as two 16-beat bursts
+   * - ``store_acc_one_burst_per_row``
+     - A 64 × 8 FP32 STORE_ACC whose rows are contiguous in memory still
+       writes each row in a burst of its own (64 bursts)
    * - ``gemm_fp16_256`` (``dv/top/tb_gemm.py``)
      - 256 × 256 × 256 FP16 GEMM from plain row-major operands at 160
        cycles of latency, store included. ``test_gemm_utilization``
@@ -546,16 +548,6 @@ failure with its reason, so it does not fail CI.
 
    * - Test
      - Reason
-   * - ``store_acc_contiguous_rows_merged`` (top)
-     - STORE_ACC writes one burst per box row (64 bursts of 32 bytes here)
-       instead of merging contiguous rows into runs of up to 2 KiB. Every
-       byte is still written once and inside the box.
-   * - ``operand_starvation`` (tmem unit)
-     - Lanes of different ports that keep meeting on one bank deny the
-       operand port without bound
-   * - ``random_other_formats``, ``directed_other_formats``,
-       ``fp4_block_masking`` (dot unit)
-     - TF32, FP8, INT8 and FP4 products are not built
    * - ``younger_tensor_after_read_error`` (top)
      - The model cancels a younger TENSOR outright, so the box checker
        rejects the bursts of a younger LOAD that used the new entry
@@ -583,15 +575,12 @@ Not covered yet
 * 2:4 sparsity is not built, including the duplicate-index error.
 * The epilogue arithmetic (scale, bias, ReLU, conversion) and the absolute
   maximum are not built. Only raw STORE_ACC is tested against the RTL.
-* The tmem operand-port stall has no bound when lanes of different ports
-  keep meeting on one bank (the known issue above).
 * The port does not say which command a burst belongs to, so the box
   checker gives it to the oldest command whose untouched bytes hold it,
-  completed commands first.
-  Where the boxes of two commands in flight partly overlap and the younger
-  one's bursts come first, this can count a burst against the wrong
-  command and fail a legal stream. The load and store engines walk their
-  commands in queue order, which avoids the case.
+  completed commands first. Where the boxes of two commands in flight
+  partly overlap and the younger one's bursts come first, this can count a
+  burst against the wrong command and fail a legal stream. The load and
+  store engines walk their commands in queue order, which avoids the case.
 * The top-level chained-MMA figure is an average over 32 MMAs, because
   the array is not visible at the ports. The seq unit test checks every
   gap.

@@ -107,8 +107,10 @@ class CommandBytes:
     seq: int
     opcode: int
     box: Intervals
+    amax: bool = False  # a STORE_ACC that writes its absolute maximum after the tile
     claimed: Intervals = field(default_factory=Intervals)  # addressed by an AR or AW
     written: Intervals = field(default_factory=Intervals)  # strobed W bytes
+    rewrite: tuple = None  # the amax element, once its burst may write it again
 
 
 @dataclass
@@ -171,7 +173,8 @@ class AxiChecker:
                 box = Intervals(intervals)
                 for low, high in self._cancelled_entry_box(queue, seq, command):
                     box.add(low, high)
-                self.commands[key] = CommandBytes(seq, command.opcode, box)
+                self.commands[key] = CommandBytes(seq, command.opcode, box,
+                                                  bool(getattr(command, "amax_en", False)))
             tracked.append(self.commands[key])
         return tracked
 
@@ -209,19 +212,38 @@ class AxiChecker:
         model = self.env.model
         status = {r.seq: r.status for r in model.retirements[queue]} if model else {}
         tracked = sorted(self._tracked(queue),
-                         key=lambda bytes_: (status.get(bytes_.seq, "done") != "done",
-                                             bytes_.seq))
+                         key=lambda record: (status.get(record.seq, "done") != "done",
+                                             record.seq))
         refused = None
-        for bytes_ in tracked:
-            claim = claim_of(bytes_)
+        rewrite = None
+        for record in tracked:
+            claim = claim_of(record)
             if claim is None:
                 continue
-            exclusive = exclusive_claims or bytes_.opcode != cm.OP_STORE_ACC
-            taken = (bytes_.claimed if exclusive else bytes_.written).overlap(*claim)
+            exclusive = exclusive_claims or record.opcode != cm.OP_STORE_ACC
+            taken = (record.claimed if exclusive else record.written).overlap(*claim)
             if taken is None:
-                return bytes_, claim
-            refused = refused or (bytes_.seq, taken)
+                return record, claim
+            if not exclusive and rewrite is None and self._amax_rewrite(record, claim):
+                rewrite = (record, claim)
+            refused = refused or (record.seq, taken)
+        # only a burst that no command can take as new bytes may be an amax rewrite
+        if rewrite is not None:
+            record, claim = rewrite
+            record.rewrite = (claim[0], claim[0] + 4)
+            return rewrite
         return None, refused
+
+    @staticmethod
+    def _amax_rewrite(record, claim):
+        """Whether a burst may write a STORE_ACC's amax element over its own tile.
+
+        The absolute maximum is written after the tile and stands, so when its element lies
+        inside the tile's box its 4 bytes are written twice. One burst starting on a 4-byte
+        element may write those 4 bytes again; its beat may address more, strobes low.
+        """
+        low, high = claim
+        return record.amax and record.rewrite is None and high - low >= 4 and not low % 4
 
     # ADDRESS CHANNELS
     def _common(self, kind, payload, tags):
@@ -256,8 +278,8 @@ class AxiChecker:
         self.reads_out.add(ident)
         self.max_reads = max(self.max_reads, len(self.reads_out))
 
-        def claim_of(bytes_):
-            return (low, high) if bytes_.box.contains(low, high) else None
+        def claim_of(record):
+            return (low, high) if record.box.contains(low, high) else None
         owner, claim = self._owner(cm.Q_LOAD, low, claim_of)
         if owner is None:
             where = (f"reads {claim[1]:#x} of LOAD {claim[0]} a second time" if claim
@@ -275,11 +297,11 @@ class AxiChecker:
             self.env.fail(f"AWID {ident} reused while its burst is outstanding")
         last_beat = (low & ~((1 << size) - 1)) + length * (1 << size)
 
-        def claim_of(bytes_):
-            run = bytes_.box.holding(low)
+        def claim_of(record):
+            run = record.box.holding(low)
             if run is None:
                 return None
-            if bytes_.opcode == cm.OP_STORE:
+            if record.opcode == cm.OP_STORE:
                 return (low, high) if high <= run[1] else None
             # a STORE_ACC burst may run past its box in its last beat, strobes low there
             return (low, min(high, run[1])) if high <= run[1] or run[1] > last_beat else None
@@ -326,7 +348,8 @@ class AxiChecker:
                 self.env.fail(f"WSTRB {strobe:#x} on beat {beat_address:#x} (AWID "
                               f"{burst.ident}) strobes bytes outside {claim_low:#x}.."
                               f"{claim_high:#x} of its command's box")
-            elif owner is not None and owner.written.overlap(low, high) is not None:
+            elif owner is not None and owner.written.overlap(low, high) is not None and (
+                    low, high) != owner.rewrite:
                 self.env.fail(f"WSTRB {strobe:#x} on beat {beat_address:#x} (AWID "
                               f"{burst.ident}) writes {owner.written.overlap(low, high):#x} "
                               f"of store {owner.seq} a second time")
@@ -348,10 +371,10 @@ class AxiChecker:
             self.aw_order.pop(0)
             self._check_write_order(burst)
 
-    def _completes(self, bytes_):
+    def _completes(self, record):
         """Whether the model retires the command as done, so none of its strobes may drop."""
         for retirement in self.env.model.retirements[cm.Q_STORE]:
-            if retirement.seq == bytes_.seq:
+            if retirement.seq == record.seq:
                 return retirement.status == "done"
         return False
 
@@ -383,12 +406,12 @@ class AxiChecker:
         for queue in (cm.Q_LOAD, cm.Q_STORE):
             self._tracked(queue)
             for retirement in model.retirements[queue]:
-                bytes_ = self.commands.get((queue, retirement.seq))
-                if bytes_ is None or retirement.status != "done":
+                record = self.commands.get((queue, retirement.seq))
+                if record is None or retirement.status != "done":
                     continue
-                moved = bytes_.claimed if queue == cm.Q_LOAD else bytes_.written
-                gap = moved.missing(bytes_.box)
+                moved = record.claimed if queue == cm.Q_LOAD else record.written
+                gap = moved.missing(record.box)
                 if gap is not None:
-                    name = cm.OPCODE_NAMES.get(bytes_.opcode, bytes_.opcode)
-                    self.env.fail(f"{name} {bytes_.seq} completed without moving byte {gap:#x} "
+                    name = cm.OPCODE_NAMES.get(record.opcode, record.opcode)
+                    self.env.fail(f"{name} {record.seq} completed without moving byte {gap:#x} "
                                   f"of its box")

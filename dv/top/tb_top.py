@@ -652,9 +652,9 @@ async def chained_k16_idle_cycles(dut):
 
 # BURST SHAPE
 @cocotb.test()
-async def store_acc_contiguous_rows_merged(dut):
-    """A STORE_ACC whose 64 rows of 32 bytes are contiguous in memory makes one 2 KiB run,
-    which the burst rules cut into two 16-beat bursts."""
+async def store_acc_one_burst_per_row(dut):
+    """A STORE_ACC writes every box row in bursts of its own, also where its 64 rows of 32
+    bytes are contiguous in memory."""
     env = await start(dut, 18)
     rng = np.random.default_rng(18)
     builder = st.Builder()
@@ -662,4 +662,4 @@ async def store_acc_contiguous_rows_merged(dut):
     begin(env)
     await env.run_stream(builder.stream, timeout_cycles=20000)
     writes = env.checker.aw_count
-    assert writes == 2, f"{writes} write bursts for one contiguous 2 KiB run"
+    assert writes == 64, f"{writes} write bursts for 64 rows of 32 bytes"

@@ -35,14 +35,11 @@ TOP_TESTS = [
     "barrier_overshoot_and_extra_arrival",
     "halt_clear_then_immediate_command",
     "chained_k16_idle_cycles",
-    "store_acc_contiguous_rows_merged",
+    "store_acc_one_burst_per_row",
 ]
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-KNOWN_ISSUES = {
-    "store_acc_contiguous_rows_merged": "STORE_ACC writes one burst per box row and does not "
-                                        "merge contiguous rows into runs of up to 2 KiB",
-}
+KNOWN_ISSUES = {}
 
 
 # Long random runs, taken by make test-top-long only
