@@ -532,7 +532,8 @@ Make targets
        below 90% of lines or branches or on a cover point bin that no test
        hit. It is not part of CI yet.
    * - ``make synth``
-     - Synthesis and stage timing of the full 8 × 8 dot array on ASAP7
+     - Synthesis of every unit once on ASAP7 and timing of the whole block
+       in OpenSTA, the 64 dot units as one unit's timing model
 
 CI runs ``make lint test elab mutants``.
 
@@ -548,14 +549,13 @@ failure with its reason, so it does not fail CI.
 
    * - Test
      - Reason
-   * - ``younger_tensor_after_read_error`` (top)
-     - The model cancels a younger TENSOR outright, so the box checker
-       rejects the bursts of a younger LOAD that used the new entry
    * - ``epilogue_amax_inside_tile_box`` (top)
      - The absolute-maximum element lies inside the STORE_ACC's own tile
        box, which Interface allows. The design writes the word over the
-       tile's value, and the box checker fails the second write of those
-       bytes by one command.
+       tile's value, and the box checker failed the second write of those
+       bytes by one command. The checker now accepts that one word, and the
+       mark stays until a run of the integrated tree shows the test
+       passing.
 
 Not covered yet
 ---------------
@@ -566,11 +566,7 @@ Not covered yet
   arrive flags, MMA format, N, K, tile and offset, AXI burst sizes and
   lengths, fault codes, register accesses) are written by each test that
   reaches the scoreboard, so a test that ends before it adds nothing.
-* TF32, E4M3, E5M2, INT8 and FP4 operands are not built. Their MMAs fault
-  with ``ERR_FEATURE``, and only the model tests exercise their numerics.
 * 2:4 sparsity is not built, including the duplicate-index error.
-* The epilogue arithmetic (scale, bias, ReLU, conversion) and the absolute
-  maximum are not built. Only raw STORE_ACC is tested against the RTL.
 * The port does not say which command a burst belongs to, so the box
   checker gives it to the oldest command whose untouched bytes hold it,
   completed commands first. Where the boxes of two commands in flight
@@ -592,6 +588,12 @@ Not covered yet
   tests write their table entries ahead of any faulting command.
 * The sparse rows of Validation are tested only for ``ERR_FEATURE`` and
   ``ERR_SHAPE``, because sparsity is not built.
-* ``make synth`` of the full array has not been completed. One dot unit and
-  a 2 × 2 array have been synthesized (see Design review, R8). No layout
-  has been run and the synthesized netlist has not been simulated.
+* INT8 wraparound and the FP4 block-masking case of Design review (R9) are
+  run in the dot unit test and the model tests. The top-level format tests
+  use ordinary random values.
+* softfloatpy has no FP8 formats. The model's E4M3 and E5M2 conversions are
+  checked by rounding each value through a softfloat FP32 addition at the
+  FP8 quantum of its binade, and against ml-dtypes.
+* ``make synth`` synthesizes every unit and times the whole block, but no
+  run has completed on the current RTL (see the README). No layout has been
+  run and the synthesized netlist has not been simulated.
