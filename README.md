@@ -41,15 +41,21 @@ The design is described in `doc/`: `interface.rst` (ports, commands, registers, 
   phase, arrival and byte counts, a watchdog per queue, fault halt and clear, error log and
   interrupt.
 - LOAD and STORE of 4-D tensor boxes with zero fill, burst merging, 4 KiB splits, 32 read and
-  16 write tags, out-of-order completion, swizzled tile memory, AXI error handling.
-- MMA in FP16 and BF16: M = 64, N = 8 to 256, K any multiple of 16, C zero or from either
-  accumulator tile at any column offset, double-buffered operand fetch, forwarding between chained
-  MMAs.
-- STORE_ACC in raw mode (FP32 words unchanged) at any element-aligned start.
-- The default build and the builds without sparsity, FP4 or FP8 output pass lint and elaboration.
+  16 write tags, out-of-order completion, swizzled tile memory with a stated stall bound for
+  every port, AXI error handling.
+- MMA in FP16, BF16, TF32, E4M3 and E5M2 (mixable between A and B), INT8 with INT32
+  accumulation, and FP4 (E2M1) with E8M0 block scales per 32 elements: M = 64, N = 8 to 256,
+  K any multiple of the format's K-slice, C zero or from either accumulator tile at any column
+  offset, double-buffered operand fetch, forwarding between chained MMAs, one array step per
+  cycle in every format.
+- STORE_ACC through the epilogue: raw words, or per-column FP32 scale and bias with one
+  rounding, optional ReLU and conversion to FP32, FP16, BF16, E4M3 or E5M2, INT32 words
+  converted first, 32 values per cycle, and the absolute maximum of the in-bounds values
+  written to its own one-element box.
+- The default build and the builds without sparsity, FP4 or FP8 output pass lint and
+  elaboration, and each has its own top-level test.
 
-Other formats, sparsity and the epilogue arithmetic are specified but not built yet. Commands
-that need them fault with ERR_FEATURE.
+2:4 sparsity on A is specified but not built yet. A sparse MMA faults with ERR_FEATURE.
 
 ## Build and test
 
@@ -63,50 +69,63 @@ make lint test elab mutants
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
-| `make test` | model tests, unit tests, the barrier proof and the top-level tests, with assertions on |
+| `make test` | model tests, unit tests, the barrier proof and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them |
 | `make elab` | Yosys elaboration of every build, failing on latches, loops, undriven or multiply driven nets |
-| `make formal` | SymbiYosys proof of barrier phase and counts |
+| `make formal` | SymbiYosys proof of barrier phase and counts, and the equivalence proofs of mutants |
 | `make mutants` | the mutation table in `dv/mutants/mutants.tsv`, each fault applied to a copy of the tree |
-| `make test-top-long`, `make test-gemm` | longer top-level runs and the GEMM utilization measurement |
-| `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and of the full array |
+| `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
+| `make coverage` | Verilator line and branch coverage and the cover points over the unit and top-level tests (outside CI) |
+| `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| FP16 256 x 256 x 256 GEMM from memory, 160-cycle latency, store included | 87.8% of peak MAC slots | 85% | `make test-gemm` |
-| Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test) |
-| FP16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
-| BF16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
-| Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 918 ps | 0 ps or more | `make -C syn synth-unit` |
-| 2 x 2 dot array worst slack at 3,125 ps, after synthesis | 672 ps | 0 ps or more | `make -C syn synth SYN_PARAMS="Rows 2 Cols 2" SYN_VARIANT=array2x2` |
+| FP16 256 x 256 x 256 GEMM from memory, 160-cycle latency, store included, raw FP32 output | 87.8% of peak MAC slots | 85% | `make test` |
+| FP16 GEMM as above, FP16 output through the epilogue | 88.3% | 85% | `make test` |
+| E4M3 GEMM as above, FP16 output through the epilogue | 83.1% | 80% | `make test` |
+| E4M3 GEMM as above, raw FP32 output | 82.2% | reported only | `make test-top-long` |
+| Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test and top level) |
+| Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
+| Fused steps correctly rounded, 100,032 random steps over 40 binades, for each of FP16, BF16, TF32, E4M3, E5M2, E4M3 x E5M2 and FP4 with scales | 100% for every format, none beyond the bound | 99.9% | `make test` (dot unit test) |
+| Cells per dot unit, ASAP7 | 55,318 (48,481 before TF32, FP8, INT8 and FP4) | | `make -C syn synth-unit` |
+| Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 770 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
+| 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
 
 ## Known issues
 
-- TF32, FP8, INT8, FP4 with block scales, 2:4 sparsity, the epilogue arithmetic (scale, bias,
-  ReLU, conversions) and the absolute-maximum write are not built. They fault with ERR_FEATURE.
-  The dot unit tests for TF32, FP8, INT8 and FP4 are kept and marked as expected failures.
-- The FP8 GEMM utilization target (80%) cannot be measured until FP8 is built.
-- The full 8 x 8 dot array has not been timed. One unit is about 48,500 cells, so the array is
-  about 3.1 million cells. A hierarchical `make synth` run of it was stopped after about 55 minutes,
-  still in technology mapping of the first units. Only one unit and a 2 x 2 array were timed, and
-  no stage of either misses 3,125 ps.
-- `make pnr` is not set up. The 2 x 2 array (about 182,000 cells) is beyond what the layout flow
-  can route on the available machines.
-- The tile-memory operand port has no stall bound when lanes of different DMA and epilogue ports
-  keep meeting on one bank. The directed case is kept in the tmem unit test as an expected
-  failure.
-- The coverage target (90% of lines and branches, cover points) is not built.
-- Mutation testing: of the 30 drawn faults, 20 are killed by tests and 7 are proved equivalent
-  (`dv/formal/mutants`). Three tdma faults (ids 16, 18 and 20, reset values of registers that are
-  written before they are read) survive and are not yet proved equivalent, so the tdma share of
-  the table is not yet part of `make mutants` in CI. The other units' shares are.
-- The barrier proof covers phase and counts. The burst-accounting proof of tdma is not written.
-- pyuvm is pinned but the testbenches do not use it yet.
-- Byte counts for barriers are 32 bits, so a LOAD box of 4 GiB or more gives a wrong arrival byte
-  count.
+- 2:4 sparsity on A is not built (metadata fetch, B-row selection, the duplicate-index error and
+  the sparse FP4 step). A sparse MMA faults with ERR_FEATURE. The dot unit already has the four
+  FP4 block paths of the sparse step.
+- `make synth` has no complete run on the current RTL. Its last run synthesized every unit but
+  the operand unpack (whose functions the synthesis frontend then rejected, since fixed) in
+  about 41 minutes, and timed the rest of the block at 3,125 ps: the path from cmd through bar
+  and back into cmd's error log misses by 538 ps (103 logic levels), and cmd into bar's barrier
+  state by 201 ps. The arrival is applied and answered combinationally in the retire cycle.
+  Registering the arrival request and the answer, with retirement one or two cycles later, is the
+  planned fix. Every other unit had positive slack (the tdma, tmem, seq, acc and epi worst paths
+  were 906, 1,826, 1,482, 265 and 1,836 ps, and the dot unit 380 ps in the block run).
+- The dot unit grew from 48,481 to 55,318 cells. The narrow lanes now align an 8-bit product,
+  but the FP4 block paths cost more than that saved.
+- cmd holds about 37,600 flops with asynchronous reset, most of them the queue payloads, which
+  need no reset.
+- `make pnr` is not set up. The 2 x 2 array is beyond what the layout flow can route on the
+  available machines.
+- `make coverage` is built but has been run on the barrier unit alone, so no line or branch
+  figure is claimed.
+- The burst-accounting proof of tdma is not written.
+- The mutation table holds 30 rows: three tdma rows left it when their reset lines were
+  removed from data registers, and three rows were drawn in their place. The tdma share is not
+  yet part of `make mutants` in CI.
+- `epilogue_amax_inside_tile_box` is kept as an expected failure until a run shows the
+  corrected box checker passing it.
+- The epilogue's scale and bias buffer is 16 Kbit of flops, because every cycle reads a whole
+  32-word group.
+- softfloatpy has no FP8 formats, so the model's E4M3 and E5M2 conversions are checked through
+  softfloat FP32 rounding at the FP8 quantum and against ml-dtypes.
 - The top level supports only the 8 x 8 array; the array parameters serve the dot array's own
-  layout builds.
-- CI takes longer than the ten-minute aim, mostly in `make elab` and the simulator builds.
+  builds.
+- CI takes longer than the ten-minute aim, mostly in the simulator builds of the four
+  configurations and the dot array.
