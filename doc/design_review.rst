@@ -294,3 +294,11 @@ review by outside reviewers was held for them.
      - Unspecified result
      - Allowed. The word is written after the tile and stands.
      - ``epilogue_amax_inside_tile_box``
+   * - F8
+     - Interface promised that a STORE_ACC merges contiguous box rows into
+       longer bursts, as LOAD and STORE do, while the epilogue delivers the
+       region one row at a time.
+     - Lesser
+     - Interface now states that a STORE_ACC writes every box row in bursts
+       of its own. The FP16 and FP8 GEMM targets are met with it.
+     - ``store_acc_one_burst_per_row``, ``gemm_fp8_256``

@@ -87,7 +87,13 @@ make lint test elab mutants
 | E4M3 GEMM as above, raw FP32 output | 82.2% | reported only | `make test-top-long` |
 | Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test and top level) |
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
-| Fused steps correctly rounded, 100,032 random steps over 40 binades, for each of FP16, BF16, TF32, E4M3, E5M2, E4M3 x E5M2 and FP4 with scales | 100% for every format, none beyond the bound | 99.9% | `make test` (dot unit test) |
+| FP16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
+| BF16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
+| TF32 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
+| E4M3 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
+| E5M2 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
+| E4M3 x E5M2 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
+| FP4 with E8M0 scales fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | Cells per dot unit, ASAP7 | 55,318 (48,481 before TF32, FP8, INT8 and FP4) | | `make -C syn synth-unit` |
 | Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 770 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
