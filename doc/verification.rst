@@ -540,22 +540,9 @@ CI runs ``make lint test elab mutants``.
 Known issues
 ------------
 
-These tests fail today. Each stays in the suite, marked as an expected
-failure with its reason, so it does not fail CI.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
-
-   * - Test
-     - Reason
-   * - ``epilogue_amax_inside_tile_box`` (top)
-     - The absolute-maximum element lies inside the STORE_ACC's own tile
-       box, which Interface allows. The design writes the word over the
-       tile's value, and the box checker failed the second write of those
-       bytes by one command. The checker now accepts that one word, and the
-       mark stays until a run of the integrated tree shows the test
-       passing.
+No test is marked as an expected failure today. A test that fails is kept
+in the suite with its reason in the ``KNOWN_ISSUES`` table of its pytest
+file, so it does not fail CI, and is listed here.
 
 Not covered yet
 ---------------

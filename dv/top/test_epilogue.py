@@ -28,11 +28,7 @@ EPILOGUE_TESTS = [
 LONG_TESTS = {"epilogue_every_width_and_offset", "epilogue_raw_widths_and_offsets"}
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-KNOWN_ISSUES = {
-    "epilogue_amax_inside_tile_box":
-        "the box checker fails the amax word written over a byte of the same STORE_ACC's tile "
-        "box, which Interface allows",
-}
+KNOWN_ISSUES = {}
 
 
 def _case(name):

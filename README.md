@@ -125,8 +125,6 @@ make lint test elab mutants
 - The mutation table holds 30 rows: three tdma rows left it when their reset lines were
   removed from data registers, and three rows were drawn in their place. The tdma share is not
   yet part of `make mutants` in CI.
-- `epilogue_amax_inside_tile_box` is kept as an expected failure until a run shows the
-  corrected box checker passing it.
 - The epilogue's scale and bias buffer is 16 Kbit of flops, because every cycle reads a whole
   32-word group.
 - softfloatpy has no FP8 formats, so the model's E4M3 and E5M2 conversions are checked through
