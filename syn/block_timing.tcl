@@ -81,19 +81,20 @@ set by_stage {}
 foreach pin $endpoints {
   set name [get_full_name $pin]
   set slash [string first / $name]
-  if { $hierarchical && $slash < 0 } {
-    dict lappend by_unit glue $pin
-    continue
-  }
   if { $hierarchical } {
-    set module [dict get $unit_of [string range $name 0 [expr { $slash - 1 }]]]
+    set instance [string range $name 0 [expr { $slash - 1 }]]
+    if { ![dict exists $unit_of $instance] } {
+      dict lappend by_unit glue $pin
+      continue
+    }
+    set module [dict get $unit_of $instance]
     set leaf [string range $name [expr { $slash + 1 }] end]
   } else {
     set module $design
     set leaf $name
   }
   dict lappend by_unit $module $pin
-  if { $module eq "ywm_dot_unit" } {
+  if { $module eq "ywm_dot_unit" && $module ni $model_units } {
     if { [regexp {^s([0-9]+)_} $leaf -> stage] } {
       dict lappend by_stage $stage $pin
     } elseif { [regexp {^d_o} $leaf] } {
@@ -133,6 +134,7 @@ proc worst_line { label args } {
   global setup_corner failures
   set path [lindex [find_timing_paths -path_delay max -corner $setup_corner {*}$args] 0]
   if { $path eq "" } {
+    incr failures
     return [format "%-24s no constrained path" $label]
   }
   set slack [get_property $path slack]
@@ -272,7 +274,7 @@ if { [info exists ::env(WRITE_MODEL)] } {
   close $file
 }
 
-# A unit without endpoints or a negative setup slack fails the target.
+# A unit without constrained endpoints or a negative setup slack fails the target.
 if { $failures > 0 } {
   puts $report "failing checks: $failures"
 }
