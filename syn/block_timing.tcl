@@ -23,7 +23,13 @@ read_sdc $::env(SDC_FILE)
 set_cmd_units -time ps
 
 # Resets stay unbuffered until placement, so only data pins are timed here.
+# The synchronized reset of the top level fans out to every unit unbuffered,
+# so paths through the units' reset pins are left out as well.
 set sta_recovery_removal_checks_enabled 0
+set reset_pins [get_pins -quiet */rst_ni]
+if { [llength $reset_pins] > 0 } {
+  set_false_path -through $reset_pins
+}
 
 # UNITS
 # A unit is a hierarchical instance of the top level or an instance of a
