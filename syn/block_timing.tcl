@@ -23,7 +23,13 @@ read_sdc $::env(SDC_FILE)
 set_cmd_units -time ps
 
 # Resets stay unbuffered until placement, so only data pins are timed here.
+# The synchronized reset of the top level fans out to every unit unbuffered,
+# so paths through the units' reset pins are left out as well.
 set sta_recovery_removal_checks_enabled 0
+set reset_pins [get_pins -quiet */rst_ni]
+if { [llength $reset_pins] > 0 } {
+  set_false_path -through $reset_pins
+}
 
 # UNITS
 # A unit is a hierarchical instance of the top level or an instance of a
@@ -81,19 +87,20 @@ set by_stage {}
 foreach pin $endpoints {
   set name [get_full_name $pin]
   set slash [string first / $name]
-  if { $hierarchical && $slash < 0 } {
-    dict lappend by_unit glue $pin
-    continue
-  }
   if { $hierarchical } {
-    set module [dict get $unit_of [string range $name 0 [expr { $slash - 1 }]]]
+    set instance [string range $name 0 [expr { $slash - 1 }]]
+    if { ![dict exists $unit_of $instance] } {
+      dict lappend by_unit glue $pin
+      continue
+    }
+    set module [dict get $unit_of $instance]
     set leaf [string range $name [expr { $slash + 1 }] end]
   } else {
     set module $design
     set leaf $name
   }
   dict lappend by_unit $module $pin
-  if { $module eq "ywm_dot_unit" } {
+  if { $module eq "ywm_dot_unit" && $module ni $model_units } {
     if { [regexp {^s([0-9]+)_} $leaf -> stage] } {
       dict lappend by_stage $stage $pin
     } elseif { [regexp {^d_o} $leaf] } {
@@ -133,6 +140,7 @@ proc worst_line { label args } {
   global setup_corner failures
   set path [lindex [find_timing_paths -path_delay max -corner $setup_corner {*}$args] 0]
   if { $path eq "" } {
+    incr failures
     return [format "%-24s no constrained path" $label]
   }
   set slack [get_property $path slack]
@@ -272,7 +280,7 @@ if { [info exists ::env(WRITE_MODEL)] } {
   close $file
 }
 
-# A unit without endpoints or a negative setup slack fails the target.
+# A unit without constrained endpoints or a negative setup slack fails the target.
 if { $failures > 0 } {
   puts $report "failing checks: $failures"
 }
