@@ -65,6 +65,8 @@ module ywm_dot_array
 
   assign d_o.valid = valid_q[DotStages-1];
   assign d_o.err   = err_q[DotStages-1];
+  assign d_o.err_row = '0;
+  assign d_o.err_group = '0;
   assign d_o.tag   = tag_q[DotStages-1];
   assign d_o.data  = unit_d;
 

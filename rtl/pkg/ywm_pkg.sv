@@ -63,6 +63,7 @@ package ywm_pkg;
   localparam int unsigned MetaBits = 128;
   localparam int unsigned ScaleBits = 32;
   localparam int unsigned KWidth = 16;
+  localparam int unsigned SparseGroupWidth = 5;  // 2:4 groups of one step: up to 32 (FP4)
 
   // ENCODINGS
   typedef enum logic [3:0] {
@@ -385,6 +386,7 @@ package ywm_pkg;
 
   // ARRAY STEP
   typedef struct packed {
+    logic [KWidth-1:0] pass;  // K-slice of the step within its MMA
     logic tile;
     logic [RowBlockWidth-1:0] row_block;
     logic [ColBlockWidth-1:0] col_block;
@@ -414,6 +416,8 @@ package ywm_pkg;
   typedef struct packed {
     logic valid;
     logic err;  // duplicate 2:4 index
+    logic [RowBlockWidth-1:0] err_row;  // first failing row of the block
+    logic [SparseGroupWidth-1:0] err_group;  // that row's first failing group of the step
     step_tag_t tag;
     logic [BlockWords-1:0][AccWordWidth-1:0] data;
   } step_d_t;

@@ -173,6 +173,7 @@ module ywm_seq_issue
       step_d.scale_a = step_scale_a_i;
       step_d.scale_b = step_scale_b_i;
     end
+    step_d.tag.pass = pass_q;
     step_d.tag.tile = mma_i.tile;
     step_d.tag.row_block = row_block_q;
     step_d.tag.col_block = col_block;
