@@ -152,7 +152,7 @@ the same file. The top-level test files get the shipped builds from
        and the epilogue
    * - ``dv/top/test_errors.py``
      - The error-path tests listed below (``tb_errors.py``,
-       ``tb_errors_decode.py``) on the default build
+       ``tb_errors_decode.py``, ``tb_errors_sparse.py``) on the default build
    * - ``dv/top/test_builds.py``
      - One short test per reduced build (``tb_builds.py``), each on its own
        Verilator build
@@ -434,6 +434,28 @@ retirements imply.
      - Each broken rule alone, with a legal neighbour where the rule has a
        boundary, the rule order of MMA and STORE_ACC, and the rows of the
        FP4 scale descriptors, the largest box and the epilogue vectors
+   * - ``sparse_duplicate_middle_pass``
+     - A sparse FP16 MMA (K = 256, N = 64, eight passes) with a duplicate
+       index in pass 4, while three LOADs and four STOREs run. The MMA
+       retires faulted with the row and group of Interface in the detail,
+       two younger MMAs with the interrupt flag are cancelled and set no
+       retirement bit, the STORE_ACC waiting on the MMA ends through the
+       store watchdog and writes nothing, and the other queues' results
+       match the model. After HALT_CLEAR a raw STORE_ACC reads the partial
+       update.
+   * - ``sparse_duplicate_first_step``, ``sparse_duplicate_last_step``
+     - The same with the duplicate in the first step (the region keeps its
+       old content under ``c_zero``) and in the last step of an N = 8 MMA
+   * - ``sparse_duplicate_first_reported``
+     - Seven duplicates over three passes. The log names the lowest pass,
+       then the lowest row in it, then that row's lowest group.
+
+The sparse error tests compare the faulted region with two further model
+runs on the same data, whose metadata has its duplicates replaced by legal
+positions. One covers passes 0 to *p* − 1 and the other passes 0 to *p*. The
+blocks of the first column block above the faulting row block must match
+the second and every other block the first, with *p* = 0 meaning the old
+content.
 
 A decode case waits on a barrier that nothing initializes. A command that
 breaks a rule faults at once, and a legal one ends through the watchdog, so
@@ -540,9 +562,15 @@ CI runs ``make lint test elab mutants``.
 Known issues
 ------------
 
-No test is marked as an expected failure today. A test that fails is kept
-in the suite with its reason in the ``KNOWN_ISSUES`` table of its pytest
-file, so it does not fail CI, and is listed here.
+A test that fails is kept in the suite with its reason in the
+``KNOWN_ISSUES`` table of its pytest file, so it does not fail CI, and is
+listed here.
+
+* The four ``sparse_duplicate_*`` tests, ``sparse_meta_past_tile_memory``
+  and ``sparse_meta_conflict_free_rule`` are expected to fail while
+  ``SPARSE_BUILT`` is false in the model, because the design and the model
+  then fault every sparse MMA with ``ERR_FEATURE``. The mark is dropped
+  when the switch is set.
 
 Not covered yet
 ---------------
@@ -553,7 +581,8 @@ Not covered yet
   arrive flags, MMA format, N, K, tile and offset, AXI burst sizes and
   lengths, fault codes, register accesses) are written by each test that
   reaches the scoreboard, so a test that ends before it adds nothing.
-* 2:4 sparsity is not built, including the duplicate-index error.
+* 2:4 sparsity is not built, so the duplicate-index tests and the metadata
+  descriptor rules have not yet passed on the design.
 * The port does not say which command a burst belongs to, so the box
   checker gives it to the oldest command whose untouched bytes hold it,
   completed commands first. Where the boxes of two commands in flight
@@ -573,8 +602,10 @@ Not covered yet
   its entry (Interface, What stands after a fault). Only
   ``younger_tensor_after_read_error`` exercises this. The other error-path
   tests write their table entries ahead of any faulting command.
-* The sparse rows of Validation are tested only for ``ERR_FEATURE`` and
-  ``ERR_SHAPE``, because sparsity is not built.
+* While sparsity is not built, the sparse rows of Validation pass only
+  for ``ERR_FEATURE`` and ``ERR_SHAPE``, and ``sparse_k_not_a_multiple``
+  and ``mma_sparse_not_built`` expect ``ERR_FEATURE`` for a legal sparse
+  MMA. They expect the watchdog once the model's switch is set.
 * INT8 wraparound and the FP4 block-masking case of Design review (R9) are
   run in the dot unit test and the model tests. The top-level format tests
   use ordinary random values.

@@ -5,8 +5,8 @@ import stimulus as st
 from env import REG_BUILD, REG_WDOG_LIMIT0
 from model import commands as cm
 from tb_errors import WDOG_DEFAULT, read, sync_pages, write
-from tb_errors_decode import (BF16, E4M3, E5M2, FP16, RSVD, desc, fp4_mma, mma,
-                              narrow_mma, run_cases, store_acc)
+from tb_errors_decode import (BF16, E4M3, E5M2, FP16, RSVD, TF32, desc, fp4_mma, mma,
+                              narrow_mma, run_cases, sparse_mma, store_acc)
 
 BUILD_DEFAULT = 0x8807
 FEATURE_BITS = {"en_sparse": 1, "en_fp4": 2, "en_fp8_out": 4}
@@ -37,7 +37,7 @@ def job_then(seed, left_out):
 @cocotb.test()
 async def no_sparse_build(dut):
     """Without sparsity, sparse MMAs fault with ERR_FEATURE after the format and shape
-    rules, and dense jobs run."""
+    rules and ahead of the descriptor rules, and dense jobs run."""
     cases = [("sparse FP16 K 32", mma(k=32, sparse=True, a=desc(0, 4), b=desc(256, 4)),
               cm.ERR_FEATURE),
              ("sparse BF16 K 64", mma(a_fmt=BF16, b_fmt=BF16, sparse=True), cm.ERR_FEATURE),
@@ -45,6 +45,14 @@ async def no_sparse_build(dut):
              ("sparse, reserved format", mma(a_fmt=RSVD, sparse=True), cm.ERR_FORMAT),
              ("sparse, columns past 256", mma(k=32, sparse=True, col_block=31, n=16),
               cm.ERR_SHAPE),
+             ("sparse TF32 K 8", narrow_mma(TF32, 8, sparse=True, meta=desc(2048, 1)),
+              cm.ERR_SHAPE),
+             ("sparse FP4 K 128", fp4_mma(k=128, sparse=True, a=desc(0, 4), b=desc(128, 4),
+                                          meta=desc(2048, 1)), cm.ERR_FEATURE),
+             ("sparse, metadata past tile memory", sparse_mma(meta=desc(16321, 1)),
+              cm.ERR_FEATURE),
+             ("sparse, metadata outside the conflict-free rule",
+              sparse_mma(meta=desc(1024, 3)), cm.ERR_FEATURE),
              ("E4M3", narrow_mma(E4M3, 32), cm.ERR_WATCHDOG),
              ("dense FP16", mma(), cm.ERR_WATCHDOG)]
     await run_cases(dut, 301, cases, features={"en_sparse": False},

@@ -4,7 +4,7 @@ import cocotb
 
 from env import REG_IRQ_ENABLE, REG_WDOG_LIMIT0, watchdog
 from model import commands as cm
-from model.engine import SLICE
+from model.engine import SLICE, SPARSE_BUILT
 from tb_errors import (NEVER, begin, check_barrier, check_log, clear_halt, drain, finish,
                        start, write)
 
@@ -19,6 +19,8 @@ RSVD = cm.FMT_RSVD
 WATCHDOG = cm.ERR_WATCHDOG  # the expected code of a legal command, which waits on NEVER
 COUNTED = 30  # every faulting command arrives here, and none may be applied
 WDOG_LIMIT = 120
+# a legal sparse MMA faults with ERR_FEATURE until the model and the design have sparsity built
+LEGAL_SPARSE = WATCHDOG if SPARSE_BUILT else cm.ERR_FEATURE
 
 
 # COMMANDS
@@ -49,6 +51,13 @@ def fp4_mma(k=64, **fields):
     values = dict(a=desc(0, 2), b=desc(128, 2))
     values.update(fields)
     return narrow_mma(FP4, k, **values)
+
+
+def sparse_mma(k=64, **fields):
+    """A legal sparse FP16 MMA: A rows of K/2 elements, one metadata chunk per row at S = 1."""
+    values = dict(k=k, sparse=True, a=desc(0, 4), b=desc(512, 8), meta=desc(1024, 1))
+    values.update(fields)
+    return mma(**values)
 
 
 def copy(opcode, tensor=0, start=(0, 0, 0, 0), size=(64, 64, 1, 1), tmem=None):
@@ -352,15 +361,16 @@ async def mma_columns_past_tile(dut):
 
 @cocotb.test()
 async def mma_sparse_not_built(dut):
-    """Sparse MMAs fault with ERR_FEATURE in every format, and dense ones of every format
-    pass validation."""
-    cases = [("sparse FP16", mma(k=32, sparse=True, a=desc(0, 4), b=desc(256, 4)),
-              cm.ERR_FEATURE),
-             ("sparse BF16", mma(a_fmt=BF16, b_fmt=BF16, sparse=True), cm.ERR_FEATURE),
-             ("sparse E4M3", narrow_mma(E4M3, 64, sparse=True), cm.ERR_FEATURE),
-             ("sparse INT8", narrow_mma(INT8, 64, sparse=True), cm.ERR_FEATURE),
-             ("sparse FP4", fp4_mma(k=128, sparse=True, a=desc(0, 4), b=desc(128, 4)),
-              cm.ERR_FEATURE),
+    """Sparse MMAs of every format fault with ERR_FEATURE while sparsity is not built, and
+    dense ones of every format pass validation."""
+    cases = [("sparse FP16", sparse_mma(k=32, a=desc(0, 4), b=desc(256, 4)), LEGAL_SPARSE),
+             ("sparse BF16", sparse_mma(a_fmt=BF16, b_fmt=BF16), LEGAL_SPARSE),
+             ("sparse E4M3", narrow_mma(E4M3, 64, sparse=True, meta=desc(2048, 1)),
+              LEGAL_SPARSE),
+             ("sparse INT8", narrow_mma(INT8, 64, sparse=True, meta=desc(2048, 1)),
+              LEGAL_SPARSE),
+             ("sparse FP4", fp4_mma(k=128, sparse=True, a=desc(0, 4), b=desc(128, 4),
+                                    meta=desc(2048, 1)), LEGAL_SPARSE),
              ("TF32", narrow_mma(TF32, 8), WATCHDOG),
              ("E4M3", narrow_mma(E4M3, 32), WATCHDOG),
              ("E5M2", narrow_mma(E5M2, 32), WATCHDOG),
@@ -465,6 +475,78 @@ async def fp4_scale_conflict_free_rule(dut):
                                                 scale_b=desc(4224, 2)), WATCHDOG, True),
              ("scale_b stride 64 SWZ_64", fp4_mma(scale_b=desc(4096, 64)), WATCHDOG, True)]
     await run_cases(dut, 233, cases)
+
+
+# SPARSITY
+@cocotb.test()
+async def sparse_k_not_a_multiple(dut):
+    """A sparse MMA whose K is not a multiple of the doubled K-slice faults with ERR_SHAPE,
+    ahead of ERR_FEATURE, in every format."""
+    meta = desc(2048, 1)
+    cases = [("FP16 K 16", sparse_mma(k=16), cm.ERR_SHAPE),
+             ("BF16 K 80", sparse_mma(k=80, a_fmt=BF16, b_fmt=BF16, a=desc(0, 8),
+                                      b=desc(512, 16)), cm.ERR_SHAPE),
+             ("TF32 K 8", narrow_mma(TF32, 8, sparse=True, meta=meta), cm.ERR_SHAPE),
+             ("TF32 K 24", narrow_mma(TF32, 24, sparse=True, a=desc(0, 8), b=desc(512, 8),
+                                      meta=meta), cm.ERR_SHAPE),
+             ("E4M3 K 32", narrow_mma(E4M3, 32, sparse=True, meta=meta), cm.ERR_SHAPE),
+             ("E4M3 with E5M2 K 96", narrow_mma(E4M3, 96, b_fmt=E5M2, sparse=True,
+                                                a=desc(0, 4), b=desc(256, 8), meta=meta),
+              cm.ERR_SHAPE),
+             ("INT8 K 32", narrow_mma(INT8, 32, sparse=True, meta=meta), cm.ERR_SHAPE),
+             ("FP4 K 64", fp4_mma(sparse=True, meta=meta), cm.ERR_SHAPE),
+             ("FP4 K 192", fp4_mma(k=192, sparse=True, a=desc(0, 4), b=desc(128, 8),
+                                   meta=desc(2048, 2)), cm.ERR_SHAPE),
+             ("FP16 K 32", sparse_mma(k=32), LEGAL_SPARSE),
+             ("TF32 K 16", narrow_mma(TF32, 16, sparse=True, meta=meta), LEGAL_SPARSE),
+             ("INT8 K 64", narrow_mma(INT8, 64, sparse=True, meta=meta), LEGAL_SPARSE),
+             ("FP4 K 128", fp4_mma(k=128, sparse=True, a=desc(0, 4), b=desc(128, 4),
+                                   meta=meta), LEGAL_SPARSE)]
+    await run_cases(dut, 241, cases)
+
+
+@cocotb.test()
+async def sparse_meta_past_tile_memory(dut):
+    """Metadata rows ending past chunk 16383 fault with ERR_TMEM_RANGE, ahead of every
+    conflict-free rule; a dense MMA ignores the metadata descriptor."""
+    wide = dict(k=256, a=desc(0, 16), b=desc(1024, 32))
+    cases = [("ends at 16384", sparse_mma(meta=desc(16320, 1)), WATCHDOG, True),
+             ("ends at 16385", sparse_mma(meta=desc(16321, 1)), cm.ERR_TMEM_RANGE, True),
+             ("K 256 ends at 16384", sparse_mma(meta=desc(16256, 2), **wide), WATCHDOG, True),
+             ("K 256 ends at 16386", sparse_mma(meta=desc(16258, 2), **wide),
+              cm.ERR_TMEM_RANGE, True),
+             ("stride 261", sparse_mma(meta=desc(0, 261)), cm.ERR_TMEM_RANGE, True),
+             ("FP4 K 128 ends at 16385", fp4_mma(k=128, sparse=True, a=desc(0, 4),
+                                                 b=desc(128, 4), meta=desc(16321, 1)),
+              cm.ERR_TMEM_RANGE, True),
+             ("past tile memory, A outside the conflict-free rule",
+              sparse_mma(a=desc(0, 4, cm.SWZ_NONE), meta=desc(16322, 1)),
+              cm.ERR_TMEM_RANGE, True),
+             ("dense, metadata past tile memory", mma(meta=desc(16383, 8)), WATCHDOG)]
+    await run_cases(dut, 242, cases)
+
+
+@cocotb.test()
+async def sparse_meta_conflict_free_rule(dut):
+    """Metadata descriptors follow the rule of scale descriptors; others fault with
+    ERR_ALIGN."""
+    wide = dict(k=256, a=desc(0, 16), b=desc(1024, 32))
+    cases = [("stride 1 mode none", sparse_mma(), WATCHDOG, True),
+             ("stride 1 SWZ_2", sparse_mma(meta=desc(1024, 1, cm.SWZ_2)), cm.ERR_ALIGN, True),
+             ("stride 2 mode none", sparse_mma(meta=desc(1024, 2, cm.SWZ_NONE)),
+              cm.ERR_ALIGN, True),
+             ("stride 2 base odd", sparse_mma(meta=desc(1025, 2)), cm.ERR_ALIGN, True),
+             ("stride 3", sparse_mma(meta=desc(1024, 3)), cm.ERR_ALIGN, True),
+             ("stride 2 SWZ_2", sparse_mma(meta=desc(1024, 2)), WATCHDOG, True),
+             ("stride 64 SWZ_64", sparse_mma(meta=desc(4096, 64)), WATCHDOG, True),
+             ("stride 192 SWZ_64", sparse_mma(meta=desc(4096, 192, cm.SWZ_64)), WATCHDOG,
+              True),
+             ("K 256 stride 1", sparse_mma(meta=desc(4096, 1), **wide), cm.ERR_ALIGN, True),
+             ("K 256 stride 2 SWZ_2", sparse_mma(meta=desc(4096, 2), **wide), WATCHDOG, True),
+             ("outside the rule, B past tile memory",
+              sparse_mma(meta=desc(1024, 3), b=desc(16380, 8)), cm.ERR_TMEM_RANGE, True),
+             ("dense, metadata stride 3", mma(meta=desc(1024, 3)), WATCHDOG)]
+    await run_cases(dut, 243, cases)
 
 
 # STORE_ACC
@@ -578,10 +660,10 @@ async def mma_rule_order(dut):
               cm.ERR_SHAPE),
              ("TF32, A past tile memory", narrow_mma(TF32, 8, a=desc(16200, 4)),
               cm.ERR_TMEM_RANGE),
-             ("sparse, A past tile memory", mma(k=32, sparse=True, a=desc(16200, 4)),
-              cm.ERR_FEATURE),
-             ("sparse, A outside the conflict-free rule",
-              mma(k=32, sparse=True, a=desc(0, 3)), cm.ERR_FEATURE),
+             ("sparse, A past tile memory", sparse_mma(k=32, a=desc(16200, 4)),
+              cm.ERR_TMEM_RANGE if SPARSE_BUILT else cm.ERR_FEATURE),
+             ("sparse, A outside the conflict-free rule", sparse_mma(k=32, a=desc(0, 3)),
+              cm.ERR_ALIGN if SPARSE_BUILT else cm.ERR_FEATURE),
              ("A past tile memory, B outside the conflict-free rule",
               mma(a=desc(16000, 8), b=desc(512, 8, cm.SWZ_NONE)), cm.ERR_TMEM_RANGE),
              ("A outside the conflict-free rule, B past tile memory",

@@ -11,6 +11,7 @@ for path in (str(REPO / "dv"), str(TOP_DIR)):
         sys.path.insert(0, path)
 
 from common.ywm_build import TOP_TOPLEVEL as TOPLEVEL, run  # noqa: E402
+from model.engine import SPARSE_BUILT  # noqa: E402
 
 BUILD_NAME = "top"
 
@@ -69,10 +70,26 @@ DECODE_TESTS = [
     "barrier_init_zero_arrivals",
     "mma_rule_order",
     "store_acc_rule_order",
+    "sparse_k_not_a_multiple",
+    "sparse_meta_past_tile_memory",
+    "sparse_meta_conflict_free_rule",
+]
+
+SPARSE_TESTS = [
+    "sparse_duplicate_middle_pass",
+    "sparse_duplicate_first_step",
+    "sparse_duplicate_last_step",
+    "sparse_duplicate_first_reported",
 ]
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
 KNOWN_ISSUES = {}
+if not SPARSE_BUILT:
+    UNBUILT = ("sparsity is not built yet: the design and the model fault every sparse MMA "
+               "with ERR_FEATURE")
+    for name in SPARSE_TESTS + ["sparse_meta_past_tile_memory",
+                                "sparse_meta_conflict_free_rule"]:
+        KNOWN_ISSUES[name] = UNBUILT
 
 
 def case(name, known=KNOWN_ISSUES):
@@ -90,3 +107,8 @@ def test_errors(top_runner, testcase):
 @pytest.mark.parametrize("testcase", [case(name) for name in DECODE_TESTS])
 def test_decode_errors(top_runner, testcase):
     run(top_runner, BUILD_NAME, TOPLEVEL, "tb_errors_decode", TOP_DIR, testcase=testcase, seed=1)
+
+
+@pytest.mark.parametrize("testcase", [case(name) for name in SPARSE_TESTS])
+def test_sparse_errors(top_runner, testcase):
+    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_errors_sparse", TOP_DIR, testcase=testcase, seed=1)
