@@ -1030,7 +1030,9 @@ operands while the current one issues. With ``c_zero`` set, the C term of
 the first step is +0 whatever the region holds. For INT8 this is integer 0,
 which is the same word.
 
-An MMA issues N·K/K-slice steps. While every operand read is granted at
+An MMA issues N·K/K-slice steps, each computing one 8 x 8 block of the
+region over one K-slice. They issue pass by pass over the K-slices, and
+within a pass by column block, with the eight row blocks inner. While every operand read is granted at
 once and no C read waits for the epilogue, the steps of an MMA issue in
 consecutive cycles in every format and at every N, FP4 with its scales
 included, and an MMA handed over in time starts in the cycle after the
@@ -1618,7 +1620,7 @@ What stands after a fault
    * - MMA
      - Every older MMA. acc outside the faulting and younger MMAs' regions.
      - acc regions of the faulting MMA and of younger started MMAs. Their
-       content is not specified.
+       content is not specified, except after a 2:4 index error (below).
    * - store
      - Every older STORE and STORE_ACC. Memory outside the faulting and
        younger commands' boxes.
@@ -1632,6 +1634,19 @@ the faulting command started). Such an entry holds either its old or its new
 value, and which one is free. A younger LOAD or STORE that had started may
 therefore have issued bursts within the box of either entry. Software
 rewrites the table entries it needs after HALT_CLEAR.
+
+After a 2:4 index error the faulting MMA's region is exactly specified. The
+steps of an MMA issue pass by pass, and within a pass by column block with
+the row block inner (see MMA issue). Every step issued before the first
+step that holds a duplicate index writes its result, while that step, the
+later steps of the MMA and every younger MMA write nothing. With *p* the
+first pass that holds a duplicate in any row, and *b* the lowest row block
+that holds one in pass *p*, the region then reads as follows:
+
+* blocks of the first column block with a row block below *b* hold the
+  result after passes 0 to *p*;
+* every other block holds the result after passes 0 to *p* − 1, which for
+  *p* = 0 is its content before the MMA, also with ``c_zero`` set.
 
 A decode error or watchdog fault writes nothing, because the command never
 started. A barrier error is found at retirement, after all the command's
