@@ -957,6 +957,12 @@ with 64 rows for A and N rows for B. A dense step takes 32 bytes of each
 row, so the step covering elements *s*·K-slice to (*s* + 1)·K-slice − 1
 reads bytes 32\ *s* to 32\ *s* + 31 of it.
 
+A sparse A (``sparse`` set) keeps two values out of every group of four K
+positions. Group *g* of a row covers K positions 4\ *g* to 4\ *g* + 3 and
+holds stored elements 2\ *g* and 2\ *g* + 1, so a row holds K/2 stored
+values laid out as a dense row of K/2 elements. Its row_chunks is K·w/256,
+and the A descriptor rules apply with that value.
+
 An FP4 MMA takes the E8M0 block scales of its operands from the
 ``scale_a`` and ``scale_b`` descriptors.
 
@@ -965,7 +971,8 @@ An FP4 MMA takes the E8M0 block scales of its operands from the
   at scale_b.base + j·scale_b.stride.
 * A scale row holds K/32 bytes, contiguous from byte 0 of its first chunk.
   Byte *i* scales elements 32\ *i* to 32\ *i* + 31 of the A or B row with
-  the same index. The remaining bytes of its last chunk are ignored.
+  the same index, counted in K positions for a sparse A. The remaining
+  bytes of its last chunk are ignored.
 * A scale row occupies row_chunks = ⌈K/512⌉ chunks, and each scale
   descriptor must satisfy the range rule above with 64 rows for A and N rows
   for B (``ERR_TMEM_RANGE``).
@@ -973,8 +980,32 @@ An FP4 MMA takes the E8M0 block scales of its operands from the
   faults with ``ERR_FORMAT``.
 
 The value of a scale byte and the NaN code 0xFF are given in Numerics.
-Other formats ignore the scale descriptors. The sparsity metadata
-descriptor is defined when sparsity is built.
+Other formats ignore the scale descriptors.
+
+A sparse MMA takes the positions of its stored A elements from the
+``meta`` descriptor.
+
+* Row *r* of the metadata (0 to 63) starts at chunk
+  meta.base + r·meta.stride and holds K/4 groups of 4 bits, contiguous from
+  bit 0 of its first chunk and little endian. Group *g* is bits 4\ *g* + 3
+  to 4\ *g* of the row, so byte *g*/2 holds the even group in bits 3:0 and
+  the odd one in bits 7:4.
+* Bits 1:0 of group *g* give the position (0 to 3) within the group of
+  stored element 2\ *g*, and bits 3:2 that of stored element 2\ *g* + 1.
+  The two positions may come in either order. Equal positions are a
+  duplicate index, which faults the MMA with ``ERR_SPARSE_IDX`` (see Error
+  log).
+* A metadata row occupies row_chunks = ⌈K/128⌉ chunks, and the descriptor
+  must satisfy the range rule above with 64 rows (``ERR_TMEM_RANGE``).
+* The ``meta`` descriptor is ignored when ``sparse`` is 0.
+
+The sparse K-slice is twice the dense one, and an MMA takes K/K-slice
+passes. Step *s* reads bytes 32\ *s* to 32\ *s* + 31 of each A row as in
+the dense case, bytes 64\ *s* to 64\ *s* + 63 of each B row and bits
+*s*·K-slice to (*s* + 1)·K-slice − 1 of each metadata row. A sparse FP16
+step thus covers 32 K positions in 8 groups. A sparse FP4 step uses scale
+bytes 4\ *s* to 4\ *s* + 3 of each A and B scale row, where a dense one
+uses bytes 2\ *s* and 2\ *s* + 1.
 
 Conflict-free operand reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -993,10 +1024,11 @@ Every other descriptor is rejected with
 SWZ_16, for example). Rows are always a multiple of 32 bytes, so S = 1
 never holds a row.
 
-A scale descriptor is accepted under the same rule with the row_chunks of a
-scale row. When row_chunks = 1 it is also accepted with S = 1 and mode
-none, because 64 consecutive chunks sit in 64 different banks. Other scale
-descriptors are rejected with ``ERR_ALIGN``.
+A scale or metadata descriptor is accepted under the same rule with the
+row_chunks of its own rows. When row_chunks = 1 it is also accepted with
+S = 1 and mode none, because 64 consecutive chunks sit in 64 different
+banks. Other scale and metadata descriptors are rejected with
+``ERR_ALIGN``.
 
 As an example, take an FP16 A with K = 64. Each row is 128 bytes, which is
 8 chunks, so the stride is 8 chunks and the mode SWZ_8. The LOAD that
@@ -1334,11 +1366,12 @@ commands, which of several broken rules is logged is free.
      - ``sparse`` set (not built yet)
      - ``ERR_FEATURE``
    * - MMA
-     - A or B rows, or with FP4 the scale rows, reach past the end of tmem
+     - A or B rows, with FP4 the scale rows, or with ``sparse`` the
+       metadata rows, reach past the end of tmem
      - ``ERR_TMEM_RANGE``
    * - MMA
-     - A or B descriptor, or with FP4 a scale descriptor, outside the
-       conflict-free rule
+     - A or B descriptor, with FP4 a scale descriptor, or with ``sparse``
+       the metadata descriptor, outside the conflict-free rule
      - ``ERR_ALIGN``
    * - STORE_ACC
      - Reserved output format
@@ -1898,9 +1931,16 @@ that meets a pop on a full log is lost too.
    * - Detail
      - 40 bits. The failing address for AXI errors (see AXI errors),
        ``arrive_bar`` for ``ERR_BAR_UNINIT``, ``ERR_BAR_COUNT`` and
-       ``ERR_BAR_BYTES``, ``wait_bar`` for ``ERR_WATCHDOG``, and 0 for
-       every other code, which includes every decode error and
-       ``ERR_BAR_INIT``
+       ``ERR_BAR_BYTES``, ``wait_bar`` for ``ERR_WATCHDOG``, and the
+       duplicate index below for ``ERR_SPARSE_IDX``. It is 0 for every other
+       code, which includes every decode error and ``ERR_BAR_INIT``
+
+For ``ERR_SPARSE_IDX`` the detail names one duplicate index. Bits 21:16
+hold the A row (0 to 63) and bits 15:0 the group *g* (K positions
+4\ *g* to 4\ *g* + 3), and the other bits are 0. Take *p* as the first pass
+of the MMA with a duplicate in any row. The row is the lowest row with a
+duplicate in pass *p*, and the group is the lowest duplicate group of that
+row, which lies in pass *p*.
 
 
 Shared resources and ordering

@@ -70,6 +70,7 @@ module ywm_cmd_decode
   localparam bit BuiltAmax = 1'b1;
 
   localparam bit HasSparse = BuiltSparse || BuildAll;
+  localparam bit DecodeSparse = EnSparse && HasSparse;  // metadata rules present
   localparam bit HasEpilogue = BuiltEpilogue || BuildAll;
   localparam bit HasAmax = BuiltAmax || BuildAll;
 
@@ -100,9 +101,9 @@ module ywm_cmd_decode
     return (pow2_ok || wide_ok) && (row_chunks <= {1'b0, desc.stride});
   endfunction
 
-  // A scale row of one chunk may also sit in consecutive unswizzled chunks.
-  function automatic logic scale_conflict_free(input tmem_desc_t desc,
-                                               input logic [ChunkAddrWidth:0] row_chunks);
+  // A scale or metadata row of one chunk may also sit in consecutive unswizzled chunks.
+  function automatic logic side_conflict_free(input tmem_desc_t desc,
+                                              input logic [ChunkAddrWidth:0] row_chunks);
     return conflict_free(desc, row_chunks) ||
         (desc.stride == ChunkAddrWidth'(1) && desc.swizzle == SWZ_NONE && row_chunks == 15'd1);
   endfunction
@@ -193,7 +194,7 @@ module ywm_cmd_decode
   esize_e acc_esize1;
 
   always_comb begin
-    acc_format1  = 1'b0;
+    acc_format1 = 1'b0;
     acc_feature1 = (!HasEpilogue &&
                     (acc1.out_fmt != OUT_RAW || acc1.relu || acc1.scale_en || acc1.bias_en)) ||
         (!HasAmax && acc1.amax_en);
@@ -284,6 +285,9 @@ module ywm_cmd_decode
   logic [SpanWidth-1:0] scale_a_end2;
   logic [SpanWidth-1:0] scale_b_end2;
   logic mma_fp4_2;
+  logic mma_sparse2;
+  logic [ChunkAddrWidth:0] meta_row_chunks2;
+  logic [SpanWidth-1:0] meta_end2;
   logic mma_range_bad2;
   logic mma_conflict2;
   logic [2:0] copy_align2;
@@ -308,12 +312,19 @@ module ywm_cmd_decode
     scale_b_end2 = SpanWidth'(mma2.scale_b.base) + SpanWidth'(scale_b_span2_q) +
         SpanWidth'(scale_row_chunks2);
 
+    // 2:4 metadata, four bits per group of four K positions
+    mma_sparse2 = DecodeSparse && mma2.sparse;
+    meta_row_chunks2 = 15'((17'(mma2.k) + 17'd127) >> 7);
+    meta_end2 = SpanWidth'(mma2.meta.base) + (SpanWidth'(mma2.meta.stride) << 6) -
+        SpanWidth'(mma2.meta.stride) + SpanWidth'(meta_row_chunks2);
+
     mma_range_bad2 = a_end2 > TmemChunks || b_end2 > TmemChunks ||
-        (mma_fp4_2 && (scale_a_end2 > TmemChunks || scale_b_end2 > TmemChunks));
-    mma_conflict2 = !conflict_free(mma2.a, a_row_chunks2) ||
-        !conflict_free(mma2.b, b_row_chunks2) ||
-        (mma_fp4_2 && (!scale_conflict_free(mma2.scale_a, scale_row_chunks2) ||
-                       !scale_conflict_free(mma2.scale_b, scale_row_chunks2)));
+        (mma_fp4_2 && (scale_a_end2 > TmemChunks || scale_b_end2 > TmemChunks)) ||
+        (mma_sparse2 && meta_end2 > TmemChunks);
+    mma_conflict2 = !conflict_free(mma2.a, a_row_chunks2) || !conflict_free(mma2.b, b_row_chunks2)
+        || (mma_fp4_2 && (!side_conflict_free(mma2.scale_a, scale_row_chunks2) ||
+                          !side_conflict_free(mma2.scale_b, scale_row_chunks2))) ||
+        (mma_sparse2 && !side_conflict_free(mma2.meta, meta_row_chunks2));
 
     copy_align2[ESZ_1] = copy2.box_size[0][3:0] != '0 || copy2.box_start[0][3:0] != '0;
     copy_align2[ESZ_2] = copy2.box_size[0][2:0] != '0 || copy2.box_start[0][2:0] != '0;

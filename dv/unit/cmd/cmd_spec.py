@@ -50,7 +50,8 @@ def conflict_free(desc, row_chunks):
     return (power or wide) and row_chunks <= stride
 
 
-def scale_conflict_free(desc, row_chunks):
+def side_conflict_free(desc, row_chunks):
+    """Scale and metadata descriptors: the A/B rule, or one-chunk rows in consecutive chunks."""
     return conflict_free(desc, row_chunks) or (
         desc["stride"] == 1 and desc["swizzle"] == 0 and row_chunks == 1)
 
@@ -130,16 +131,21 @@ def validate(beat, tables, build):
         a_chunks = k * FORMAT_BITS[a] // 8 // (2 if fields["sparse"] else 1) // 16
         b_chunks = k * FORMAT_BITS[b] // 8 // 16
         scale_chunks = -(-k // 512)
-        fp4 = a == FP4
+        meta_chunks = -(-k // 128)
+        fp4, sparse = a == FP4, fields["sparse"]
         if not in_tmem(fields["a"], 64, a_chunks) or not in_tmem(fields["b"], n, b_chunks):
             return "TMEM_RANGE"
         if fp4 and not (in_tmem(fields["scale_a"], 64, scale_chunks)
                         and in_tmem(fields["scale_b"], n, scale_chunks)):
             return "TMEM_RANGE"
+        if sparse and not in_tmem(fields["meta"], 64, meta_chunks):
+            return "TMEM_RANGE"
         if not conflict_free(fields["a"], a_chunks) or not conflict_free(fields["b"], b_chunks):
             return "ALIGN"
-        if fp4 and not (scale_conflict_free(fields["scale_a"], scale_chunks)
-                        and scale_conflict_free(fields["scale_b"], scale_chunks)):
+        if fp4 and not (side_conflict_free(fields["scale_a"], scale_chunks)
+                        and side_conflict_free(fields["scale_b"], scale_chunks)):
+            return "ALIGN"
+        if sparse and not side_conflict_free(fields["meta"], meta_chunks):
             return "ALIGN"
         return "NONE"
 
