@@ -1026,6 +1026,26 @@ async def same_cycle_arrivals(dut):
     assert [e[:4] for e in await env.log_entries()] == [(Q_STORE, 1, STORE, ERR["BAR_COUNT"])]
 
 
+# Known issue, run on its own by test_cmd.py: the load queue takes an arrival's byte count from
+# the slot's last LOAD completion, so a later NOP in that slot brings the LOAD's bytes.
+@cocotb.test(timeout_time=3000, timeout_unit="us", skip=True)
+async def reused_slot_arrival_bytes(dut):
+    """A load-queue command other than LOAD brings 0 bytes, also in a slot a LOAD used before."""
+    env = Env(dut, 16)
+    await env.start(60000)
+    await env.send(init_cmd(20, arrivals=1, nbytes=0, qsel=Q_STORE))
+    await env.wait_retired(Q_STORE, 1)
+    await env.send(tensor_cmd(0))
+    await env.send(copy_cmd(LOAD, sizes=(64, 4, 1, 1)))
+    for _ in range(31):
+        await env.send(nop_cmd(Q_LOAD))
+    await env.send(nop_cmd(Q_LOAD, arrive=20))
+    await env.wait_retired(Q_LOAD, 34)
+    assert [a[1:] for a in env.arrivals] == [(Q_LOAD, 20, 0, 0)], env.arrivals
+    assert (await env.read(BAR_PHASES) >> 20) & 1 == 1
+    assert await env.log_entries() == []
+
+
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def interrupt_events(dut):
     """Retire with irq, queue empty and error events, masking and write-one-to-clear."""

@@ -23,6 +23,22 @@ def test_cmd():
     run(runner, "cmd", "ywm_cmd_tb", "tb_cmd", HERE, seed=1, plusargs=PLUSARGS)
 
 
+# Cases the full run skips, each with its reason
+KNOWN_ISSUES = {
+    "reused_slot_arrival_bytes": "a NOP with arrive_en in the load queue brings the byte count "
+                                 "of the last LOAD that used its slot instead of 0",
+}
+
+
+@pytest.mark.parametrize("testcase", [
+    pytest.param(name, marks=pytest.mark.xfail(reason=reason, strict=False))
+    for name, reason in KNOWN_ISSUES.items()])
+def test_cmd_known_issue(testcase):
+    runner = build("cmd", "ywm_cmd_tb", FILELISTS, extra_sources=TB)
+    run(runner, "cmd", "ywm_cmd_tb", "tb_cmd", HERE, testcase=testcase, seed=1,
+        plusargs=PLUSARGS)
+
+
 @pytest.mark.parametrize("testcase", ["validation_rules", "register_map"])
 def test_cmd_reduced(testcase):
     params = {"EnSparse": 0, "EnFp4": 0, "EnFp8Out": 0}
