@@ -1931,16 +1931,16 @@ that meets a pop on a full log is lost too.
    * - Detail
      - 40 bits. The failing address for AXI errors (see AXI errors),
        ``arrive_bar`` for ``ERR_BAR_UNINIT``, ``ERR_BAR_COUNT`` and
-       ``ERR_BAR_BYTES``, ``wait_bar`` for ``ERR_WATCHDOG``, and the
-       duplicate index below for ``ERR_SPARSE_IDX``. It is 0 for every other
-       code, which includes every decode error and ``ERR_BAR_INIT``
+       ``ERR_BAR_BYTES``, ``wait_bar`` for ``ERR_WATCHDOG``, one duplicate
+       index for ``ERR_SPARSE_IDX`` (below), and 0 for every other code,
+       which includes every decode error and ``ERR_BAR_INIT``.
 
-For ``ERR_SPARSE_IDX`` the detail names one duplicate index. Bits 21:16
-hold the A row (0 to 63) and bits 15:0 the group *g* (K positions
-4\ *g* to 4\ *g* + 3), and the other bits are 0. Take *p* as the first pass
-of the MMA with a duplicate in any row. The row is the lowest row with a
-duplicate in pass *p*, and the group is the lowest duplicate group of that
-row, which lies in pass *p*.
+       For ``ERR_SPARSE_IDX``, bits 21:16 hold the A row (0 to 63) and bits
+       15:0 the group *g* (K positions 4\ *g* to 4\ *g* + 3), and the other
+       bits are 0. With *p* the first pass of the MMA that has a duplicate
+       in any row, the row is the lowest row with a duplicate in pass *p*,
+       and the group is the lowest duplicate group of that row, which lies
+       in pass *p*.
 
 
 Shared resources and ordering
