@@ -49,12 +49,12 @@ def copy_cmd(opcode, tensor=0, sizes=(64, 4, 1, 1), starts=(0, 0, 0, 0), base=0,
 
 
 def mma_cmd(a_fmt=FP16, b_fmt=FP16, k=64, n_blocks_m1=7, col_block=0, sparse=0, a=None, b=None,
-            scale_a=None, scale_b=None, **hdr):
+            meta=None, scale_a=None, scale_b=None, **hdr):
     a = a or {"base": 0, "stride": 8, "swizzle": SWZ_8}
     b = b or {"base": 1024, "stride": 8, "swizzle": SWZ_8}
     fields = {"a_fmt": a_fmt, "b_fmt": b_fmt, "k": k, "n_blocks_m1": n_blocks_m1,
               "col_block": col_block, "sparse": sparse, "tile": 1, "c_zero": 1, "a": a, "b": b,
-              "meta": {"base": 5, "stride": 1, "swizzle": 0},
+              "meta": meta or {"base": 5, "stride": 1, "swizzle": 0},
               "scale_a": scale_a or {"base": 6, "stride": 2, "swizzle": 1},
               "scale_b": scale_b or {"base": 7, "stride": 3, "swizzle": 2}}
     return command(MMA, fields, **hdr)
@@ -748,6 +748,46 @@ VALIDATION_CASES = [
     ("mma_fp8_range", mma_cmd(a_fmt=E4M3, b_fmt=E5M2, k=256,
                               a={"base": 16384 - 16 * 63 - 15, "stride": 16, "swizzle": 4})),
     ("mma_int8_sparse_ok", mma_cmd(a_fmt=INT8, b_fmt=INT8, k=128, sparse=1)),
+    ("mma_sparse_k_int8", mma_cmd(a_fmt=INT8, b_fmt=INT8, k=96, sparse=1)),
+    ("mma_sparse_k_fp4", fp4_cmd(k=64, sparse=1)),
+    ("mma_sparse_fp4_ok", fp4_cmd(k=128, sparse=1)),
+    ("mma_sparse_tf32_ok", mma_cmd(a_fmt=TF32, b_fmt=TF32, k=16, sparse=1,
+                                   a={"base": 0, "stride": 2, "swizzle": 1},
+                                   b={"base": 1024, "stride": 4, "swizzle": 2})),
+    ("mma_sparse_a_half_row", mma_cmd(k=128, sparse=1,
+                                      a={"base": 16384 - 8 * 64, "stride": 8, "swizzle": SWZ_8},
+                                      b={"base": 0, "stride": 16, "swizzle": 4})),
+    ("mma_sparse_meta_edge_ok", mma_cmd(sparse=1, meta={"base": 16384 - 64, "stride": 1,
+                                                        "swizzle": 0})),
+    ("mma_sparse_meta_range", mma_cmd(sparse=1, meta={"base": 16384 - 63, "stride": 1,
+                                                      "swizzle": 0})),
+    ("mma_sparse_meta_span_range", mma_cmd(k=256, sparse=1,
+                                           a={"base": 0, "stride": 16, "swizzle": 4},
+                                           b={"base": 1024, "stride": 32, "swizzle": 5},
+                                           meta={"base": 16384 - 126, "stride": 2,
+                                                 "swizzle": 1})),
+    ("mma_sparse_meta_span_ok", mma_cmd(k=256, sparse=1,
+                                        a={"base": 0, "stride": 16, "swizzle": 4},
+                                        b={"base": 1024, "stride": 32, "swizzle": 5},
+                                        meta={"base": 16384 - 128, "stride": 2, "swizzle": 1})),
+    ("mma_sparse_meta_align", mma_cmd(sparse=1, meta={"base": 5, "stride": 2, "swizzle": 0})),
+    ("mma_sparse_meta_base_align", mma_cmd(sparse=1, meta={"base": 5, "stride": 2,
+                                                           "swizzle": 1})),
+    ("mma_sparse_meta_row_fit", mma_cmd(k=256, sparse=1,
+                                        a={"base": 0, "stride": 16, "swizzle": 4},
+                                        b={"base": 1024, "stride": 32, "swizzle": 5})),
+    ("mma_sparse_meta_wide_ok", mma_cmd(k=128, sparse=1, n_blocks_m1=0,
+                                        b={"base": 1024, "stride": 16, "swizzle": 4},
+                                        meta={"base": 7, "stride": 192, "swizzle": SWZ_64})),
+    ("mma_sparse_range_before_align", mma_cmd(sparse=1,
+                                              a={"base": 4, "stride": 8, "swizzle": SWZ_8},
+                                              meta={"base": 16384 - 60, "stride": 1,
+                                                    "swizzle": 0})),
+    ("mma_sparse_fp4_meta_range_first", fp4_cmd(k=128, sparse=1,
+                                                scale_a={"base": 0, "stride": 3, "swizzle": 0},
+                                                meta={"base": 16384 - 10, "stride": 1,
+                                                      "swizzle": 0})),
+    ("mma_dense_meta_ignored", mma_cmd(meta={"base": 16383, "stride": 5, "swizzle": 7})),
     ("mma_n", mma_cmd(col_block=30, n_blocks_m1=2)),
     ("mma_range_a", mma_cmd(a={"base": 16384 - 8 * 63, "stride": 8, "swizzle": SWZ_8})),
     ("mma_range_b", mma_cmd(b={"base": 16384 - 64 * 8 + 1, "stride": 8, "swizzle": SWZ_8})),
@@ -984,6 +1024,26 @@ async def same_cycle_arrivals(dut):
     assert await env.read(BAR_STATUS) == (0 << 16) | 3
     assert await env.read(BAR_BYTES) == 16
     assert [e[:4] for e in await env.log_entries()] == [(Q_STORE, 1, STORE, ERR["BAR_COUNT"])]
+
+
+# Known issue, run on its own by test_cmd.py: the load queue takes an arrival's byte count from
+# the slot's last LOAD completion, so a later NOP in that slot brings the LOAD's bytes.
+@cocotb.test(timeout_time=3000, timeout_unit="us", skip=True)
+async def reused_slot_arrival_bytes(dut):
+    """A load-queue command other than LOAD brings 0 bytes, also in a slot a LOAD used before."""
+    env = Env(dut, 16)
+    await env.start(60000)
+    await env.send(init_cmd(20, arrivals=1, nbytes=0, qsel=Q_STORE))
+    await env.wait_retired(Q_STORE, 1)
+    await env.send(tensor_cmd(0))
+    await env.send(copy_cmd(LOAD, sizes=(64, 4, 1, 1)))
+    for _ in range(31):
+        await env.send(nop_cmd(Q_LOAD))
+    await env.send(nop_cmd(Q_LOAD, arrive=20))
+    await env.wait_retired(Q_LOAD, 34)
+    assert [a[1:] for a in env.arrivals] == [(Q_LOAD, 20, 0, 0)], env.arrivals
+    assert (await env.read(BAR_PHASES) >> 20) & 1 == 1
+    assert await env.log_entries() == []
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
