@@ -1,5 +1,6 @@
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 import stimulus as st
 from env import MemoryTiming, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_WDOG_LIMIT0, watchdog
@@ -175,15 +176,8 @@ async def duplicate_under_traffic(dut, seed, n, duplicates, c_zero):
     acc_address = 0x1900_0000
     model = begin(env)
 
-    # MMA queue: the faulting MMA and two younger ones on tile 1
+    # the other queues are sent first, so that their bursts are out when the MMA faults
     traffic = st.Builder(next_bar=setup.next_bar)
-    faulting = scene.faulting_mma(c_zero)
-    traffic.add(faulting)
-    younger = [st.mma(scene.fill_a, scene.fill_b, FP16, n, 64, tile=1),
-               sparse_mma(scene.a, scene.b, n, K, 1, True)]
-    for command in younger:
-        command.irq = True
-        traffic.add(command)
 
     # load queue: three LOADs beside the MMA
     for index, item in enumerate(scene.extras):
@@ -198,16 +192,35 @@ async def duplicate_under_traffic(dut, seed, n, duplicates, c_zero):
                  wait=(scene.extra_done, 0) if index == 0 else None)
     acc_out(traffic, 4, acc_address, 0, 0, n, wait=(scene.mma_done, 0))
 
+    # MMA queue: the faulting MMA and two younger ones on tile 1
+    faulting = scene.faulting_mma(c_zero)
+    traffic.add(faulting)
+    younger = [st.mma(scene.fill_a, scene.fill_b, FP16, n, 64, tile=1),
+               sparse_mma(scene.a, scene.b, n, K, 1, True)]
+    for command in younger:
+        command.irq = True
+        traffic.add(command)
+
+    at_fault = []
+
+    async def note_fault():
+        while not int(dut.irq.value):
+            await RisingEdge(dut.clk)
+        at_fault.append((int(dut.cmd_free_load.value), len(env.checker.reads_out),
+                         len(env.checker.writes_out)))
+
     async def body():
-        await write(env, REG_IRQ_ENABLE, IRQ_ALL)
+        # irq follows the error bit alone, so its first rise marks the MMA's fault
+        await write(env, REG_IRQ_ENABLE, 1)
         await drain(env, setup.stream)
         await clear_irq(env, IRQ_ALL)
         await write(env, REG_WDOG_LIMIT0 + 4 * cm.Q_STORE, STORE_WDOG_LIMIT)
+        cocotb.start_soon(note_fault())
         await settle(env, traffic.stream)
 
         # the design against the model
         status = await read(env, REG_IRQ_STATUS)
-        await check_irq(env, model.irq_status)
+        await check_irq(env, model.irq_status, enable=1)
         seen = await check_log(env)
         for bar in (scene.ready, scene.mma_done, scene.extra_done):
             await check_barrier(env, bar)
@@ -246,6 +259,11 @@ async def duplicate_under_traffic(dut, seed, n, duplicates, c_zero):
         assert not status & 1 << (1 + cm.Q_MMA), (
             f"IRQ_STATUS {status:#x}: a younger MMA with the flag retired as done")
         assert not untouched.any(), "the waiting STORE_ACC wrote the faulting MMA's region"
+        assert at_fault, "irq never rose for the MMA's fault"
+        free_load, reads, writes = at_fault[0]
+        assert free_load < 32 and reads + writes > 0, (
+            f"at the fault {32 - free_load} LOADs queued, {reads} read and {writes} write "
+            "bursts out")
 
         region = stored_region(env, 0x1A00_0000, n)
         want = expected_partial(env, scene, fault, c_zero)
