@@ -89,8 +89,8 @@ class Scene:
         self.fixed_address = 0x1028_0000
         st.write_rows(env.initial, self.meta_address, pack_meta(self.positions),
                       META_ROW_BYTES)
-        # pass p of the fixed copy keeps only the rows the fault leaves, so a reference
-        # MMA over passes 0..p can run to the end
+        # The reference runs read a copy with every duplicate replaced, so they run to the
+        # end. In pass p the copy differs only in rows at or below the faulting row block.
         fixed = self.positions.copy()
         duplicate = fixed[..., 0] == fixed[..., 1]
         fixed[duplicate, 1] = (fixed[duplicate, 0] + 1) % 4
