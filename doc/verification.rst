@@ -463,8 +463,9 @@ no decode case moves any data. Every case also asks for an arrival, which
 must not be applied, and the command queued behind it must be cancelled.
 
 The reduced-build tests check BUILD, that the left-out feature's commands
-fault with ``ERR_FEATURE`` after the format and shape rules, and that a
-small FP16 and BF16 job matches the model.
+fault with ``ERR_FEATURE`` after the format and shape rules and ahead of the
+descriptor rules (the metadata descriptor included), and that a small FP16
+and BF16 job matches the model.
 
 Targets
 -------
