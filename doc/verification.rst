@@ -444,6 +444,84 @@ The reduced-build tests check BUILD, that the left-out feature's commands
 fault with ``ERR_FEATURE`` after the format and shape rules, and that a
 small FP16 and BF16 job matches the model.
 
+Formal proofs
+~~~~~~~~~~~~~
+
+The proofs run SymbiYosys with the smtbmc engine and bitwuzla, and prove
+their properties by k-induction (depth 2 for the barriers, 3 for the tile
+DMA). A test passes only on the k-induction success line of sby. A pass of
+the base case alone, an undecided result, a crash or a time-out fails it.
+Each harness resets the design in the first cycle and drives every other
+input freely, errors and aborts included.
+
+The barrier proof (``dv/formal/bar``) runs ``ywm_bar`` with two barriers
+against a reference of INIT and arrivals.
+
+The burst-accounting proofs (``dv/formal/burst``) take the load engine
+(``ywm_tdma_load``) and the store engine (``ywm_tdma_store``) one at a
+time, each against a model of the AXI subordinate written in its harness.
+The subordinate may answer bursts of different IDs in any order and answers
+those of one ID in order. It sends an R beat only for an open read burst,
+ARLEN + 1 beats with RLAST on the last, and holds a presented beat until it
+is taken. It sends a B response only for an open write burst whose W beats
+have all been taken. Error responses may come on any beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Properties proved
+   * - ``ywm_tdma_load``
+     - * An AR never carries the ID of a read burst whose RLAST beat has not
+         been taken, so at most 32 read bursts are outstanding.
+       * Every AR is INCR with ARLEN at most 15 and a size of 4 or 6.
+       * The engine's count of beats left on each tag equals the
+         subordinate's, the beat held in the R register belongs to a live
+         tag, and the engine frees a tag exactly when it takes its RLAST
+         beat.
+       * RREADY drops only while the beat buffer is full.
+   * - ``ywm_tdma_store``
+     - * An AW carries an ID from 0 to 15 that no open write burst holds,
+         so at most 16 write bursts are outstanding.
+       * Every AW is INCR with AWLEN at most 15 and a size of 4 or 6.
+       * W beats are sent only for accepted AWs, in AW order, AWLEN + 1
+         beats for each, with WLAST on the last beat and only there.
+       * BREADY stays high and the engine frees a write tag exactly at its
+         B response, so each AW gets one B.
+
+To keep the proofs small, the scripts replace some internal signals of the
+engine with free values (the ``cutpoint`` pass of Yosys). This only adds
+behaviour, so a property proved this way holds for the real design. In the
+load engine the free signals are the burst offered by the cutter, the fault
+flag, the decision to drop an R beat and the pop of the beat buffer. In the
+store engine they are the burst offered by the cutter, the kill and
+STORE_ACC flags of the contexts, the address-overlap check of Store
+ordering, the pop of the burst queue and the valid signals of the two W
+data sources (tmem reader and epilogue realigner). The two assumptions made
+on free signals, that a queue is popped only while it holds an entry,
+restate what the RTL does.
+
+The proofs do not cover the following:
+
+* The walker and the cutter, so the split of a box into bursts, the 4 KiB
+  rule and the bounds of the box are not proved.
+* Completion. That a LOAD or STORE reports done only after every one of its
+  bursts has ended (and a LOAD after its tmem writes), and that a LOAD
+  brings the box size in bytes to its barrier, are not proved.
+* WSTRB, including the zero strobes after a write error, and the stability
+  of a presented AW, which the free overlap check does not keep.
+* Reset in mid-traffic.
+
+We checked that the proofs can fail, on copies of the RTL with one fault
+each: a read tag loaded with one beat too few, a read tag freed one beat
+early, and WLAST one beat early. Each fault made its proof fail. The RTL carries the
+tag rules as concurrent assertions that run in every Verilator test
+(``tag_alloc_free`` and ``r_last_matches_len`` in the load engine,
+``tag_alloc_free`` and ``b_tag_known`` in the store engine). The W beat
+count and WLAST have no assertion in the RTL and are checked in simulation
+by the AXI checkers of the tdma unit test and of the top-level tests.
+
 Targets
 -------
 
