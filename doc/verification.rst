@@ -515,7 +515,8 @@ The proofs do not cover the following:
 
 We checked that the proofs can fail, on copies of the RTL with one fault
 each: a read tag loaded with one beat too few, a read tag freed one beat
-early, and WLAST one beat early. Each fault made its proof fail. The RTL carries the
+early, WLAST one beat early, and a write tag kept after an error response.
+Each fault made its proof fail. The RTL carries the
 tag rules as concurrent assertions that run in every Verilator test
 (``tag_alloc_free`` and ``r_last_matches_len`` in the load engine,
 ``tag_alloc_free`` and ``b_tag_known`` in the store engine). The W beat
