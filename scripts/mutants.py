@@ -18,9 +18,10 @@ TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 NOT_UNITS = {"pkg", "common", "include", "lint"}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 HEADER = (
-    "# Deliberate one-line faults in the RTL for mutation testing. scripts/mutants.py applies\n"
-    "# each one to a copy of the repository and never to this tree. Rows are only added; a row\n"
-    "# leaves only when its mutant does not build or its line is gone.\n"
+    "# Deliberate test bugs: one-line faults planted on purpose to check that the tests catch\n"
+    "# them. scripts/mutants.py applies each one to a copy of the repository, never to this\n"
+    "# tree, so no RTL file holds one. Rows are only added; a row leaves only when its mutant\n"
+    "# does not build or its line is gone.\n"
 )
 KILLED = "killed"
 EQUIVALENT = "equivalent"
@@ -79,12 +80,27 @@ def units(root):
     return sorted(p.name for p in (root / "rtl").iterdir() if p.is_dir() and p.name not in NOT_UNITS)
 
 
-def candidate_lines(root, unit_names):
-    """Yield (unit, file, line number, text, is control) for every line a fault can go on."""
+def changed_lines(root, path, revision):
+    """Line numbers of path added or changed since revision, from git diff."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", str(path.relative_to(root))],
+                          cwd=root, capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(root, unit_names, since=None):
+    """Yield (unit, file, line number, text, is control) for every line a fault can go on.
+
+    With since, only lines added or changed after that git revision are offered.
+    """
     for unit in unit_names:
         for path in sorted((root / "rtl" / unit).glob("*.sv")):
             if path.name.endswith("_pkg.sv"):
                 continue
+            allowed = changed_lines(root, path, since) if since else None
             in_checks = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 stripped = text.strip()
@@ -95,6 +111,8 @@ def candidate_lines(root, unit_names):
                     continue
                 code = text.split("//")[0]
                 if SKIP_START.match(code) or not STATEMENT.search(code) or RESET_TEST.search(code):
+                    continue
+                if allowed is not None and number not in allowed:
                     continue
                 if not any(mutate(code, op) for op in OPERATORS):
                     continue
@@ -155,7 +173,7 @@ def draw(args):
     unit_names = args.units or units(REPO)
     pool = {True: [], False: []}
     texts = {}
-    for unit, file, number, text, control in candidate_lines(REPO, unit_names):
+    for unit, file, number, text, control in candidate_lines(REPO, unit_names, args.since):
         if (file, number) in taken:
             continue
         key = f"{file}:{number}"
@@ -333,6 +351,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--units", nargs="*")
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--since", metavar="REVISION",
+                             help="draw only from lines added or changed after this git revision")
     run_parser = commands.add_parser("run", help="run mutants on copies and record the outcome")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--ids", type=int, nargs="*")
