@@ -7,6 +7,7 @@ from cocotb.triggers import Event, RisingEdge, SimTimeoutError, with_timeout
 from cocotb.utils import get_sim_time
 from pyuvm import ConfigDB, uvm_root
 
+import cover_points
 import registers as regs
 from axi_memory import MemoryTiming, pause_pattern  # noqa: F401
 from command_agent import CommandStreamSequence, Sync  # noqa: F401
@@ -43,6 +44,20 @@ REG_BAR_PHASES = regs.BAR_PHASES
 REG_BAR_RELOAD = regs.BAR_RELOAD
 REG_BAR_RELOAD_BYTES = regs.BAR_RELOAD_BYTES
 ID_VALUE = regs.ID_VALUE
+
+
+class SampledEngine(Engine):
+    """The reference model, sampling the 2:4 cover points of each sparse MMA it executes.
+
+    The metadata is read when the model executes the MMA, because a later LOAD may
+    overwrite it before the end of the stream.
+    """
+
+    def _mma(self, command):
+        result = super()._mma(command)
+        if command.sparse:
+            cover_points.sample_sparse_execution(command, self.tmem, result[0], result[1])
+        return result
 
 
 class Env:
@@ -127,8 +142,8 @@ class Env:
             await RisingEdge(dut.clk)
 
     def new_model(self, memory=None):
-        self.model = Engine(memory=memory if memory is not None else self.initial.copy(),
-                            faults=self.faults, **self.features)
+        self.model = SampledEngine(memory=memory if memory is not None else self.initial.copy(),
+                                   faults=self.faults, **self.features)
         self.accepted = [0, 0, 0]
         return self.model
 
