@@ -5,9 +5,25 @@ from common import ywm_build
 
 # SLOW TESTS
 # Top-level test files run after the unit tests, which cover the time the top-level
-# build takes. Within them the longest cases are handed out first.
+# build takes. In each part the longest cases are handed out first, in the order below,
+# so that none of them starts last and holds up the end of the run.
 LATE = ("dv/top/",)
-FIRST_OF_LATE = ("gemm", "utilization", "random", "full_size", "directed", "chained")
+LONGEST_FIRST = (
+    "test_mutant_equivalence",
+    "test_formal_bar",
+    "test_cmd_mutant_equivalence",
+    "accuracy",
+    "epilogue_widths",
+    "epilogue_formats",
+    "gemm",
+    "utilization",
+    "full_size",
+    "random",
+    "directed",
+    "reset_in_mid",
+    "step_rate",
+    "chained",
+)
 
 _builders = []
 
@@ -23,10 +39,10 @@ def pytest_addoption(parser):
 
 def pytest_collection_modifyitems(session, config, items):
     def rank(item):
-        path = item.nodeid
-        late = any(path.startswith(prefix) for prefix in LATE)
-        early_in_late = any(word in item.name for word in FIRST_OF_LATE)
-        return (late, not early_in_late)
+        late = any(item.nodeid.startswith(prefix) for prefix in LATE)
+        length = next((place for place, word in enumerate(LONGEST_FIRST) if word in item.name),
+                      len(LONGEST_FIRST))
+        return (late, length)
     items.sort(key=rank)
 
 
