@@ -81,7 +81,7 @@ synth:
 
 # Units whose share of the mutation table joins CI. A unit joins once every
 # one of its mutants is killed or proved equivalent.
-MUTANT_UNITS ?= seq acc epi opc cmd
+MUTANT_UNITS ?= seq acc epi opc cmd tdma
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS)
