@@ -156,6 +156,11 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/top/test_builds.py``
      - One short test per reduced build (``tb_builds.py``), each on its own
        Verilator build
+   * - ``dv/top/test_sparse.py``
+     - Sparse MMAs at the top level (``tb_sparse.py``) on the default build:
+       every format and mixed FP8 pair, the sparse step rate of FP16 and FP4
+       at N = 8 and N = 256, duplicate indices, and two long random sparse
+       streams (see Sparsity)
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/mutants``
@@ -205,6 +210,46 @@ own scheduling instead of cocotbext-axi's ``AxiRam``. ``AxiRam`` serves
 one read burst at a time, in order and with no added latency, so it cannot
 hold 32 reads in flight at 160 cycles of latency, interleave R beats of
 different bursts or complete bursts out of order, which the tests need.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of ``dv/top/cover_points.py`` are sampled from the
+commands that the command monitor sees accepted, from the APB transfers,
+from the model's error log at the end of a stream and, for sparse MMAs,
+from the model as it executes them. The model reads the metadata at that
+moment, because a later LOAD may overwrite it before the stream ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Bins
+   * - ``top.command.opcode``, ``top.command.barriers``
+     - Every opcode, and each combination of the wait and arrive flags
+   * - ``top.mma.format``, ``top.mma.sparse``, ``top.mma.n``,
+       ``top.mma.k``, ``top.mma.c_zero``, ``top.mma.tile``,
+       ``top.mma.offset``
+     - The A format (all seven), dense and sparse, N and K in ranges, C
+       from zero or the accumulator, both tiles, a column offset or none,
+       and the format crossed with ``c_zero``
+   * - ``top.sparse.format``, ``top.sparse.n``
+     - For sparse MMAs alone, the A format and the N range (8, 16, 64,
+       128, 192 and 256 as upper edges), and their cross
+   * - ``top.sparse.index_pattern``
+     - The 16 pairs of metadata positions in a group (stored element
+       2\ *g*, stored element 2\ *g* + 1), the four equal pairs being
+       duplicates. Each pair counts once per MMA in which any row holds it.
+   * - ``top.sparse.duplicate_pass``, ``top.sparse.duplicate_row_block``
+     - A duplicate reported by ``ERR_SPARSE_IDX``: in the first pass or a
+       later one, and the row block of the row named in the detail
+   * - ``top.axi.ar_size``, ``top.axi.ar_beats``, ``top.axi.aw_size``
+     - Burst sizes and read burst lengths
+   * - ``top.apb.register``, ``top.apb.write``, ``top.apb.slverr``
+     - Every register, reads and writes, and PSLVERR
+   * - ``top.fault.code``
+     - AXI SLVERR and DECERR, the watchdog and ``ERR_SPARSE_IDX``
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -297,9 +342,9 @@ fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load
 to ``axi_error_mid_load_other_queues_drain``. Subnormal products cancelling
 to zero are in ``directed_corners`` of the dot unit test and in the model's
 numerics tests. E4M3 against E5M2 specials are in ``format_e4m3_e5m2`` and
-``format_e5m2_e4m3`` and in the model's numerics tests, and fail at the top
-level until FP8 is built. Duplicate 2:4 indices need sparsity, which is not
-built yet.
+``format_e5m2_e4m3`` and in the model's numerics tests. Duplicate 2:4
+indices are in the ``sparse_duplicate_*`` tests of Sparsity and Error
+paths, which are known issues until sparsity is built.
 
 Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -505,9 +550,10 @@ Make targets
      - Every pytest file under ``dv``: model, unit, top-level and formal
        tests, with the targets above. The cases are spread one by one over
        ``TEST_JOBS`` workers (all cores by default). The four shipped
-       top-level builds start in the background at once, and the top-level
-       cases, longest first, follow the unit tests. The two long random streams
-       are left out (see ``make test-top-long``).
+       top-level builds start in the background at once. The formal proofs,
+       model and unit tests go out first and the top-level cases follow, in
+       each part the longest cases first. The long random streams are left
+       out (see ``make test-top-long``).
    * - ``make elab``
      - Yosys reads the whole design and finds no unintended latch,
        combinational loop, undriven or multiply driven net
@@ -518,7 +564,9 @@ Make targets
    * - ``make mutants``
      - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each applied
        to a copy of the tree and run against the test named in its row.
-       The table records the result of each.
+       Each named test first runs on the unchanged tree, with the build
+       folder of ``make test``, and must pass. The table records the result
+       of each mutant.
    * - ``make test-top-long``
      - Every top-level test, including ``random_stream_seed_11`` and
        ``random_stream_seed_12``, which take over 100 s of simulation each
@@ -536,6 +584,73 @@ Make targets
        in OpenSTA, the 64 dot units as one unit's timing model
 
 CI runs ``make lint test elab mutants``.
+
+Run time
+~~~~~~~~
+
+The last CI run took 51 minutes, against the ten-minute aim. We did not
+run the whole of CI again. Instead we timed single stages on the shared
+8-core, 24 GB machine while other builds ran, at a load average of 15 to
+22, with ``YWM_BUILD_JOBS=2``. Wall times on an idle machine are roughly
+half of these. The earlier ``make elab`` figures are from Yosys's own
+summary in the log of that run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - Stage
+     - Measured
+     - Run by
+   * - Top-level simulator build, default configuration, from scratch
+     - 577 s, of which Verilator's conversion 126 s on one thread
+       (1.3 GB peak)
+     - ``make test`` (``ywm_build.top()``)
+   * - The same build found up to date by a later test
+     - 1.1 s
+     - ``make test``
+   * - Top-level cases on that build
+     - 5 s (``registers_after_reset``) to 23 s (``mma_jobs_directed``)
+     - ``make test`` (four cases, two workers)
+   * - Model tests
+     - 211 s with two workers, the six accuracy checks 31 to 92 s each
+     - ``make test`` (``dv/model``, two workers)
+   * - Dot array unit build and tests
+     - Build 940 s, more than the top level. The 16 cases then take 1 to
+       80 s each, the seven accuracy runs 42 to 80 s, and the whole file
+       1,204 s.
+     - ``make test`` (``dv/unit/dot``, two workers)
+   * - Barrier proof
+     - 223 s (k-induction, one solver)
+     - ``make test`` (``test_formal_bar``)
+   * - Yosys elaboration, default build
+     - No result within the 900 s limit of ``scripts/elab.py`` (349 s of
+       CPU and 6.9 GB when it was stopped). The earlier run took 616 s
+       (514 s of CPU, 6.7 GB peak), a third of it in ``opt_expr`` and
+       ``check``, and the four builds 17 minutes.
+     - ``make elab``
+
+Most of the time goes into the simulator builds (four top-level
+configurations, the dot array and about twenty unit testbenches, each of
+which also compiles the Verilator runtime again) and into Yosys, whose
+four runs of the whole design fit on the machine only two at a time. The
+simulations themselves are short. We changed two things that save time
+without dropping or weakening a check:
+
+* ``make test`` hands out the longest cases first (the mutant equivalence
+  and barrier proofs, then the accuracy runs), so that none of them starts
+  late and holds up the end of the run.
+* ``make mutants`` runs the baseline of each catching test on the
+  unchanged tree with the build folder of ``make test``, two at a time,
+  instead of on a fresh copy one after another. The baselines reuse the
+  testbench builds of ``make test`` instead of building every unit
+  testbench once more. The seq unit test, for example, took 289 s as a
+  baseline on a fresh copy and 220 s with its builds in place, and the
+  build of the dot array alone takes 940 s.
+
+Running the four elaborations at once would need about 27 GB. Sharing
+the Verilator runtime objects between builds needs a compiler cache,
+which CI does not install.
 
 Known issues
 ------------

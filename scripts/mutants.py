@@ -23,6 +23,8 @@ HEADER = (
     "# tree, so no RTL file holds one. Rows are only added; a row leaves only when its mutant\n"
     "# does not build or its line is gone.\n"
 )
+BUILD = Path(os.environ.get("YWM_BUILD", REPO / "build"))
+MUTANT_TIMEOUT_FLOOR = 900.0
 KILLED = "killed"
 EQUIVALENT = "equivalent"
 
@@ -295,24 +297,29 @@ def run(args):
     if not selected:
         print("no mutants selected")
         return 1
-    work = Path(os.environ.get("YWM_BUILD", REPO / "build")) / "mutants"
+    work = BUILD / "mutants"
     workers = [{"copy": work / f"copy{i}"} for i in range(max(1, min(args.jobs, len(selected))))]
     for worker in workers:
         copy_tree(worker["copy"])
 
-    # Every catching test must pass on the unchanged copy before a failure can count as a kill.
+    # Every catching test must pass on the unchanged tree before a failure can count as a
+    # kill. The baselines run in this tree with its own build folder, so they reuse the
+    # simulator builds that make test left there instead of building each testbench again.
     timeout, broken = {}, set()
-    env = dict(os.environ, YWM_BUILD=str(workers[0]["copy"] / "build"), TMPDIR="/tmp")
-    for test in sorted({r["test"] for r in selected}):
-        if not (workers[0]["copy"] / test).exists():
-            broken.add(test)
-            print(f"baseline {test}: missing")
-            continue
-        outcome, seconds = run_test(workers[0]["copy"], test, env, args.timeout)
-        print(f"baseline {test}: {outcome} in {seconds:.0f} s", flush=True)
-        if outcome != "pass":
-            broken.add(test)
-        timeout[test] = min(args.timeout, max(120.0, 5 * seconds))
+    env = dict(os.environ, YWM_BUILD=str(BUILD), TMPDIR="/tmp")
+
+    def baseline(test):
+        if not (REPO / test).exists():
+            return test, "missing", 0.0
+        return (test, *run_test(REPO, test, env, args.timeout))
+
+    with ThreadPoolExecutor(max_workers=len(workers)) as pool:
+        for test, outcome, seconds in pool.map(baseline, sorted({r["test"] for r in selected})):
+            print(f"baseline {test}: {outcome} in {seconds:.0f} s", flush=True)
+            if outcome != "pass":
+                broken.add(test)
+            # A mutant also builds its testbench from scratch in its copy.
+            timeout[test] = min(args.timeout, max(MUTANT_TIMEOUT_FLOOR, 5 * seconds))
 
     runnable = [r for r in selected if r["test"] not in broken]
     for row in selected:
