@@ -93,7 +93,19 @@ module ywm_bar
     next = next_l;
   end
 
-  assign arrive_err_o = arrive_err;
+  // Each arrival is answered from a register in the next cycle, so the
+  // queues act on the answer without a path back through this unit.
+  err_e [NumQueues-1:0] answer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_q <= {NumQueues{ERR_NONE}};
+    end else begin
+      answer_q <= arrive_err;
+    end
+  end
+
+  assign arrive_err_o = answer_q;
 
   // STATE UPDATE
   always_comb begin

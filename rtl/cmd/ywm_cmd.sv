@@ -100,6 +100,7 @@ module ywm_cmd
   err_e [NumQueues-1:0] log_err;
   logic [NumQueues-1:0][AxiAddrWidth-1:0] log_detail;
   logic [NumBarriers-1:0] initialized_q;
+  logic [NumBarriers-1:0] wait_ready;
   logic [3:0] full_by_route;  // route never names queue 3
 
   assign full_by_route = {1'b1, full};
@@ -144,7 +145,7 @@ module ywm_cmd
         .arrive_o         (bar_arrive_o[q]),
         .arrive_err_i     (bar_arrive_err_i[q]),
         .phase_i          (bar_phase_i),
-        .initialized_i    (initialized_q),
+        .initialized_i    (wait_ready),
         .wdog_limit_i     (wdog_limit[q]),
         .halt_clear_i     (halt_clear[q]),
         .halted_o         (halted[q]),
@@ -165,10 +166,13 @@ module ywm_cmd
   end
 
   // BARRIER INIT
-  // One INIT per cycle reaches the barriers, the load queue first.
+  // One INIT per cycle is granted, the load queue first.
+  bar_init_t init_granted;
+  bar_init_t bar_init_q;
+
   always_comb begin
-    init_gnt   = '0;
-    bar_init_o = '0;
+    init_gnt = '0;
+    init_granted = '0;
     for (int q = NumQueues - 1; q >= 0; q--) begin
       if (init_req[q]) begin
         init_gnt = '0;
@@ -176,17 +180,35 @@ module ywm_cmd
       end
     end
     for (int q = 0; q < NumQueues; q++) begin
-      if (init[q].valid) bar_init_o = init[q];
+      if (init[q].valid) init_granted = init[q];
     end
   end
+
+  // The INIT goes to the barriers from a register, like the arrivals.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bar_init_q <= '0;
+    end else begin
+      bar_init_q <= init_granted;
+    end
+  end
+
+  assign bar_init_o = bar_init_q;
 
   // The barriers give only the phase vector, so initialized is tracked here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       initialized_q <= '0;
-    end else if (bar_init_o.valid) begin
-      initialized_q[bar_init_o.bar] <= 1'b1;
+    end else if (bar_init_q.valid) begin
+      initialized_q[bar_init_q.bar] <= 1'b1;
     end
+  end
+
+  // A wait on the barrier that the INIT register names is held for that
+  // cycle, because the phase vector still shows the state before the INIT.
+  always_comb begin
+    wait_ready = initialized_q;
+    if (bar_init_q.valid) wait_ready[bar_init_q.bar] = 1'b0;
   end
 
   // LOAD REQUEST

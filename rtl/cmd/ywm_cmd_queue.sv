@@ -114,36 +114,32 @@ module ywm_cmd_queue
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
-      d_valid_q <= 1'b0;
-      s1_slot_q <= '0;
-      s2_slot_q <= '0;
-      s3_slot_q <= '0;
-      d_slot_q <= '0;
-      s1_cmd_q <= '0;
-      s2_cmd_q <= '0;
-      s3_cmd_q <= '0;
-      d_cmd_q <= '0;
+      d_valid_q  <= 1'b0;
     end else begin
-      if (fetch) begin
-        s1_slot_q <= fetch_ptr_q[SlotWidth-1:0];
-        s1_cmd_q  <= entry_q[fetch_ptr_q[SlotWidth-1:0]];
-      end
-      if (s1_move) begin
-        s2_slot_q <= s1_slot_q;
-        s2_cmd_q  <= s1_cmd_q;
-      end
-      if (s2_move) begin
-        s3_slot_q <= s2_slot_q;
-        s3_cmd_q  <= s2_cmd_q;
-      end
-      if (s3_move) begin
-        d_slot_q <= s3_slot_q;
-        d_cmd_q  <= s3_cmd_q;
-      end
       s1_valid_q <= fetch || (s1_valid_q && !s1_move);
       s2_valid_q <= s1_move || (s2_valid_q && !s2_move);
       s3_valid_q <= s2_move || (s3_valid_q && !s3_move);
       d_valid_q  <= s3_move || (d_valid_q && !d_leave);
+    end
+  end
+
+  // Stage payloads have no reset: each is read only while its valid bit is set.
+  always_ff @(posedge clk_i) begin
+    if (fetch) begin
+      s1_slot_q <= fetch_ptr_q[SlotWidth-1:0];
+      s1_cmd_q  <= entry_q[fetch_ptr_q[SlotWidth-1:0]];
+    end
+    if (s1_move) begin
+      s2_slot_q <= s1_slot_q;
+      s2_cmd_q  <= s1_cmd_q;
+    end
+    if (s2_move) begin
+      s3_slot_q <= s2_slot_q;
+      s3_cmd_q  <= s2_cmd_q;
+    end
+    if (s3_move) begin
+      d_slot_q <= s3_slot_q;
+      d_cmd_q  <= s3_cmd_q;
     end
   end
 
@@ -259,7 +255,7 @@ module ywm_cmd_queue
 
   assign align_by_size = {1'b1, copy_align};
   assign range_by_size = {1'b1, copy_range};
-  assign huge_by_size = {1'b1, copy_huge};
+  assign huge_by_size  = {1'b1, copy_huge};
 
   always_comb begin
     head_err = pre_err;
@@ -364,18 +360,17 @@ module ywm_cmd_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
-      r_slot_q <= '0;
-      r_cmd_q <= '0;
-      r_tensor_q <= '0;
-      r_amax_q <= '0;
     end else begin
-      if (to_engine) begin
-        r_slot_q <= d_slot_q;
-        r_cmd_q <= d_cmd_q;
-        r_tensor_q <= head_tensor;
-        r_amax_q <= head_amax;
-      end
       r_valid_q <= to_engine || (r_valid_q && !req_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (to_engine) begin
+      r_slot_q <= d_slot_q;
+      r_cmd_q <= d_cmd_q;
+      r_tensor_q <= head_tensor;
+      r_amax_q <= head_amax;
     end
   end
 
@@ -387,28 +382,67 @@ module ywm_cmd_queue
   assign abort_o = halted_q;
 
   // RETIREMENT
+  // A command that arrives on a barrier sends its arrival from a register and
+  // retires in the cycle its registered answer comes back, so no path runs
+  // from the queue through the barriers and back within one cycle.
   logic [SlotWidth-1:0] ret_slot;
-  // Header view: only the retirement fields are read here.
+  logic [SlotWidth-1:0] next_slot;
+  // Header views: only the retirement fields are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_hdr_t ret_hdr;
+  cmd_hdr_t next_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic retire;
   logic ret_cancel;
   err_e ret_err;
   logic faulted;
+  logic ret_ready;
+  logic ret_arrives;
+  logic next_ready;
+  logic next_arrives;
+  logic send;
+  logic send_next;
+  logic [SlotWidth-1:0] send_slot;
+  logic answer_q;  // the head's answer is on arrive_err_i
+  bar_arrive_t arrive_q;
 
   assign ret_slot = ret_ptr_q[SlotWidth-1:0];
+  assign next_slot = ret_slot + SlotWidth'(1);
   assign ret_hdr = entry_q[ret_slot].hdr;
-  assign retire = occupancy != '0 && done_q[ret_slot];
+  assign next_hdr = entry_q[next_slot].hdr;
   assign ret_cancel = cancel_q[ret_slot];
   assign ret_err = err_q[ret_slot];
 
-  // A barrier error is answered in this cycle and faults the retiring command.
-  assign arrive_o.valid = retire && !ret_cancel && ret_err == ERR_NONE && ret_hdr.arrive_en;
-  assign arrive_o.bar = ret_hdr.arrive_bar;
-  assign arrive_o.bytes = HasBytes ? bytes_q[ret_slot] : '0;
+  assign ret_ready = occupancy != '0 && done_q[ret_slot];
+  assign ret_arrives = !ret_cancel && ret_err == ERR_NONE && ret_hdr.arrive_en;
+  assign retire = answer_q || (!arrive_q.valid && ret_ready && !ret_arrives);
   assign faulted = retire && !ret_cancel &&
-      (ret_err != ERR_NONE || (arrive_o.valid && arrive_err_i != ERR_NONE));
+      (ret_err != ERR_NONE || (answer_q && arrive_err_i != ERR_NONE));
+
+  // The next command may send its arrival in the cycle the head retires,
+  // unless the head faults and so cancels it.
+  assign next_ready = occupancy > ptr_t'(1) && done_q[next_slot];
+  assign next_arrives = !cancel_q[next_slot] && err_q[next_slot] == ERR_NONE &&
+      next_hdr.arrive_en && !faulted;
+  assign send_next = retire && next_ready && next_arrives;
+  assign send = send_next || (!arrive_q.valid && !answer_q && ret_ready && ret_arrives);
+  assign send_slot = send_next ? next_slot : ret_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_q <= '0;
+      answer_q <= 1'b0;
+    end else begin
+      arrive_q.valid <= send;
+      if (send) begin
+        arrive_q.bar   <= send_next ? next_hdr.arrive_bar : ret_hdr.arrive_bar;
+        arrive_q.bytes <= bytes_q[send_slot];
+      end
+      answer_q <= arrive_q.valid;
+    end
+  end
+
+  assign arrive_o = arrive_q;
 
   assign log_valid_o = faulted;
   assign log_seq_o = retired_q;
@@ -428,20 +462,29 @@ module ywm_cmd_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q <= '0;
       wr_ptr_q <= '0;
       fetch_ptr_q <= '0;
       disp_ptr_q <= '0;
       ret_ptr_q <= '0;
       retired_q <= '0;
     end else begin
-      if (push_i) entry_q[wr_ptr_q[SlotWidth-1:0]] <= push_cmd_i;
       wr_ptr_q <= wr_ptr_d;
       fetch_ptr_q <= fetch_ptr_q + ptr_t'(fetch);
       disp_ptr_q <= disp_ptr_q + ptr_t'(d_leave);
       ret_ptr_q <= ret_ptr_d;
       retired_q <= retired_q + 32'(retire);
     end
+  end
+
+  // Entries and their fault details are payload and are not reset. An entry
+  // is read only between its push and its retirement, and a detail only at
+  // the retirement of a command that wrote it.
+  always_ff @(posedge clk_i) begin
+    if (push_i) entry_q[wr_ptr_q[SlotWidth-1:0]] <= push_cmd_i;
+    if (head_done) begin
+      detail_q[d_slot_q] <= head_done_err == ERR_WATCHDOG ? AxiAddrWidth'(head_hdr.wait_bar) : '0;
+    end
+    if (done_i.valid) detail_q[done_i.slot] <= done_i.addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -451,7 +494,6 @@ module ywm_cmd_queue
       done_q <= '0;
       cancel_q <= '0;
       err_q <= '0;
-      detail_q <= '0;
     end else begin
       if (push_i) begin
         dispatched_q[wr_ptr_q[SlotWidth-1:0]] <= 1'b0;
@@ -465,15 +507,13 @@ module ywm_cmd_queue
       end
       if (head_done) begin
         done_q[d_slot_q] <= 1'b1;
-        err_q[d_slot_q] <= head_done_err;
-        detail_q[d_slot_q] <= head_done_err == ERR_WATCHDOG ? AxiAddrWidth'(head_hdr.wait_bar) : '0;
+        err_q[d_slot_q]  <= head_done_err;
       end
       if (to_engine) in_engine_q[d_slot_q] <= 1'b1;
       if (done_i.valid) begin
         in_engine_q[done_i.slot] <= 1'b0;
         done_q[done_i.slot] <= 1'b1;
         err_q[done_i.slot] <= done_i.err;
-        detail_q[done_i.slot] <= done_i.addr;
       end
       // Everything still queued behind a faulted command is cancelled,
       // including commands accepted in this cycle.
@@ -483,12 +523,8 @@ module ywm_cmd_queue
 
   // LOAD BYTES
   if (HasBytes) begin : g_bytes
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bytes_q <= '0;
-      end else if (done_i.valid) begin
-        bytes_q[done_i.slot] <= done_i.bytes;
-      end
+    always_ff @(posedge clk_i) begin
+      if (done_i.valid) bytes_q[done_i.slot] <= done_i.bytes;
     end
   end else begin : g_no_bytes
     assign bytes_q = '0;
@@ -549,6 +585,9 @@ module ywm_cmd_queue
   `YWM_ASSERT(halt_ends_drained, halt_end |-> outstanding_q == '0 && !to_engine && !done_i.valid)
   `YWM_ASSERT(clear_only_when_halted, clear_req_q |-> halted_q)
   `YWM_ASSERT(no_arrival_when_halted, arrive_o.valid |-> !halted_q)
+  `YWM_ASSERT(head_held_while_arriving, arrive_o.valid |-> !retire)
+  `YWM_ASSERT(answer_retires_head, answer_q |-> retire && !arrive_o.valid)
+  `YWM_ASSERT(arrival_of_a_ready_head, arrive_o.valid |-> ret_ready && ret_arrives)
   `YWM_ASSERT(init_only_at_retire_pointer, init_o.valid |-> ret_ptr_q == disp_ptr_q)
   `YWM_ASSERT_KNOWN(done_known, done_i.valid)
   `YWM_ASSERT_KNOWN(push_known, push_i)

@@ -53,6 +53,7 @@ module ywm_bar_formal
   logic [Barriers-1:0][15:0] ref_left_d, ref_reload_d;
   logic [Barriers-1:0][31:0] ref_bytes_d, ref_bytes_reload_d;
   err_e [NumQueues-1:0] ref_err;
+  err_e [NumQueues-1:0] ref_err_q;
   logic [ Barriers-1:0] completed;  // an accepted arrival met both counts
 
   always_comb begin
@@ -104,6 +105,7 @@ module ywm_bar_formal
       ref_reload_q <= '0;
       ref_bytes_q <= '0;
       ref_bytes_reload_q <= '0;
+      ref_err_q <= {NumQueues{ERR_NONE}};
     end else begin
       ref_phase_q <= ref_phase_d;
       ref_init_q <= ref_init_d;
@@ -111,6 +113,7 @@ module ywm_bar_formal
       ref_reload_q <= ref_reload_d;
       ref_bytes_q <= ref_bytes_d;
       ref_bytes_reload_q <= ref_bytes_reload_d;
+      ref_err_q <= ref_err;
     end
   end
 
@@ -150,8 +153,9 @@ module ywm_bar_formal
         assert (!past_valid_q || phase[b] == phase_prev_q[b] || completed_prev_q[b] ||
                 init_prev_q[b]);
       end
-      // same-cycle answers, each arrival on its own
-      assert (arrive_err == ref_err);
+      // each arrival gets its own answer, registered for the next cycle
+      assert (u_bar.arrive_err == ref_err);
+      assert (arrive_err == ref_err_q);
       assert (phase[NumBarriers-1:Barriers] == '0);
       assert (status.phase == phase[select_i[0]]);
       assert (status.arrivals_left == ref_left_q[select_i[0]]);

@@ -30,6 +30,7 @@ class BarrierModel:
 
     def __init__(self):
         self.bars = [Barrier() for _ in range(NUM_BARRIERS)]
+        self.answers = [ERR_NONE] * NUM_QUEUES  # last cycle's, as the outputs show them
 
     def step(self, init, arrivals):
         if init is not None:
@@ -105,16 +106,20 @@ async def reset(dut):
 
 
 async def drive_and_check(dut, model, init, arrivals, select):
-    """Drive one cycle, compare the same-cycle answers and the state after the edge."""
+    """Drive one cycle, then compare the registered answers and the state after the edge."""
     dut.init_i.value = pack_init(init)
     dut.arrive_i.value = pack_arrivals(arrivals)
     dut.select_i.value = select
     await Timer(1, unit="ns")
+    # the answers are registered, so the outputs still hold the previous cycle's
+    previous = [(int(dut.arrive_err_o.value) >> (5 * k)) & 0x1F for k in range(NUM_QUEUES)]
+    assert previous == model.answers, f"answers {previous} changed before the edge"
     expected = model.step(init, arrivals)
-    got = [(int(dut.arrive_err_o.value) >> (5 * k)) & 0x1F for k in range(NUM_QUEUES)]
-    assert got == expected, f"errors {got} != {expected} for init {init} arrivals {arrivals}"
     await RisingEdge(dut.clk_i)
     await ReadOnly()
+    got = [(int(dut.arrive_err_o.value) >> (5 * k)) & 0x1F for k in range(NUM_QUEUES)]
+    assert got == expected, f"errors {got} != {expected} for init {init} arrivals {arrivals}"
+    model.answers = expected
     assert int(dut.phase_o.value) == model.phases(), (
         f"phases {int(dut.phase_o.value):#010x} != {model.phases():#010x}")
     status = unpack_status(int(dut.status_o.value))

@@ -210,18 +210,27 @@ class Env:
             assert self.cycle < max_cycles, f"cycle watchdog expired at {self.cycle}"
 
     async def monitor(self):
+        """Record each arrival with the answer the barriers give in the next cycle."""
+        pending = []
         while True:
             await FallingEdge(self.dut.clk_i)
             if not int(self.dut.rst_sync_no.value):
+                pending = []
                 continue
             self.phases[self.cycle] = int(self.dut.bar_phase_o.value)
-            arrive = int(self.dut.bar_arrive_o.value)
             errors = int(self.dut.bar_arrive_err_o.value)
+            answered = set()
+            for cycle, q, bar, nbytes in pending:
+                self.arrivals.append((cycle, q, bar, nbytes, (errors >> (5 * q)) & 0x1F))
+                answered.add(q)
+            for q in set(range(3)) - answered:
+                assert (errors >> (5 * q)) & 0x1F == 0, f"queue {q} answered without an arrival"
+            pending = []
+            arrive = int(self.dut.bar_arrive_o.value)
             for q in range(3):
                 fields = unpack(ARRIVE, (arrive >> (38 * q)) & ((1 << 38) - 1))
                 if fields["valid"]:
-                    self.arrivals.append((self.cycle, q, fields["bar"], fields["bytes"],
-                                          (errors >> (5 * q)) & 0x1F))
+                    pending.append((self.cycle, q, fields["bar"], fields["bytes"]))
 
     async def reset(self, cycles=3):
         self.dut.rst_ni.value = 0
