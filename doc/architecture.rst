@@ -74,7 +74,7 @@ Units
      - Queue entries, two tensor tables of 8, registers
    * - bar
      - 32 barriers, arrivals in fixed queue order, phase vector for waits,
-       barrier errors answered in the retire cycle
+       barrier errors answered from a register in the next cycle
      - Flops
    * - tdma
      - Load engine (AXI reads to tmem), store engine (tmem or epilogue beats
@@ -163,9 +163,15 @@ A command is accepted into the queue that its opcode (or ``qsel``) names.
 At the dispatch pointer it waits for its barrier, is validated with the
 tensor table read at that point, and is handed to its engine with its slot
 number. Engines report done with the slot, an error code, a failing
-address and a byte count. cmd retires the oldest command once its done is
-in and sends its arrival to bar in the same cycle. bar answers at once, so a
-barrier error faults the retiring command before the retire pointer moves.
+address and a byte count. Once the oldest command's done is in, cmd
+retires it. A command that carries an arrival first loads it into a register
+that drives bar. bar applies the arrival in the next cycle and registers its
+answer, and cmd retires the command in the cycle after, faulted if the
+answer is an error. No path runs from cmd through bar and back in one
+cycle. A fault cancels everything behind it, so the next command's arrival
+is loaded no earlier than the cycle of that answer, and a queue sends at
+most one arrival every two cycles. BARRIER_INIT reaches bar through a
+register as well.
 TENSOR, NOP and BARRIER_INIT complete at dispatch. A BARRIER_INIT waits at
 dispatch until everything older in its queue has retired.
 
@@ -345,8 +351,8 @@ Ordering
 * Waits and the watchdog act at the dispatch pointer, and starting includes
   prefetch, so nothing is read or fetched for a command before its wait is
   met.
-* A command arrives on its barrier in its retire cycle, after all its writes
-  have landed.
+* A command arrives on its barrier after all its writes have landed, and
+  retires when bar's answer comes back.
 * Between queues, barriers are the only order.
 * Inside the engines, a LOAD waits for an overlapping earlier LOAD, an AW
   waits for an overlapping outstanding burst, and seq never reads an acc

@@ -1131,19 +1131,20 @@ BARRIER_INIT
 ~~~~~~~~~~~~
 
 A BARRIER_INIT starts only after every earlier command of its own queue has
-retired. It then sets phase = 0, initialized = 1, and both the remaining
-counts and the reload values to its ``arrivals`` and ``bytes``, and
-completes. This takes effect before its queue's dispatch pointer moves on,
-so the next command of the queue sees the new state. An INIT with
+retired. It completes when it starts, and in the next cycle it is applied to
+the barrier: phase = 0, initialized = 1, and both the remaining counts and
+the reload values set to its ``arrivals`` and ``bytes``. No wait on that
+barrier is met in the cycle the INIT is applied, so the next command of the
+queue sees the new state. An INIT with
 ``arrivals`` = 0 is a decode error (``ERR_BAR_INIT``). An INIT of a barrier
 that is in use restarts it and loses the arrivals already counted.
 
 Arrivals
 ~~~~~~~~
 
-A command with ``arrive_en`` set arrives on ``arrive_bar`` in the cycle it
-retires, after all its writes have landed. It brings a byte count, which is
-the whole box in bytes for a LOAD (box_size[0]·box_size[1]·box_size[2]·
+A command with ``arrive_en`` set arrives on ``arrive_bar`` after all its
+writes have landed, at the time given under Execution and retirement. It
+brings a byte count, which is the whole box in bytes for a LOAD (box_size[0]·box_size[1]·box_size[2]·
 box_size[3]·e, zero fill included) and 0 for every other command. The
 arrival is checked in this order, and the first rule that applies decides.
 
@@ -1172,11 +1173,11 @@ Byte counts are 32 bits wide, in the completion of a LOAD as well as in the
 barrier. A box of 2\ :sup:`32` bytes or more is rejected at validation with
 ``ERR_BOX``, so the count that a LOAD brings is always exact.
 
-Arrivals from the three queues can land in one cycle. They are applied in
-the order load, MMA, store, each against the state left by the one before,
-and each gets its own result. A BARRIER_INIT in the same cycle is applied
-before the arrivals. At most one BARRIER_INIT is applied per cycle. When
-several queues have an INIT ready in the same cycle, the load queue's is
+Arrivals from the three queues can be applied in one cycle. They are
+applied in the order load, MMA, store, each against the state left by the
+one before, and each gets its own result. A BARRIER_INIT applied in the
+same cycle comes before the arrivals. At most one BARRIER_INIT is applied
+per cycle. When several queues have an INIT ready in the same cycle, the load queue's is
 applied first, then the MMA queue's, then the store queue's, each in a cycle
 of its own. The cycle in which an INIT becomes ready depends on timing, so
 software must order two INITs of one barrier from different queues through
@@ -1220,9 +1221,21 @@ and the MMA engine fetches the next MMA's operands while the current one
 issues.
 
 Commands retire strictly in queue order, each exactly once, as completed,
-faulted or cancelled. A command retires once its engine reports it done
-and every older command of its queue has retired. Its arrival is applied
-in the retire cycle. RETIRED counts every retirement.
+faulted or cancelled. RETIRED counts every retirement. A command counts as
+done from the cycle after its engine reports it done (or after it completes
+at dispatch).
+
+* A command without an arrival, or a cancelled or faulted one, retires in
+  the first cycle in which it is done and every older command of its queue
+  has retired.
+* A command with an arrival sends its arrival in the first cycle in which it is done
+  and every older command of its queue has retired or retires in that
+  cycle. The arrival is applied to the barrier in the next cycle, and the
+  command retires in the cycle after that, as faulted if the arrival failed
+  (see Arrivals).
+
+A command that faults at retirement cancels every younger command of its
+queue, so the command behind a failed arrival never arrives.
 
 Timing
 ~~~~~~
@@ -1244,8 +1257,12 @@ limits of the implementation that software and tests can rely on.
      - At most one command per queue per cycle
    * - Retirement
      - At most one command per queue per cycle
-   * - BARRIER_INIT
-     - At most one applied per cycle over all queues (see Arrivals)
+   * - Arrivals of one queue
+     - At least two cycles apart. Two apart while each next command is done
+       by the time the one before it retires
+   * - BARRIER_INIT starting in cycle *t*
+     - Applied in cycle *t* + 1. At most one applied per cycle over all
+       queues (see Arrivals)
 
 Each engine holds a bounded number of started commands. A command that
 would exceed it stays at the dispatch pointer until the engine has room.

@@ -23,20 +23,17 @@ SUFFIX = "_mutant"
 # The miter of the register's own module asserts every other register and every output
 # equal in both copies, and the mutated register equal once the guard holds. An output that
 # its consumer reads only under a condition is compared only under that condition.
-#   id: (module, parameters, register, guard, ghost flags, outputs compared when, shared)
+#   id: (module, parameters, register, guard, ghost flags, outputs compared when)
 MUTANTS = {
     # Until stage 2 is first loaded, size12_q is zero and so is the product.
     22: ("ywm_cmd_decode", "", "size3_stride_q", "loaded2_q", {"loaded2_q": "stage2_en_i"},
-         {}, None),
+         {}),
     # The queue reads the head outputs only while its dispatch stage holds a command,
     # which it does only after head_en_i has loaded them.
     23: ("ywm_cmd_decode", "", "acc_format_o", "loaded_head_q", {"loaded_head_q": "head_en_i"},
-         {"acc_format_o": "loaded_head_q"}, None),
+         {"acc_format_o": "loaded_head_q"}),
     25: ("ywm_cmd_decode", "", "acc_feature_o", "loaded_head_q", {"loaded_head_q": "head_en_i"},
-         {"acc_feature_o": "loaded_head_q"}, None),
-    # ywm_cmd passes a queue's INIT on only while its valid bit is set.
-    27: ("ywm_cmd_queue", "#(.Queue(ywm_pkg::Q_LOAD))", "d_cmd_q", "gold.d_valid_q", {},
-         {"init_o": "gold.init_o.valid"}, ("ywm_cmd_decode", "u_decode")),
+         {"acc_feature_o": "loaded_head_q"}),
 }
 
 # Flops start at zero, which loses nothing: reset is asserted in the first cycle, and after
@@ -44,11 +41,10 @@ MUTANTS = {
 # correspondence (scorr) merges the unchanged logic of the two copies before PDR.
 SBY = """[options]
 mode prove
-{depth}
 timeout 600
 
 [engines]
-{engine}
+abc scorr; pdr
 
 [script]
 read_slang -DYWM_NO_ASSERT -I {include} {sources} --top ywm_cmd_miter
@@ -57,14 +53,6 @@ async2sync
 zinit -all
 dffunmap
 """
-
-# Where the mutated register feeds half the queue, scorr keeps too little and PDR does not
-# finish. There the mutated copy reads the outputs of the original copy's decode stage
-# instead of its own, and k-induction proves the two decode stages' inputs equal in every
-# cycle. Both decode stages are the same unchanged module reset together, so by induction
-# over the cycles their outputs are equal too and the substitution changes nothing. It also
-# keeps the multipliers out of the comparison, which the SMT solvers do not finish.
-SHARED_ENGINE = "smtbmc bitwuzla"
 
 
 def table_row(mutant_id):
@@ -120,9 +108,9 @@ def design_facts(workdir, gold, top):
     return ports, registers
 
 
-def miter(ports, registers, mutant, enums, shared_inputs):
+def miter(ports, registers, mutant, enums):
     """Two copies of the module on shared inputs, with every output and register compared."""
-    top, parameters, register, guard, flags, read_when, shared = mutant
+    top, parameters, register, guard, flags, read_when = mutant
     lines = ["// Original and mutated module driven by the same inputs.",
              "module ywm_cmd_miter (", "    input logic clk_i,", "    input logic rst_ni,"]
     inputs = [(n, w) for n, d, w in ports if d == "input" and n not in ("clk_i", "rst_ni")]
@@ -157,12 +145,8 @@ def miter(ports, registers, mutant, enums, shared_inputs):
         condition = f"!({read_when[n]}) || " if n in read_when else ""
         lines.append(f"    assert ({condition}gold_{n} == gate_{n});")
     for path in sorted(registers):
-        if shared and path.startswith(shared[1] + "."):
-            continue
         if not registers[path] & registers[register]:
             lines.append(f"    assert (gold.{path} == gate.{path});")
-    for name in shared_inputs:
-        lines.append(f"    assert (gold.{shared[1]}.{name} == gate.{shared[1]}.{name});")
     lines.append(f"    assert (!({guard}) || gold.{register} == gate.{register});")
     lines += ["  end", "", "endmodule", ""]
     return "\n".join(lines)
@@ -194,37 +178,15 @@ def prove(row, mutant, name):
         target.write_text(rename.sub(lambda match: match.group(1) + SUFFIX, text))
         gate.append(target)
 
-    shared, shared_inputs = mutant[6], []
-    if shared:
-        module, instance = shared
-        assert f"module {module}" not in (REPO / row["file"]).read_text(), "shared module mutated"
-        target = workdir / (Path(row["file"]).stem + SUFFIX + ".sv")
-        text = target.read_text()
-        start = text.index(f") {instance} (")
-        end = text.index(");", start)
-        block = text[start:end]
-        shared_inputs = [n for n in re.findall(r"\.(\w+_i)\s*\(", block)
-                         if n not in ("clk_i", "rst_ni")]
-        outputs = re.findall(r"\.(\w+_o)\s*\((\w+)\)", block)
-        block = re.sub(r"\.(\w+_o)(\s*)\((\w+)\)", r".\1\2()", block)
-        assigns = "".join(f"  assign {wire} = ywm_cmd_miter.gold.{instance}.{port};\n"
-                          for port, wire in outputs)
-        footer = text.rindex("endmodule")
-        text = text[:start] + block + text[end:footer] + assigns + "\n" + text[footer:]
-        target.write_text(text)
-
     ports, registers = design_facts(workdir, gold, mutant[0])
     # Enumerated inputs need a cast from the miter's plain vectors.
     header = next((REPO / s).read_text() for s in gold if f"module {mutant[0]}\n" in
                   (REPO / s).read_text())
     enums = {name: kind for kind, name in re.findall(r"input\s+(\w+_e)\s+(\w+)\s*,", header)}
-    (workdir / "ywm_cmd_miter.sv").write_text(miter(ports, registers, mutant, enums,
-                                                    shared_inputs))
+    (workdir / "ywm_cmd_miter.sv").write_text(miter(ports, registers, mutant, enums))
 
     sources = [REPO / PACKAGE] + [REPO / s for s in gold] + gate + [workdir / "ywm_cmd_miter.sv"]
-    script = SBY.format(include=REPO / INCLUDE, sources=" ".join(str(s) for s in sources),
-                        depth="depth 1" if shared else "",
-                        engine=SHARED_ENGINE if shared else "abc scorr; pdr")
+    script = SBY.format(include=REPO / INCLUDE, sources=" ".join(str(s) for s in sources))
     (workdir / "miter.sby").write_text(script)
     result = subprocess.run([sby, "-f", "miter.sby", "-d", "run"], cwd=workdir,
                             capture_output=True, text=True, timeout=3000,
@@ -241,14 +203,13 @@ def test_cmd_mutant_equivalence(mutant_id):
     log, returncode = prove(row, MUTANTS[mutant_id], f"formal_cmd_mutant_{mutant_id}")
     assert returncode == 0, log[-4000:]
     assert "DONE (PASS, rc=0)" in log, log[-4000:]
-    assert ("engine_0 (abc pdr) returned PASS" in log or
-            "successful proof by k-induction" in log), log[-4000:]
+    assert "engine_0 (abc pdr) returned PASS" in log, log[-4000:]
 
 
 def test_cmd_miter_finds_head_reset_value():
     """Compared in every cycle, the head output of mutant 23 differs, so the miter fails."""
     row = table_row(23)
-    mutant = MUTANTS[23][:5] + ({}, None)
+    mutant = MUTANTS[23][:5] + ({},)
     log, returncode = prove(row, mutant, "formal_cmd_mutant_23_every_cycle")
     assert returncode != 0, log[-4000:]
     assert "DONE (FAIL" in log, log[-4000:]

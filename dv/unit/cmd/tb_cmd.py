@@ -178,6 +178,7 @@ class Env:
         self.accepted = {q: [] for q in range(3)}  # (cycle, beat) per queue
         self.arrivals = []  # (cycle, queue, bar, bytes, err)
         self.phases = {}  # cycle -> phase vector seen in that cycle
+        self.free_seen = {}  # cycle -> free counts seen in that cycle
         self.engines = {
             Q_LOAD: Engine(self, Q_LOAD, "load", LOAD_REQ, in_order=False),
             Q_MMA: Engine(self, Q_MMA, "mma", MMA_REQ, in_order=True),
@@ -218,6 +219,7 @@ class Env:
                 pending = []
                 continue
             self.phases[self.cycle] = int(self.dut.bar_phase_o.value)
+            self.free_seen[self.cycle] = self.free()
             errors = int(self.dut.bar_arrive_err_o.value)
             answered = set()
             for cycle, q, bar, nbytes in pending:
@@ -993,6 +995,78 @@ async def same_cycle_arrivals(dut):
     assert await env.read(BAR_STATUS) == (0 << 16) | 3
     assert await env.read(BAR_BYTES) == 16
     assert [e[:4] for e in await env.log_entries()] == [(Q_STORE, 1, STORE, ERR["BAR_COUNT"])]
+
+
+def retire_cycles(env, queue, first, last):
+    """Cycles in which the queue retired a command, from its free count (no pushes meanwhile)."""
+    cycles = []
+    for cycle in range(first, last):
+        before, after = env.free_seen[cycle][queue], env.free_seen[cycle + 1][queue]
+        assert after >= before, f"queue {queue} took a command at cycle {cycle}"
+        # a retirement in cycle c shows in the free count from cycle c + 1
+        cycles += [cycle] * (after - before)
+    return cycles
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def arrival_retire_timing(dut):
+    """Arriving commands retire the cycle after their arrival, two cycles apart; others one a cycle."""
+    env = Env(dut, 18)
+    await env.start(60000)
+    mma = env.engines[Q_MMA]
+    await env.send(init_cmd(20, arrivals=5, qsel=Q_STORE))
+    await env.wait_retired(Q_STORE, 1)
+    mma.hold = True
+    await env.send(mma_cmd())
+    for _ in range(5):
+        await env.send(nop_cmd(Q_MMA, arrive=20))
+    for _ in range(3):
+        await env.send(nop_cmd(Q_MMA))
+    await env.wait_until(lambda: len(mma.accepted) == 1, what="MMA request")
+    await env.wait_cycles(20)
+    assert await env.read(RETIRED + 4 * Q_MMA) == 0
+    assert env.arrivals == []
+
+    start = env.cycle
+    mma.hold = False
+    await env.wait_retired(Q_MMA, 9)
+    await env.wait_cycles(2)
+    retired = retire_cycles(env, Q_MMA, start, env.cycle - 1)
+    arrivals = [a[0] for a in env.arrivals]
+    assert [a[1:] for a in env.arrivals] == [(Q_MMA, 20, 0, 0)] * 5, env.arrivals
+    assert len(retired) == 9, retired
+    # the first NOP sends its arrival in the cycle the MMA retires
+    assert arrivals[0] == retired[0] + 1, (retired, arrivals)
+    assert [b - a for a, b in zip(arrivals, arrivals[1:])] == [2] * 4, arrivals
+    assert retired[1:6] == [a + 1 for a in arrivals], (retired, arrivals)
+    assert retired[6:] == [retired[5] + 1, retired[5] + 2, retired[5] + 3], retired
+    await env.write(BAR_SELECT, 20)
+    assert await env.read(BAR_STATUS) == (5 << 16) | 3
+    assert await env.read(ERR_STATUS) == 0
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def failed_arrival_cancels_next(dut):
+    """A failing arrival faults its command, and the next command, ready behind it, never arrives."""
+    env = Env(dut, 19)
+    await env.start(60000)
+    mma = env.engines[Q_MMA]
+    await env.send(init_cmd(22, arrivals=4, qsel=Q_LOAD))
+    await env.wait_retired(Q_LOAD, 1)
+    mma.hold = True
+    await env.send(mma_cmd(arrive=23))  # barrier 23 is never initialized
+    await env.send(nop_cmd(Q_MMA, arrive=22))
+    await env.send(nop_cmd(Q_MMA, arrive=22, irq=1))
+    await env.wait_until(lambda: len(mma.accepted) == 1, what="MMA request")
+    await env.wait_cycles(20)
+    mma.hold = False
+    await env.wait_retired(Q_MMA, 3)
+    assert [a[1:] for a in env.arrivals] == [(Q_MMA, 23, 0, ERR["BAR_UNINIT"])], env.arrivals
+    assert await env.log_entries() == [(Q_MMA, 0, MMA, ERR["BAR_UNINIT"], 23)]
+    assert await env.read(IRQ_STATUS) & (1 << (1 + Q_MMA)) == 0
+    await env.write(BAR_SELECT, 22)
+    assert await env.read(BAR_STATUS) == (4 << 16) | 2
+    assert int(dut.abort_o.value) == 2
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
