@@ -391,6 +391,7 @@ module ywm_cmd_queue
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_hdr_t ret_hdr;
   cmd_hdr_t next_hdr;
+  cmd_hdr_t send_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic retire;
   logic ret_cancel;
@@ -427,6 +428,7 @@ module ywm_cmd_queue
   assign send_next = retire && next_ready && next_arrives;
   assign send = send_next || (!arrive_q.valid && !answer_q && ret_ready && ret_arrives);
   assign send_slot = send_next ? next_slot : ret_slot;
+  assign send_hdr = send_next ? next_hdr : ret_hdr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,8 +437,8 @@ module ywm_cmd_queue
     end else begin
       arrive_q.valid <= send;
       if (send) begin
-        arrive_q.bar   <= send_next ? next_hdr.arrive_bar : ret_hdr.arrive_bar;
-        arrive_q.bytes <= bytes_q[send_slot];
+        arrive_q.bar   <= send_hdr.arrive_bar;
+        arrive_q.bytes <= send_hdr.opcode == OP_LOAD ? bytes_q[send_slot] : '0;
       end
       answer_q <= arrive_q.valid;
     end
