@@ -131,19 +131,35 @@ module ywm_bar
     for (int b = 0; b < Barriers; b++) phase_o[b] = state_q[b].phase;
   end
 
+  // The status register takes the selected barrier as this cycle leaves it,
+  // so it equals that barrier's state from the next cycle on without a path
+  // from the select input through this unit to the register read data.
+  bar_status_t status_d;
+  bar_status_t status_q;
+
   always_comb begin
-    status_o = '0;
+    status_d = '0;
     for (int b = 0; b < Barriers; b++) begin
       if (32'(select_i) == b) begin
-        status_o.phase = state_q[b].phase;
-        status_o.initialized = state_q[b].initialized;
-        status_o.arrivals_left = state_q[b].arrivals_left;
-        status_o.bytes_left = state_q[b].bytes_left;
-        status_o.arrivals_reload = state_q[b].arrivals_reload;
-        status_o.bytes_reload = state_q[b].bytes_reload;
+        status_d.phase = state_d[b].phase;
+        status_d.initialized = state_d[b].initialized;
+        status_d.arrivals_left = state_d[b].arrivals_left;
+        status_d.bytes_left = state_d[b].bytes_left;
+        status_d.arrivals_reload = state_d[b].arrivals_reload;
+        status_d.bytes_reload = state_d[b].bytes_reload;
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q <= '0;
+    end else begin
+      status_q <= status_d;
+    end
+  end
+
+  assign status_o = status_q;
 
   // CHECKS
   for (genvar k = 0; k < NumQueues; k++) begin : g_arrive_checks

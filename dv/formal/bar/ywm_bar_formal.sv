@@ -122,11 +122,13 @@ module ywm_bar_formal
   logic [Barriers-1:0] phase_prev_q;
   logic [Barriers-1:0] init_prev_q;
   logic [Barriers-1:0] completed_prev_q;
+  logic select_prev_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
     past_valid_q <= rst_ni;
     phase_prev_q <= phase[Barriers-1:0];
     completed_prev_q <= completed;
+    select_prev_q <= rst_ni ? select_i[0] : 1'b0;
     for (int b = 0; b < Barriers; b++) init_prev_q[b] <= init_i.valid && 32'(init_i.bar) == b;
   end
 
@@ -157,9 +159,13 @@ module ywm_bar_formal
       assert (u_bar.arrive_err == ref_err);
       assert (arrive_err == ref_err_q);
       assert (phase[NumBarriers-1:Barriers] == '0);
-      assert (status.phase == phase[select_i[0]]);
-      assert (status.arrivals_left == ref_left_q[select_i[0]]);
-      assert (status.bytes_left == ref_bytes_q[select_i[0]]);
+      // the status register shows the barrier selected in the cycle before
+      assert (status.phase == phase[select_prev_q]);
+      assert (status.initialized == ref_init_q[select_prev_q]);
+      assert (status.arrivals_left == ref_left_q[select_prev_q]);
+      assert (status.bytes_left == ref_bytes_q[select_prev_q]);
+      assert (status.arrivals_reload == ref_reload_q[select_prev_q]);
+      assert (status.bytes_reload == ref_bytes_reload_q[select_prev_q]);
     end
   end
 
