@@ -2,6 +2,7 @@
 module ywm_seq
   import ywm_pkg::*;
 #(
+    parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1
 ) (
     input logic clk_i,
@@ -38,26 +39,39 @@ module ywm_seq
   localparam int unsigned MaxUnissued = 3;  // issuing, prefetched and next
   localparam int unsigned MaxUnfetched = 2;
   localparam int unsigned MmaRows = AccRows;
-  localparam int unsigned Parts = 3;
-  localparam int unsigned PartWidth = 2;
+  localparam int unsigned Parts = 6;
+  localparam int unsigned PartWidth = 3;
   localparam int unsigned PairWidth = 3;
 
-  // Passes per MMA: K over the dense K-slice of the format (32 bytes per row).
-  function automatic logic [KWidth-1:0] passes_m1(input fmt_e fmt, input logic [KWidth-1:0] k);
+  // Passes per MMA: K over the K-slice of the format, which covers 32 bytes
+  // of an A row and is twice as long when sparse.
+  function automatic logic [KWidth-1:0] passes_m1(input fmt_e fmt, input logic sparse,
+                                                  input logic [KWidth-1:0] k);
+    logic [KWidth-1:0] passes;
     unique case (fmt)
-      FMT_FP16, FMT_BF16: return (k >> 4) - 1'b1;
-      FMT_TF32:           return (k >> 3) - 1'b1;
-      FMT_FP4:            return (k >> 6) - 1'b1;
-      default:            return (k >> 5) - 1'b1;
+      FMT_FP16, FMT_BF16: passes = k >> 4;
+      FMT_TF32:           passes = k >> 3;
+      FMT_FP4:            passes = k >> 6;
+      default:            passes = k >> 5;
+    endcase
+    return (sparse ? passes >> 1 : passes) - 1'b1;
+  endfunction
+
+  // log2 of the 2:4 groups in a sparse step.
+  function automatic logic [2:0] groups_log2(input fmt_e fmt);
+    unique case (fmt)
+      FMT_FP16, FMT_BF16: return 3'd3;
+      FMT_TF32:           return 3'd2;
+      FMT_FP4:            return 3'd5;
+      default:            return 3'd4;
     endcase
   endfunction
 
-  // Sparse A needs the metadata fetch, which is not built, and FP4 needs the
-  // scale fetch, which a build without FP4 leaves out. cmd refuses both
-  // first, and seq still completes such an MMA with ERR_FEATURE rather than
-  // issue it with wrong operands.
+  // A build without sparsity or FP4 leaves out the metadata or scale fetch.
+  // cmd refuses such an MMA first, and seq still completes it with
+  // ERR_FEATURE rather than issue it with wrong operands.
   function automatic logic unsupported(input logic sparse, input fmt_e a_fmt, input fmt_e b_fmt);
-    return sparse || (!EnFp4 && ((a_fmt == FMT_FP4) || (b_fmt == FMT_FP4)));
+    return (!EnSparse && sparse) || (!EnFp4 && ((a_fmt == FMT_FP4) || (b_fmt == FMT_FP4)));
   endfunction
 
   // MMA QUEUE
@@ -92,7 +106,9 @@ module ywm_seq
   always_ff @(posedge clk_i) begin
     if (push) begin
       queue_q[tail_q[PtrWidth-2:0]] <= mma_req_i;
-      queue_passes_m1_q[tail_q[PtrWidth-2:0]] <= passes_m1(mma_req_i.a_fmt, mma_req_i.k);
+      queue_passes_m1_q[tail_q[PtrWidth-2:0]] <= passes_m1(
+          mma_req_i.a_fmt, EnSparse && mma_req_i.sparse, mma_req_i.k
+      );
     end
   end
 
@@ -113,6 +129,8 @@ module ywm_seq
   logic flush_q;
   logic await_abort_q;
   logic sparse_err_q;
+  logic [AxiAddrWidth-1:0] sparse_detail_q;  // A row in 21:16, group in 15:0
+  logic [AxiAddrWidth-1:0] sparse_detail;
   logic fault;
   logic release_flush;
   logic in_flight;
@@ -146,6 +164,26 @@ module ywm_seq
     end
   end
 
+  // ERROR DETAIL
+  // The faulting result belongs to the MMA at the head, whose format sets the
+  // groups per pass.
+  always_comb begin
+    logic [15:0] group;
+    group = (16'(step_d_i.tag.pass) << groups_log2(queue_q[head_index].a_fmt)) +
+        16'(step_d_i.err_group);
+    sparse_detail = '0;
+    sparse_detail[21:16] = {step_d_i.tag.row_block, step_d_i.err_row};
+    sparse_detail[15:0] = group;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sparse_detail_q <= '0;
+    end else if (fault) begin
+      sparse_detail_q <= sparse_detail;
+    end
+  end
+
   // COMPLETION
   // An MMA is done in the cycle its last result is written. A cancelled MMA
   // is done once nothing is in flight, so no late write can follow its done.
@@ -169,7 +207,8 @@ module ywm_seq
     done_d.valid = pop;
     done_d.slot = queue_q[head_index].slot;
     if (flush_pop) begin
-      done_d.err = sparse_err_q ? ERR_SPARSE_IDX : ERR_CANCELLED;
+      done_d.err  = sparse_err_q ? ERR_SPARSE_IDX : ERR_CANCELLED;
+      done_d.addr = sparse_err_q ? sparse_detail_q : '0;
     end else if (queue_skip_q[head_index]) begin
       done_d.err = ERR_FEATURE;
     end else begin
@@ -240,7 +279,8 @@ module ywm_seq
   logic [    Parts-1:0]                b_granted;
 
   ywm_seq_fetch #(
-      .EnFp4(EnFp4)
+      .EnSparse(EnSparse),
+      .EnFp4   (EnFp4)
   ) u_fetch (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -267,18 +307,20 @@ module ywm_seq
   );
 
   // OPERAND BUFFERS
-  logic                                    a_valid;
-  logic                                    b_valid;
-  logic                                    take_a;
-  logic                                    take_b;
-  logic [RowBlockWidth-1:0]                row_block;
-  logic [    BlockRows-1:0][ StepBits-1:0] step_a;
-  logic [    BlockCols-1:0][ StepBits-1:0] step_b;
-  logic [    BlockRows-1:0][ScaleBits-1:0] step_scale_a;
-  logic [    BlockCols-1:0][ScaleBits-1:0] step_scale_b;
+  logic                                     a_valid;
+  logic                                     b_valid;
+  logic                                     take_a;
+  logic                                     take_b;
+  logic [RowBlockWidth-1:0]                 row_block;
+  logic [    BlockRows-1:0][  StepBits-1:0] step_a;
+  logic [    BlockCols-1:0][2*StepBits-1:0] step_b;
+  logic [    BlockRows-1:0][  MetaBits-1:0] step_meta;
+  logic [    BlockRows-1:0][ ScaleBits-1:0] step_scale_a;
+  logic [    BlockCols-1:0][ ScaleBits-1:0] step_scale_b;
 
   ywm_seq_opbuf #(
-      .EnFp4(EnFp4)
+      .EnSparse(EnSparse),
+      .EnFp4   (EnFp4)
   ) u_opbuf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -302,12 +344,15 @@ module ywm_seq
       .row_block_i   (row_block),
       .step_a_o      (step_a),
       .step_b_o      (step_b),
+      .step_meta_o   (step_meta),
       .step_scale_a_o(step_scale_a),
       .step_scale_b_o(step_scale_b)
   );
 
   // ISSUE
-  ywm_seq_issue u_issue (
+  ywm_seq_issue #(
+      .EnSparse(EnSparse)
+  ) u_issue (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush_q),
@@ -322,6 +367,7 @@ module ywm_seq
       .row_block_o   (row_block),
       .step_a_i      (step_a),
       .step_b_i      (step_b),
+      .step_meta_i   (step_meta),
       .step_scale_a_i(step_scale_a),
       .step_scale_b_i(step_scale_b),
       .step_o        (step_o),

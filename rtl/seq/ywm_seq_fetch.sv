@@ -2,10 +2,11 @@
 module ywm_seq_fetch
   import ywm_pkg::*;
 #(
+    parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1,
     localparam int unsigned MmaRows = AccRows,
-    localparam int unsigned Parts = 3,  // two chunk columns and the scale chunk
-    localparam int unsigned PartWidth = 2,
+    localparam int unsigned Parts = 6,  // four chunk columns, scales and metadata
+    localparam int unsigned PartWidth = 3,
     localparam int unsigned PairWidth = 3  // scale byte pair within a chunk
 ) (
     input logic clk_i,
@@ -43,14 +44,18 @@ module ywm_seq_fetch
 
   `include "ywm_assert.svh"
 
-  localparam logic [PartWidth-1:0] PartHalf0 = 2'd0;
-  localparam logic [PartWidth-1:0] PartHalf1 = 2'd1;
-  localparam logic [PartWidth-1:0] PartScale = 2'd2;
+  localparam logic [PartWidth-1:0] PartCol0 = 3'd0;
+  localparam logic [PartWidth-1:0] PartCol1 = 3'd1;
+  localparam logic [PartWidth-1:0] PartCol2 = 3'd2;
+  localparam logic [PartWidth-1:0] PartCol3 = 3'd3;
+  localparam logic [PartWidth-1:0] PartScale = 3'd4;
+  localparam logic [PartWidth-1:0] PartMeta = 3'd5;
 
   // SEQUENCER
   // Order of requests: per pass the A unit, then the unit of every B block.
-  // A unit is two chunk columns of its rows, followed for FP4 by the chunk
-  // that holds the rows' scales.
+  // A unit is the chunk columns of its rows (two, or four for a sparse B
+  // block), then the metadata chunk of a sparse A, then the scale chunk of
+  // FP4. The scale chunk goes last because it bypasses the next buffer.
   logic                      unit_b_q;
   logic [     PartWidth-1:0] part_q;
   logic [ ColBlockWidth-1:0] col_block_q;
@@ -58,14 +63,34 @@ module ywm_seq_fetch
   logic [ChunkAddrWidth-1:0] b_offset_q;  // col_block * 8 * b.stride
   logic [ChunkAddrWidth-1:0] b_scale_offset_q;  // col_block * 8 * scale_b.stride
   logic                      scaled;
+  logic                      sparse;
   logic                      last_part;
+  logic [     PartWidth-1:0] part_next;
   logic                      f1_load;
   logic                      take;
   logic                      last_col_block;
   logic                      last_pass;
 
   assign scaled = EnFp4 && (mma_i.a_fmt == FMT_FP4);
-  assign last_part = part_q == (scaled ? PartScale : PartHalf1);
+  assign sparse = EnSparse && mma_i.sparse;
+
+  always_comb begin
+    part_next = part_q + 1'b1;
+    last_part = 1'b0;
+    unique case (part_q)
+      PartCol1: begin
+        part_next = (sparse && unit_b_q) ? PartCol2 : sparse ? PartMeta : PartScale;
+        last_part = !sparse && !scaled;
+      end
+      PartCol3, PartMeta: begin
+        part_next = PartScale;
+        last_part = !scaled;
+      end
+      PartScale: last_part = 1'b1;
+      default:   part_next = part_q + 1'b1;
+    endcase
+  end
+
   assign take = mma_valid_i && !flush_i && f1_load;
   assign last_col_block = col_block_q == mma_i.n_blocks_m1;
   assign last_pass = pass_q == passes_m1_i;
@@ -74,23 +99,23 @@ module ywm_seq_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unit_b_q <= 1'b0;
-      part_q <= PartHalf0;
+      part_q <= PartCol0;
       col_block_q <= '0;
       pass_q <= '0;
       b_offset_q <= '0;
       b_scale_offset_q <= '0;
     end else if (flush_i) begin
       unit_b_q <= 1'b0;
-      part_q <= PartHalf0;
+      part_q <= PartCol0;
       col_block_q <= '0;
       pass_q <= '0;
       b_offset_q <= '0;
       b_scale_offset_q <= '0;
     end else if (take) begin
       if (!last_part) begin
-        part_q <= part_q + 1'b1;
+        part_q <= part_next;
       end else begin
-        part_q <= PartHalf0;
+        part_q <= PartCol0;
         if (!unit_b_q) begin
           unit_b_q <= 1'b1;
         end else if (!last_col_block) begin
@@ -109,42 +134,50 @@ module ywm_seq_fetch
   end
 
   // ROW ADDRESSES
-  // A dense FP4 pass uses scale bytes 2p and 2p + 1, so eight passes share
-  // one scale chunk.
+  // A scale chunk holds 16 bytes, so eight dense FP4 passes (two bytes each)
+  // or four sparse ones (four bytes each) share it. A metadata chunk holds
+  // 128 bits, so it serves 128 / slice passes.
   tmem_desc_t desc;
   logic [ChunkAddrWidth-1:0] unit_offset;
   logic [ChunkAddrWidth-1:0] column;
+  logic [ChunkAddrWidth-1:0] pass_chunks;
   logic [ChunkAddrWidth-1:0] row_base;
   logic [MmaRows-1:0][BankWidth-1:0] row_bank;
   logic [MmaRows-1:0][BankRowWidth-1:0] row_line;
+  logic [PairWidth-1:0] pair;
+
+  assign pass_chunks = ChunkAddrWidth'(pass_q);
 
   always_comb begin
-    unique case ({
-      unit_b_q, part_q == PartScale
-    })
-      2'b00: begin
-        desc = mma_i.a;
-        unit_offset = '0;
-      end
-      2'b01: begin
-        desc = mma_i.scale_a;
-        unit_offset = '0;
-      end
-      2'b10: begin
-        desc = mma_i.b;
-        unit_offset = b_offset_q;
-      end
-      default: begin
-        desc = mma_i.scale_b;
-        unit_offset = b_scale_offset_q;
-      end
-    endcase
+    desc = mma_i.a;
+    unit_offset = '0;
     if (part_q == PartScale) begin
-      column = ChunkAddrWidth'(pass_q[KWidth-1:PairWidth]);
+      desc = unit_b_q ? mma_i.scale_b : mma_i.scale_a;
+      unit_offset = unit_b_q ? b_scale_offset_q : '0;
+    end else if (part_q == PartMeta) begin
+      desc = mma_i.meta;
+    end else if (unit_b_q) begin
+      desc = mma_i.b;
+      unit_offset = b_offset_q;
+    end
+
+    if (part_q == PartScale) begin
+      column = sparse ? pass_chunks >> 2 : pass_chunks >> 3;
+    end else if (part_q == PartMeta) begin
+      unique case (mma_i.a_fmt)
+        FMT_FP16, FMT_BF16: column = pass_chunks >> 2;
+        FMT_TF32:           column = pass_chunks >> 3;
+        FMT_FP4:            column = pass_chunks;
+        default:            column = pass_chunks >> 1;
+      endcase
+    end else if (sparse && unit_b_q) begin
+      column = {pass_chunks[ChunkAddrWidth-3:0], part_q[1:0]};
     end else begin
-      column = {pass_q[ChunkAddrWidth-2:0], part_q[0]};
+      column = {pass_chunks[ChunkAddrWidth-2:0], part_q[0]};
     end
   end
+
+  assign pair = sparse ? {pass_q[PairWidth-2:0], 1'b0} : pass_q[PairWidth-1:0];
 
   assign row_base = desc.base + unit_offset + column;
 
@@ -186,7 +219,7 @@ module ywm_seq_fetch
       f1_b_q <= unit_b_q;
       f1_part_q <= part_q;
       f1_last_q <= last_part;
-      f1_pair_q <= pass_q[PairWidth-1:0];
+      f1_pair_q <= pair;
       f1_bank_q <= row_bank;
       f1_line_q <= row_line;
     end
@@ -315,6 +348,11 @@ module ywm_seq_fetch
 
   if (!EnFp4) begin : g_no_scale_check
     `YWM_ASSERT(no_scale_part, op_req_o.valid |-> (f2_part_q != PartScale))
+  end
+
+  if (!EnSparse) begin : g_no_sparse_check
+    `YWM_ASSERT(no_sparse_part,
+                op_req_o.valid |-> !(f2_part_q inside {PartCol2, PartCol3, PartMeta}))
   end
 
 endmodule

@@ -1,7 +1,9 @@
 // Array step issue with accumulator read scheduling, hazard hold and result forwarding.
 module ywm_seq_issue
   import ywm_pkg::*;
-(
+#(
+    parameter bit EnSparse = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
@@ -16,15 +18,16 @@ module ywm_seq_issue
     output logic                  mma_issued_o,
 
     // OPERAND BUFFERS
-    input  logic                                    a_valid_i,
-    input  logic                                    b_valid_i,
-    output logic                                    take_a_o,
-    output logic                                    take_b_o,
-    output logic [RowBlockWidth-1:0]                row_block_o,
-    input  logic [    BlockRows-1:0][ StepBits-1:0] step_a_i,
-    input  logic [    BlockCols-1:0][ StepBits-1:0] step_b_i,
-    input  logic [    BlockRows-1:0][ScaleBits-1:0] step_scale_a_i,
-    input  logic [    BlockCols-1:0][ScaleBits-1:0] step_scale_b_i,
+    input  logic                                     a_valid_i,
+    input  logic                                     b_valid_i,
+    output logic                                     take_a_o,
+    output logic                                     take_b_o,
+    output logic [RowBlockWidth-1:0]                 row_block_o,
+    input  logic [    BlockRows-1:0][  StepBits-1:0] step_a_i,
+    input  logic [    BlockCols-1:0][2*StepBits-1:0] step_b_i,
+    input  logic [    BlockRows-1:0][  MetaBits-1:0] step_meta_i,
+    input  logic [    BlockRows-1:0][ ScaleBits-1:0] step_scale_a_i,
+    input  logic [    BlockCols-1:0][ ScaleBits-1:0] step_scale_b_i,
 
     // ARRAY
     output step_t   step_o,
@@ -65,6 +68,19 @@ module ywm_seq_issue
 
   `YWM_STATIC_ASSERT(c_before_result, CLatency >= 1 && CLatency < StepLatency)
   `YWM_STATIC_ASSERT(c_load_after_read, CLoad >= AccReadLatency)
+  `YWM_STATIC_ASSERT(meta_is_chunk, MetaBits == ChunkWidth)
+
+  // Metadata bits of a sparse pass within its chunk: the sparse K-slice in
+  // bits, LSB-aligned, with the rest zero.
+  function automatic logic [MetaBits-1:0] meta_of_pass(input fmt_e fmt, input logic [2:0] pass,
+                                                       input logic [MetaBits-1:0] chunk);
+    unique case (fmt)
+      FMT_FP16, FMT_BF16: return MetaBits'(32'(chunk >> (32 * pass[1:0])));
+      FMT_TF32:           return MetaBits'(16'(chunk >> (16 * pass[2:0])));
+      FMT_FP4:            return chunk;
+      default:            return MetaBits'(64'(chunk >> (64 * pass[0])));
+    endcase
+  endfunction
 
   // STEP POSITION
   logic [RowBlockWidth-1:0] row_block_q;
@@ -76,6 +92,7 @@ module ywm_seq_issue
   logic                     last_col_block;
   logic                     last_pass;
   logic                     needs_c;
+  logic                     sparse;
 
   assign col_block = mma_i.col_block + col_step_q;
   assign block = {mma_i.tile, row_block_q, col_block};
@@ -83,6 +100,7 @@ module ywm_seq_issue
   assign last_col_block = col_step_q == mma_i.n_blocks_m1;
   assign last_pass = pass_q == passes_m1_i;
   assign needs_c = !(mma_i.c_zero && (pass_q == '0));
+  assign sparse = EnSparse && mma_i.sparse;
 
   // SHADOW OF STEPS IN FLIGHT
   logic [Track-1:0]                   shadow_valid_q;
@@ -165,13 +183,24 @@ module ywm_seq_issue
     step_d.valid = 1'b1;
     step_d.a_fmt = mma_i.a_fmt;
     step_d.b_fmt = mma_i.b_fmt;
+    step_d.sparse = sparse;
     step_d.a = step_a_i;
     for (int unsigned col = 0; col < BlockCols; col++) begin
-      step_d.b[col][StepBits-1:0] = step_b_i[col];
+      step_d.b[col] = sparse ? step_b_i[col] : {StepBits'(0), step_b_i[col][StepBits-1:0]};
     end
+    if (sparse) begin
+      for (int unsigned row = 0; row < BlockRows; row++) begin
+        step_d.meta[row] = meta_of_pass(mma_i.a_fmt, pass_q[2:0], step_meta_i[row]);
+      end
+    end
+    // A dense FP4 step uses scale blocks 0 and 1 only.
     if (mma_i.a_fmt == FMT_FP4) begin
-      step_d.scale_a = step_scale_a_i;
-      step_d.scale_b = step_scale_b_i;
+      for (int unsigned row = 0; row < BlockRows; row++) begin
+        step_d.scale_a[row] = sparse ? step_scale_a_i[row] : ScaleBits'(step_scale_a_i[row][15:0]);
+      end
+      for (int unsigned col = 0; col < BlockCols; col++) begin
+        step_d.scale_b[col] = sparse ? step_scale_b_i[col] : ScaleBits'(step_scale_b_i[col][15:0]);
+      end
     end
     step_d.tag.pass = pass_q;
     step_d.tag.tile = mma_i.tile;

@@ -2,11 +2,12 @@
 module ywm_seq_opbuf
   import ywm_pkg::*;
 #(
+    parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1,
     localparam int unsigned MmaRows = AccRows,
     localparam int unsigned Halves = 2,
-    localparam int unsigned Parts = 3,
-    localparam int unsigned PartWidth = 2,
+    localparam int unsigned Parts = 6,
+    localparam int unsigned PartWidth = 3,
     localparam int unsigned PairWidth = 3
 ) (
     input logic clk_i,
@@ -28,21 +29,25 @@ module ywm_seq_opbuf
     output logic [    Parts-1:0]                 b_granted_o,
 
     // ISSUE
-    output logic                                    a_valid_o,
-    output logic                                    b_valid_o,
-    input  logic                                    take_a_i,
-    input  logic                                    take_b_i,
-    input  logic [RowBlockWidth-1:0]                row_block_i,
-    output logic [    BlockRows-1:0][ StepBits-1:0] step_a_o,
-    output logic [    BlockCols-1:0][ StepBits-1:0] step_b_o,
-    output logic [    BlockRows-1:0][ScaleBits-1:0] step_scale_a_o,
-    output logic [    BlockCols-1:0][ScaleBits-1:0] step_scale_b_o
+    output logic                                     a_valid_o,
+    output logic                                     b_valid_o,
+    input  logic                                     take_a_i,
+    input  logic                                     take_b_i,
+    input  logic [RowBlockWidth-1:0]                 row_block_i,
+    output logic [    BlockRows-1:0][  StepBits-1:0] step_a_o,
+    output logic [    BlockCols-1:0][2*StepBits-1:0] step_b_o,
+    output logic [    BlockRows-1:0][  MetaBits-1:0] step_meta_o,
+    output logic [    BlockRows-1:0][ ScaleBits-1:0] step_scale_a_o,
+    output logic [    BlockCols-1:0][ ScaleBits-1:0] step_scale_b_o
 );
 
   `include "ywm_assert.svh"
 
-  localparam logic [PartWidth-1:0] PartScale = 2'd2;
+  localparam logic [PartWidth-1:0] PartScale = 3'd4;
+  localparam logic [PartWidth-1:0] PartMeta = 3'd5;
   localparam int unsigned PairBits = 16;  // scales of one row in one dense pass
+  localparam int unsigned Columns = EnSparse ? 4 : 2;  // chunk columns of a B block
+  localparam int unsigned ColumnWidth = EnSparse ? 2 : 1;
 
   `YWM_STATIC_ASSERT(slice_is_two_chunks, Halves * ChunkWidth == StepBits)
   `YWM_STATIC_ASSERT(slice_rows_one_per_bank, MmaRows == TmemBanks)
@@ -51,39 +56,43 @@ module ywm_seq_opbuf
   // NEXT A SLICE
   // The A slice is kept in bank order with the bank of each row beside it,
   // so rows are picked when a step is formed rather than on arrival.
-  logic [ Parts-1:0]                                next_a_granted_q;
-  logic                                             next_a_full_q;
-  logic [Halves-1:0][TmemBanks-1:0][ChunkWidth-1:0] next_a_q;
-  logic [ Parts-1:0][  MmaRows-1:0][ BankWidth-1:0] next_a_map_q;
+  logic [      Parts-1:0]                                next_a_granted_q;
+  logic                                                  next_a_full_q;
+  logic [     Halves-1:0][TmemBanks-1:0][ChunkWidth-1:0] next_a_q;
+  logic [      Parts-1:0][  MmaRows-1:0][ BankWidth-1:0] next_a_map_q;
 
   // NEXT B BLOCK
-  logic [ Parts-1:0]                                next_b_granted_q;
-  logic                                             next_b_full_q;
-  logic [Halves-1:0][BlockCols-1:0][ChunkWidth-1:0] next_b_q;
-  logic [ Parts-1:0][BlockCols-1:0][ BankWidth-1:0] next_b_map_q;
+  logic [      Parts-1:0]                                next_b_granted_q;
+  logic                                                  next_b_full_q;
+  logic [    Columns-1:0][BlockCols-1:0][ChunkWidth-1:0] next_b_q;
+  logic [      Parts-1:0][BlockCols-1:0][ BankWidth-1:0] next_b_map_q;
 
   // CURRENT
-  logic                                             cur_a_valid_q;
-  logic [Halves-1:0][TmemBanks-1:0][ChunkWidth-1:0] cur_a_q;
-  logic [ Parts-1:0][  MmaRows-1:0][ BankWidth-1:0] cur_a_map_q;
-  logic                                             cur_b_valid_q;
-  logic [Halves-1:0][BlockCols-1:0][ChunkWidth-1:0] cur_b_q;
+  logic                                                  cur_a_valid_q;
+  logic [     Halves-1:0][TmemBanks-1:0][ChunkWidth-1:0] cur_a_q;
+  logic [      Parts-1:0][  MmaRows-1:0][ BankWidth-1:0] cur_a_map_q;
+  logic                                                  cur_b_valid_q;
+  logic [    Columns-1:0][BlockCols-1:0][ChunkWidth-1:0] cur_b_q;
 
   // ARRIVAL
   // The last part of a unit completes it. A scale chunk is short enough to
   // be loaded straight from the return into the current registers, which
   // saves the cycle that an FP4 pass at N = 8 has no room for.
-  logic                                             ret_a;
-  logic                                             ret_b;
-  logic                                             ret_scale;
-  logic                                             a_bypass;
-  logic                                             b_bypass;
-  logic                                             load_a;
-  logic                                             load_b;
+  logic                                                  ret_a;
+  logic                                                  ret_b;
+  logic                                                  ret_scale;
+  logic                                                  ret_column;
+  logic [ColumnWidth-1:0]                                ret_column_index;
+  logic                                                  a_bypass;
+  logic                                                  b_bypass;
+  logic                                                  load_a;
+  logic                                                  load_b;
 
   assign ret_a = ret_i && !ret_b_i;
   assign ret_b = ret_i && ret_b_i;
   assign ret_scale = ret_part_i == PartScale;
+  assign ret_column = ret_part_i < PartWidth'(Columns);
+  assign ret_column_index = ret_part_i[ColumnWidth-1:0];
   assign a_bypass = ret_a && ret_last_i && ret_scale;
   assign b_bypass = ret_b && ret_last_i && ret_scale;
   assign load_a = (next_a_full_q || a_bypass) && (!cur_a_valid_q || take_a_i) && !flush_i;
@@ -149,12 +158,12 @@ module ywm_seq_opbuf
     if (gnt_i && gnt_b_i) begin
       next_b_map_q[gnt_part_i] <= gnt_map_i[BlockCols-1:0];
     end
-    if (ret_a && !ret_scale) begin
+    if (ret_a && (ret_part_i < PartWidth'(Halves))) begin
       next_a_q[ret_part_i[0]] <= ret_data_i;
     end
-    if (ret_b && !ret_scale) begin
+    if (ret_b && ret_column) begin
       for (int unsigned col = 0; col < BlockCols; col++) begin
-        next_b_q[ret_part_i[0]][col] <= ret_data_i[next_b_map_q[ret_part_i][col]];
+        next_b_q[ret_column_index][col] <= ret_data_i[next_b_map_q[ret_part_i][col]];
       end
     end
     if (load_a) begin
@@ -175,27 +184,62 @@ module ywm_seq_opbuf
         step_a_o[row][half*ChunkWidth+:ChunkWidth] = cur_a_q[half][cur_a_map_q[half][slice_row]];
       end
     end
+    step_b_o = '0;
     for (int unsigned col = 0; col < BlockCols; col++) begin
-      for (int unsigned half = 0; half < Halves; half++) begin
-        step_b_o[col][half*ChunkWidth+:ChunkWidth] = cur_b_q[half][col];
+      for (int unsigned column = 0; column < Columns; column++) begin
+        step_b_o[col][column*ChunkWidth+:ChunkWidth] = cur_b_q[column][col];
       end
     end
   end
 
+  // METADATA
+  // The whole chunk of each row is kept, and the issue stage picks the bits
+  // of the pass for the eight rows of a step only.
+  if (EnSparse) begin : g_meta
+    logic [TmemBanks-1:0][ChunkWidth-1:0] next_meta_q;
+    logic [TmemBanks-1:0][ChunkWidth-1:0] cur_meta_q;
+
+    always_ff @(posedge clk_i) begin
+      if (ret_a && (ret_part_i == PartMeta)) begin
+        next_meta_q <= ret_data_i;
+      end
+      if (load_a) begin
+        cur_meta_q <= next_meta_q;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned row = 0; row < BlockRows; row++) begin
+        logic [$clog2(MmaRows)-1:0] slice_row;
+        slice_row = {row_block_i, 3'(row)};
+        step_meta_o[row] = MetaBits'(cur_meta_q[cur_a_map_q[PartMeta][slice_row]]);
+      end
+    end
+  end else begin : g_no_meta
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_meta_map;
+    assign unused_meta_map = ^cur_a_map_q[PartMeta];
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign step_meta_o = '0;
+  end
+
   // SCALES
-  // Only the two bytes of the pass are kept from each scale chunk, still in
-  // bank order for A.
+  // Four bytes from the pass's pair onwards are kept from each scale chunk,
+  // still in bank order for A. A dense pass uses the first two of them.
   if (EnFp4) begin : g_scales
-    logic [TmemBanks-1:0][PairBits-1:0] ret_pairs;
-    logic [BlockCols-1:0][PairBits-1:0] ret_b_pairs;
-    logic [TmemBanks-1:0][PairBits-1:0] next_a_scale_q;
-    logic [BlockCols-1:0][PairBits-1:0] next_b_scale_q;
-    logic [TmemBanks-1:0][PairBits-1:0] cur_a_scale_q;
-    logic [BlockCols-1:0][PairBits-1:0] cur_b_scale_q;
+    logic [TmemBanks-1:0][ScaleBits-1:0] ret_pairs;
+    logic [BlockCols-1:0][ScaleBits-1:0] ret_b_pairs;
+    logic [TmemBanks-1:0][ScaleBits-1:0] next_a_scale_q;
+    logic [BlockCols-1:0][ScaleBits-1:0] next_b_scale_q;
+    logic [TmemBanks-1:0][ScaleBits-1:0] cur_a_scale_q;
+    logic [BlockCols-1:0][ScaleBits-1:0] cur_b_scale_q;
 
     always_comb begin
       for (int unsigned bank = 0; bank < TmemBanks; bank++) begin
-        ret_pairs[bank] = ret_data_i[bank][ret_pair_i*PairBits+:PairBits];
+        logic [ChunkWidth+PairBits-1:0] padded;
+        padded = {PairBits'(0), ret_data_i[bank]};
+        ret_pairs[bank] = padded[ret_pair_i*PairBits+:ScaleBits];
       end
       for (int unsigned col = 0; col < BlockCols; col++) begin
         ret_b_pairs[col] = ret_pairs[next_b_map_q[PartScale][col]];
@@ -221,10 +265,10 @@ module ywm_seq_opbuf
       for (int unsigned row = 0; row < BlockRows; row++) begin
         logic [$clog2(MmaRows)-1:0] slice_row;
         slice_row = {row_block_i, 3'(row)};
-        step_scale_a_o[row] = ScaleBits'(cur_a_scale_q[cur_a_map_q[PartScale][slice_row]]);
+        step_scale_a_o[row] = cur_a_scale_q[cur_a_map_q[PartScale][slice_row]];
       end
       for (int unsigned col = 0; col < BlockCols; col++) begin
-        step_scale_b_o[col] = ScaleBits'(cur_b_scale_q[col]);
+        step_scale_b_o[col] = cur_b_scale_q[col];
       end
     end
   end else begin : g_no_scales

@@ -258,7 +258,8 @@ module ywm_top
   );
 
   ywm_seq #(
-      .EnFp4(EnFp4)
+      .EnSparse(EnSparse),
+      .EnFp4   (EnFp4)
   ) u_seq (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),

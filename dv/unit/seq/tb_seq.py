@@ -32,6 +32,7 @@ ERR_NONE, ERR_FEATURE, ERR_SPARSE_IDX, ERR_CANCELLED = 0, 7, 12, 17
 ERR_NAMES = {ERR_NONE: "NONE", ERR_FEATURE: "FEATURE", ERR_SPARSE_IDX: "SPARSE_IDX",
              ERR_CANCELLED: "CANCELLED"}
 EN_FP4 = os.environ.get("YWM_EN_FP4", "1") == "1"
+EN_SPARSE = os.environ.get("YWM_EN_SPARSE", "1") == "1"
 CHUNKS = 16384
 SWZ_MASK = {0: 0, 1: 1, 2: 3, 3: 7, 4: 15, 5: 31, 6: 63}
 
@@ -68,11 +69,13 @@ MMA_REQ = Layout([("slot", 5), ("a_fmt", 3), ("b_fmt", 3), ("k", 16), ("n_blocks
                   ("col_block", 5), ("tile", 1), ("c_zero", 1), ("sparse", 1), ("a", 31),
                   ("b", 31), ("meta", 31), ("scale_a", 31), ("scale_b", 31)])
 DONE = Layout([("valid", 1), ("slot", 5), ("err", 5), ("addr", 40), ("bytes", 32)])
-TAG = Layout([("tile", 1), ("row_block", 3), ("col_block", 5), ("slot", 5), ("last", 1)])
+TAG = Layout([("pass", 16), ("tile", 1), ("row_block", 3), ("col_block", 5), ("slot", 5),
+              ("last", 1)])
 STEP = Layout([("valid", 1), ("a_fmt", 3), ("b_fmt", 3), ("sparse", 1), ("a", 2048),
-               ("meta", 1024), ("scale_a", 256), ("b", 4096), ("scale_b", 256), ("tag", 15)])
+               ("meta", 1024), ("scale_a", 256), ("b", 4096), ("scale_b", 256), ("tag", 31)])
 STEP_C = Layout([("valid", 1), ("zero", 1), ("data", 2048)])
-STEP_D = Layout([("valid", 1), ("err", 1), ("tag", 15), ("data", 2048)])
+STEP_D = Layout([("valid", 1), ("err", 1), ("err_row", 3), ("err_group", 5), ("tag", 31),
+                 ("data", 2048)])
 ACC_REQ = Layout([("valid", 1), ("tile", 1), ("row_block", 3), ("col_block", 5)])
 ACC_RSP = Layout([("valid", 1), ("data", 2048)])
 ACC_WR = Layout([("valid", 1), ("tile", 1), ("row_block", 3), ("col_block", 5), ("data", 2048)])
@@ -81,6 +84,10 @@ OP_REQ = Layout([("valid", 1), ("bank_en", 64), ("row", 512)])
 
 def swizzle_bank(chunk, mode):
     return (chunk & 63) ^ ((chunk >> 6) & SWZ_MASK[mode])
+
+
+def tag_block(tag):
+    return (TAG.get(tag, "tile"), TAG.get(tag, "row_block"), TAG.get(tag, "col_block"))
 
 
 def words(value, count, width):
@@ -98,9 +105,9 @@ def join(values, width):
 # NUMBERS
 
 
-def k_slice(fmt):
-    """Elements of one dense step row: 32 bytes of the format."""
-    return STEP_ROW_BYTES * 8 // ELEMENT_BITS[fmt]
+def k_slice(fmt, sparse=False):
+    """Elements of K in one step: 32 bytes of an A row, twice as many when A is sparse."""
+    return STEP_ROW_BYTES * 8 // ELEMENT_BITS[fmt] * (2 if sparse else 1)
 
 
 NARROW_TYPES = {FMT_FP16: (np.float16, np.uint16), FMT_BF16: (ml_dtypes.bfloat16, np.uint16),
@@ -158,10 +165,10 @@ def pack_rows(codes, fmt):
     return codes.astype(dtype).view(np.uint8).reshape(codes.shape[0], -1)
 
 
-def unpack_rows(value, rows, row_bits, fmt):
+def unpack_rows(value, rows, row_bits, fmt, row_bytes=STEP_ROW_BYTES):
     """Element codes of a packed [rows][row_bits] field, row 0 in the low bits."""
     raw = np.frombuffer(value.to_bytes(rows * row_bits // 8, "little"), dtype=np.uint8)
-    raw = raw.reshape(rows, row_bits // 8)[:, :STEP_ROW_BYTES]
+    raw = raw.reshape(rows, row_bits // 8)[:, :row_bytes]
     bits = ELEMENT_BITS[fmt]
     if bits == 4:
         return np.stack([raw & 0xF, raw >> 4], axis=-1).reshape(rows, -1).astype(np.int64)
@@ -181,6 +188,26 @@ def fp32_values(bits):
 
 def int32_values(bits):
     return np.asarray(bits, dtype=np.uint32).view(np.int32).astype(np.int64)
+
+
+def row_ints(row_bytes):
+    return [int.from_bytes(bytes(row), "little") for row in row_bytes]
+
+
+def duplicates(meta, groups):
+    """Groups of a step's metadata word whose two positions are equal."""
+    return [g for g in range(groups) if (meta >> 4 * g) & 3 == (meta >> (4 * g + 2)) & 3]
+
+
+def expand_sparse(stored, meta_words, slice_len):
+    """Logical rows of a sparse step: stored element 2g + j at position 4g + pos_j."""
+    rows = np.zeros((len(meta_words), slice_len))
+    for r, meta in enumerate(meta_words):
+        for g in range(slice_len // 4):
+            for j in range(2):
+                pos = (meta >> (4 * g + 2 * j)) & 3
+                rows[r, 4 * g + pos] += stored[r, 2 * g + j]
+    return rows
 
 
 def block_result(a, b, c_words, is_int):
@@ -248,7 +275,7 @@ class Tmem:
 class Mma:
     def __init__(self, index, slot, fmt, k, n, col_block, tile, c_zero, rng, tmem,
                  case2_prob=0.15, unsupported=None, a_layout=None, b_layout=None, b_fmt=None,
-                 scale_kind=None, scale_range=1):
+                 scale_kind=None, scale_range=1, sparse=False, dups=(), meta_kind=None):
         self.index = index
         self.slot = slot
         self.fmt = fmt
@@ -259,10 +286,32 @@ class Mma:
         self.col_block = col_block
         self.tile = tile
         self.c_zero = c_zero
-        self.unsupported = unsupported
+        self.sparse = sparse
+        if sparse and not EN_SPARSE:
+            self.unsupported = unsupported = "sparse"
+        else:
+            self.unsupported = unsupported
+        self.slice = k_slice(fmt, sparse)
         self.a_val = random_values(rng, fmt, 64, k)
         self.b_val = random_values(rng, self.b_fmt, n, k)
-        self.passes = k // k_slice(fmt)
+        self.meta_desc = (0, 0, 0)
+        self.dups = set(dups)
+        if sparse:
+            # two distinct positions per group in either order, and the duplicates asked for
+            self.positions = np.array([[rng.sample(range(4), 2) for _ in range(k // 4)]
+                                       for _ in range(64)])
+            for row, group in self.dups:
+                self.positions[row, group, 1] = self.positions[row, group, 0]
+            self.a_stored = random_values(rng, fmt, 64, k // 2)
+            self.a_val = np.zeros((64, k))
+            for row in range(64):
+                for group in range(k // 4):
+                    for j in range(2):
+                        self.a_val[row, 4 * group + self.positions[row, group, j]] += \
+                            self.a_stored[row, 2 * group + j]
+            nibbles = self.positions[:, :, 0] | self.positions[:, :, 1] << 2
+            self.meta_rows = (nibbles[:, 0::2] | nibbles[:, 1::2] << 4).astype(np.uint8)
+        self.passes = k // self.slice
         self.steps = 8 * (n // 8) * self.passes
         self.scale_a = self.scale_b = None
         self.scale_a_desc = self.scale_b_desc = (0, 0, 0)
@@ -276,12 +325,21 @@ class Mma:
             self.a_desc = self.b_desc = (0, 1, 0)
             return
         row_chunks = k * ELEMENT_BITS[fmt] // 128
-        self.a_desc = tmem.place(rng, 64, row_chunks, case2_prob / 2, force=a_layout)
+        a_stored = self.a_stored if sparse else self.a_val
+        self.a_bytes = pack_rows(encode(a_stored, fmt), fmt)
+        self.b_bytes = pack_rows(encode(self.b_val, self.b_fmt), self.b_fmt)
+        self.a_desc = tmem.place(rng, 64, self.a_bytes.shape[1] // 16, case2_prob / 2,
+                                 force=a_layout)
         self.b_desc = tmem.place(rng, n, row_chunks, case2_prob,
                                  odd_factor=rng.choice([1, 3]) if n <= 16 else 1,
                                  force=b_layout)
-        tmem.write_rows(self.a_desc, pack_rows(encode(self.a_val, fmt), fmt), index)
-        tmem.write_rows(self.b_desc, pack_rows(encode(self.b_val, self.b_fmt), self.b_fmt), index)
+        tmem.write_rows(self.a_desc, self.a_bytes, index)
+        tmem.write_rows(self.b_desc, self.b_bytes, index)
+        if sparse:
+            meta_chunks = -(-k // 128)
+            kind = meta_kind or rng.choice(["s1", "rule"] if meta_chunks == 1 else ["rule"])
+            self.meta_desc = tmem.place_scales(rng, 64, meta_chunks, kind, case2_prob)
+            tmem.write_rows(self.meta_desc, self.meta_rows, index, rng)
         if fmt == FMT_FP4:
             scale_chunks = -(-k // 512)
             kinds = scale_kind if isinstance(scale_kind, tuple) else (scale_kind, scale_kind)
@@ -292,6 +350,16 @@ class Mma:
                                                   2 * case2_prob)
             tmem.write_rows(self.scale_a_desc, self.scale_a.astype(np.uint8), index, rng)
             tmem.write_rows(self.scale_b_desc, self.scale_b.astype(np.uint8), index, rng)
+
+    def fault_point(self):
+        """First faulting pass p, lowest faulting row block b in it, and the error detail."""
+        if not self.dups:
+            return None
+        groups = self.slice // 4
+        p = min(group // groups for _, group in self.dups)
+        row = min(r for r, group in self.dups if group // groups == p)
+        group = min(g for r, g in self.dups if r == row and g // groups == p)
+        return p, row // 8, row << 16 | group
 
     def scaled(self, values, scales):
         if scales is None:
@@ -311,8 +379,8 @@ class Mma:
         return MMA_REQ.pack(slot=self.slot, a_fmt=self.fmt, b_fmt=self.b_fmt, k=self.k,
                             n_blocks_m1=self.n // 8 - 1, col_block=self.col_block,
                             tile=self.tile, c_zero=int(self.c_zero),
-                            sparse=int(self.unsupported == "sparse"),
-                            a=desc(self.a_desc), b=desc(self.b_desc),
+                            sparse=int(self.sparse or self.unsupported == "sparse"),
+                            a=desc(self.a_desc), b=desc(self.b_desc), meta=desc(self.meta_desc),
                             scale_a=desc(self.scale_a_desc), scale_b=desc(self.scale_b_desc))
 
 
@@ -366,10 +434,12 @@ class SeqBench:
         self.halt_clear_after = None
         self.write_blackout = False
         self.faulted = None
+        self.fault_detail = None
         self.dropped = []
         self.ready_prev = 0
         self.writes = 0
         self.forwards = 0
+        self.granted = {}
 
     def check(self, cond, message):
         assert cond, f"cycle {self.cycle}: {message}"
@@ -452,11 +522,16 @@ class SeqBench:
         if self.d_now is None:
             dut.step_d_i.value = 0
         else:
-            dut.step_d_i.value = STEP_D.pack(valid=1, err=int(self.d_now["err"]),
-                                             tag=self.d_now["tag"],
-                                             data=join(self.d_now["data"], 32))
-            if self.d_now["err"]:
-                self.faulted = self.d_now["mma"]
+            d = self.d_now
+            dut.step_d_i.value = STEP_D.pack(valid=1, err=int(d["err"]), err_row=d["err_row"],
+                                             err_group=d["err_group"], tag=d["tag"],
+                                             data=join(d["data"], 32))
+            if d["err"]:
+                if self.halt_since is None:
+                    self.faulted = d["mma"]
+                    pass_index = TAG.get(d["tag"], "pass")
+                    self.fault_detail = (TAG.get(d["tag"], "row_block") * 8 + d["err_row"]) << 16 \
+                        | pass_index * (d["mma"].slice // 4) + d["err_group"]
                 self.start_halt(cycle)
 
     def start_halt(self, cycle):
@@ -486,6 +561,7 @@ class SeqBench:
                     self.check(owner in self.handed, f"chunk {key} of MMA {owner} fetched "
                                "before its hand-over")
                     data[bank] = self.tmem.data[key]
+                    self.granted[owner] = self.granted.get(owner, 0) + 1
             self.returns[cycle + TMEM_LATENCY] = data
 
         # hand-over
@@ -510,12 +586,11 @@ class SeqBench:
             tile, rb, cb = (ACC_REQ.get(req, f) for f in ("tile", "row_block", "col_block"))
             block = self.acc[tile, rb * 8:rb * 8 + 8, cb * 8:cb * 8 + 8].reshape(64)
             # a result of this block still to land means the read data is stale
-            stale = [d for when, d in self.d_due.items() if when >= cycle
-                     and d["tag"] >> 6 == (tile << 8 | rb << 5 | cb)]
+            stale = [d for when, d in self.d_due.items() if when >= cycle]
             if self.d_now is not None:
                 stale.append(self.d_now)
-            stale = [d for d in stale if d["tag"] >> 6 == (tile << 8 | rb << 5 | cb)]
-            stale += [d for d in self.c_due.values() if d["tag"] >> 6 == (tile << 8 | rb << 5 | cb)]
+            stale += list(self.c_due.values())
+            stale = [d for d in stale if tag_block(d["tag"]) == (tile, rb, cb)]
             if stale:
                 self.forwards += 1
             self.acc_returns[cycle + ACC_LATENCY] = [int(x) for x in block]
@@ -552,7 +627,8 @@ class SeqBench:
         # completion
         done = dut.mma_done_o.value.to_unsigned()
         if DONE.get(done, "valid"):
-            self.take_done(DONE.get(done, "slot"), DONE.get(done, "err"))
+            self.take_done(DONE.get(done, "slot"), DONE.get(done, "err"),
+                           DONE.get(done, "addr"))
 
     def sample_epi(self):
         dut, cycle = self.dut, self.cycle
@@ -577,8 +653,7 @@ class SeqBench:
         owners = [m for m in self.accepted if m.slot == slot and m.index not in self.done]
         self.check(len(owners) >= 1, f"step of unknown slot {slot}")
         mma = owners[0]
-        self.check(STEP.get(step, "sparse") == 0 and STEP.get(step, "meta") == 0,
-                   "dense step carries metadata")
+        self.check(STEP.get(step, "sparse") == int(mma.sparse), "step sparse flag")
         self.check(STEP.get(step, "a_fmt") == mma.fmt and STEP.get(step, "b_fmt") == mma.b_fmt,
                    "step format")
         count = self.step_count.get(mma.index, 0)
@@ -590,31 +665,62 @@ class SeqBench:
         blocks = mma.n // 8
         pass_index, within = divmod(count, 8 * blocks)
         col_step, row_block = divmod(within, 8)
-        self.check((TAG.get(tag, "row_block"), TAG.get(tag, "col_block"))
-                   == (row_block, mma.col_block + col_step), "step order")
+        self.check((TAG.get(tag, "row_block"), TAG.get(tag, "col_block"), TAG.get(tag, "pass"))
+                   == (row_block, mma.col_block + col_step, pass_index), "step order")
+        rows = slice(row_block * 8, row_block * 8 + 8)
+        cols = slice(col_step * 8, col_step * 8 + 8)
 
-        b_field = STEP.get(step, "b")
-        self.check(all(x >> 256 == 0 for x in words(b_field, 8, 512)),
-                   "dense B upper half not zero")
-        a = decode(unpack_rows(STEP.get(step, "a"), 8, 256, mma.fmt), mma.fmt)
-        b = decode(unpack_rows(b_field, 8, 512, mma.b_fmt), mma.b_fmt)
+        # operand bytes against the rows written to tmem
+        b_bytes = 2 * STEP_ROW_BYTES if mma.sparse else STEP_ROW_BYTES
+        a_field, b_field = STEP.get(step, "a"), STEP.get(step, "b")
+        want_a = row_ints(mma.a_bytes[rows, 32 * pass_index:32 * pass_index + 32])
+        want_b = row_ints(mma.b_bytes[cols, b_bytes * pass_index:b_bytes * (pass_index + 1)])
+        self.check(words(a_field, 8, 256) == want_a,
+                   f"A bytes of MMA {mma.index} pass {pass_index} row block {row_block}")
+        self.check(words(b_field, 8, 512) == want_b,
+                   f"B bytes of MMA {mma.index} pass {pass_index} column step {col_step}")
+        meta_words = words(STEP.get(step, "meta"), 8, 128)
+        if mma.sparse:
+            want_meta = [(value >> (mma.slice * pass_index)) & ((1 << mma.slice) - 1)
+                         for value in row_ints(mma.meta_rows[rows])]
+            self.check(meta_words == want_meta,
+                       f"metadata of MMA {mma.index} pass {pass_index} row block {row_block}")
+        else:
+            self.check(not any(meta_words), "dense step carries metadata")
+
+        a = decode(unpack_rows(a_field, 8, 256, mma.fmt), mma.fmt)
+        b = decode(unpack_rows(b_field, 8, 512, mma.b_fmt, b_bytes), mma.b_fmt)
+        if mma.sparse:
+            a = expand_sparse(a, meta_words, mma.slice)
         if mma.fmt == FMT_FP4:
-            rows = slice(row_block * 8, row_block * 8 + 8)
-            cols = slice(col_step * 8, col_step * 8 + 8)
-            blocks_of_pass = slice(2 * pass_index, 2 * pass_index + 2)
+            count_blocks = mma.slice // SCALE_BLOCK
+            blocks_of_pass = slice(count_blocks * pass_index, count_blocks * (pass_index + 1))
             scale_a = np.array(words(STEP.get(step, "scale_a"), 8, 32))
             scale_b = np.array(words(STEP.get(step, "scale_b"), 8, 32))
-            got_a = np.stack([scale_a & 0xFF, scale_a >> 8 & 0xFF], axis=1)
-            got_b = np.stack([scale_b & 0xFF, scale_b >> 8 & 0xFF], axis=1)
-            self.check(np.array_equal(got_a, mma.scale_a[rows, blocks_of_pass]),
+            got_a = np.stack([scale_a >> 8 * i & 0xFF for i in range(4)], axis=1)
+            got_b = np.stack([scale_b >> 8 * i & 0xFF for i in range(4)], axis=1)
+            self.check(np.array_equal(got_a[:, :count_blocks], mma.scale_a[rows, blocks_of_pass])
+                       and not got_a[:, count_blocks:].any(),
                        f"A scales of MMA {mma.index} pass {pass_index} row block {row_block}")
-            self.check(np.array_equal(got_b, mma.scale_b[cols, blocks_of_pass]),
+            self.check(np.array_equal(got_b[:, :count_blocks], mma.scale_b[cols, blocks_of_pass])
+                       and not got_b[:, count_blocks:].any(),
                        f"B scales of MMA {mma.index} pass {pass_index} column step {col_step}")
-            a = mma.scaled(a, got_a)
-            b = mma.scaled(b, got_b)
-        err = self.inject is not None and self.inject == (mma.index, count)
+            a = mma.scaled(a, got_a[:, :count_blocks])
+            b = mma.scaled(b, got_b[:, :count_blocks])
+
+        # stub of the array's duplicate check: lowest row, then its lowest group
+        err, err_row, err_group = False, 0, 0
+        if mma.sparse:
+            for row in range(8):
+                found = duplicates(meta_words[row], mma.slice // 4)
+                if found:
+                    err, err_row, err_group = True, row, found[0]
+                    break
+        if self.inject is not None and self.inject == (mma.index, count):
+            err = True
         self.c_due[self.cycle + C_LATENCY] = {
-            "mma": mma, "tag": tag, "err": err, "issue": self.cycle, "a": a, "b": b}
+            "mma": mma, "tag": tag, "err": err, "err_row": err_row, "err_group": err_group,
+            "issue": self.cycle, "a": a, "b": b}
 
     def finish_step(self, due, step_c):
         c_words = np.array(words(STEP_C.get(step_c, "data"), 64, 32)).reshape(8, 8)
@@ -624,7 +730,7 @@ class SeqBench:
         due["data"] = [int(x) for x in result.reshape(64)]
         self.d_due[due["issue"] + STEP_LATENCY] = due
 
-    def take_done(self, slot, err):
+    def take_done(self, slot, err, addr):
         index = len(self.done)
         self.check(index < len(self.accepted), "done without an accepted MMA")
         mma = self.accepted[index]
@@ -640,6 +746,9 @@ class SeqBench:
         self.check(err == expected,
                    f"MMA {mma.index} done {ERR_NAMES.get(err, err)}, "
                    f"expected {ERR_NAMES[expected]}")
+        want_addr = self.fault_detail if expected == ERR_SPARSE_IDX else 0
+        self.check(addr == want_addr, f"MMA {mma.index} done detail {addr:#x}, "
+                   f"expected {want_addr:#x}")
         self.done[mma.index] = err
         if err == ERR_FEATURE:
             self.start_halt(self.cycle)
@@ -690,6 +799,27 @@ def expected_tiles(initial, mmas, results, known0=None):
             values[mma.tile, :, cols] = block_result(mma.a_real(), mma.b_real(), c, mma.is_int)
             if mma.c_zero:
                 known[mma.tile, :, cols] = True
+        elif err == ERR_SPARSE_IDX and mma.dups:
+            # blocks of the first column block below row block b hold passes 0..p, every other
+            # block passes 0..p-1, and with p = 0 its old content
+            p, row_block, _ = mma.fault_point()
+            c = np.zeros((64, mma.n), dtype=np.int64) if mma.c_zero else values[mma.tile, :, cols]
+            region = values[mma.tile, :, cols].copy()
+            for passes, rows, width in ((p + 1, slice(0, 8 * row_block), 8),
+                                        (p, slice(8 * row_block, 64), 8), (p, slice(0, 64), None)):
+                if passes == 0:
+                    continue
+                span = slice(0, passes * mma.slice)
+                part = block_result(mma.a_real()[:, span], mma.b_real()[:, span], c, mma.is_int)
+                if width is None:
+                    region[:, 8:] = part[:, 8:]
+                else:
+                    region[rows, :8] = part[rows, :8]
+            values[mma.tile, :, cols] = region
+            if mma.c_zero and p > 0:
+                known[mma.tile, :, cols] = True
+            elif mma.c_zero and row_block > 0:
+                known[mma.tile, :8 * row_block, mma.col_block * 8:mma.col_block * 8 + 8] = True
         elif err in (ERR_SPARSE_IDX, "partial"):
             known[mma.tile, :, cols] = False
     return values, known
@@ -853,10 +983,11 @@ async def unsupported_formats(dut):
     """Sparse MMAs, and FP4 MMAs in a build without FP4, complete with ERR_FEATURE unfetched."""
     bench, rng, init = await setup(dut, 18, 4000)
     first = [Mma(0, 0, FMT_FP16, 16, 8, 0, 0, True, rng, bench.tmem),
-             Mma(1, 1, FMT_FP16, 64, 8, 1, 0, False, rng, bench.tmem, unsupported="sparse"),
+             Mma(1, 1, FMT_FP16, 64, 8, 1, 0, False, rng, bench.tmem, sparse=True),
              Mma(2, 2, FMT_FP16, 16, 8, 2, 0, True, rng, bench.tmem)]
     await bench.run(first)
-    assert [bench.done[i] for i in range(3)] == [ERR_NONE, ERR_FEATURE, ERR_CANCELLED]
+    expected = [ERR_NONE] * 3 if EN_SPARSE else [ERR_NONE, ERR_FEATURE, ERR_CANCELLED]
+    assert [bench.done[i] for i in range(3)] == expected
     second = [Mma(3, 3, FMT_FP4, 64, 8, 4, 1, True, rng, bench.tmem,
                   unsupported=None if EN_FP4 else "fp4"),
               Mma(4, 4, FMT_FP16, 16, 8, 5, 1, True, rng, bench.tmem)]
@@ -1154,3 +1285,164 @@ async def random_formats_backpressure(dut):
                   len(first + second + third),
                   sorted({pair_name(m) for m in first + second + third}), bench.cycle,
                   len(cancelled))
+
+
+# SPARSITY
+
+
+def sparse_mma(bench, rng, index, fmt, passes, n, b_fmt=None, **kwargs):
+    col_block = kwargs.pop("col_block", 0 if n == 256 else rng.randrange(32 - n // 8 + 1))
+    tile = kwargs.pop("tile", index % 2)
+    c_zero = kwargs.pop("c_zero", rng.random() < 0.3)
+    if n == 256:
+        kwargs.setdefault("case2_prob", 0.0)
+    return Mma(index, index % 32, fmt, passes * k_slice(fmt, True), n, col_block, tile, c_zero,
+               rng, bench.tmem, b_fmt=b_fmt, sparse=True, **kwargs)
+
+
+@cocotb.test()
+async def sparse_formats(dut):
+    """Sparse MMAs of every format at N = 8, 24 and 256: operands, metadata, scales, results."""
+    bench, rng, init = await setup(dut, 31, 40000)
+    ints = IntColumns()
+    mmas = []
+    for a_fmt, b_fmt in built_pairs():
+        for n, passes in ((8, 5), (24, 3), (256, 2)):
+            bench.tmem = Tmem()
+            col_block = 0 if n == 256 else rng.randrange(32 - n // 8 + 1)
+            tile = len(mmas) % 2
+            c_zero = ints.c_zero(a_fmt, tile, col_block, n, rng.random() < 0.3)
+            mma = sparse_mma(bench, rng, len(mmas), a_fmt, passes, n, b_fmt=b_fmt,
+                             col_block=col_block, tile=tile, c_zero=c_zero)
+            await bench.run([mma])
+            mmas.append(mma)
+            assert bench.done[mma.index] == ERR_NONE
+            assert bench.step_count[mma.index] == 8 * (n // 8) * passes
+    await check_tiles(bench, init, mmas)
+    dut._log.info("%d sparse MMAs of %s checked", len(mmas), sorted({pair_name(m) for m in mmas}))
+
+
+@cocotb.test()
+async def sparse_chained(dut):
+    """Chained one-pass sparse MMAs at N = 8 on both tiles: forwarding, 8 cycles each."""
+    bench, rng, init = await setup(dut, 32, 6000)
+    ints = IntColumns()
+    mmas = []
+    report = []
+    for fmt, tile, col_block in ((FMT_FP16, 0, 7), (FMT_FP4, 1, 12), (FMT_INT8, 1, 3),
+                                 (FMT_E4M3, 0, 30)):
+        if fmt == FMT_FP4 and not EN_FP4:
+            continue
+        bench.tmem = Tmem()
+        chain = [sparse_mma(bench, rng, len(mmas) + i, fmt, 1, 8, tile=tile,
+                            col_block=col_block, case2_prob=0.0,
+                            c_zero=ints.c_zero(fmt, tile, col_block, 8, i == 0))
+                 for i in range(10)]
+        await bench.run(chain)
+        mmas += chain
+        assert all(bench.done[m.index] == ERR_NONE for m in chain)
+        per_mma = (bench.fired[chain[-1].index][0] - bench.fired[chain[1].index][0]) / 8
+        report.append(f"{FMT_NAMES[fmt]} tile {tile}: {per_mma:.2f} cycles per MMA, "
+                      f"{idle_cycles(bench, chain[1:])} idle")
+    await check_tiles(bench, init, mmas)
+    dut._log.info("chained sparse MMAs: %s; %d reads needing forwarding", "; ".join(report),
+                  bench.forwards)
+    assert bench.forwards > 0 or not FORWARDING_AT_N8
+
+
+@cocotb.test()
+async def sparse_duplicate_index(dut):
+    """A duplicate 2:4 index: done detail, the writes before the faulting step only, recovery."""
+    bench, rng, init = await setup(dut, 33, 8000)
+    cases = [(FMT_FP16, 4, 16, False, [(20, 9), (17, 12), (45, 8), (3, 30)]),
+             (FMT_INT8, 2, 8, True, [(45, 5), (60, 1)]),
+             (FMT_BF16, 3, 24, True, [(0, 3)]),
+             (FMT_TF32, 3, 8, False, [(63, 11)])]
+    if EN_FP4:
+        cases.append((FMT_FP4, 2, 16, False, [(9, 40), (8, 63), (1, 33)]))
+    for index, (fmt, passes, n, c_zero, dups) in enumerate(cases):
+        bench.tmem = Tmem()
+        col_block = 4 * index
+        mma = sparse_mma(bench, rng, 10 * index, fmt, passes, n, col_block=col_block,
+                         tile=index % 2, c_zero=c_zero, dups=dups, case2_prob=0.0)
+        younger = sparse_mma(bench, rng, 10 * index + 1, fmt, 1, 8, col_block=col_block,
+                             tile=index % 2, c_zero=False, case2_prob=0.0)
+        await bench.run([mma, younger])
+        p, row_block, detail = mma.fault_point()
+        dut._log.info("%s: first duplicate in pass %d, row block %d, detail %#x",
+                      FMT_NAMES[fmt], p, row_block, detail)
+        assert bench.done[mma.index] == ERR_SPARSE_IDX
+        assert bench.done[younger.index] == ERR_CANCELLED
+        assert bench.fault_detail == detail, f"detail {bench.fault_detail:#x}, image {detail:#x}"
+        await check_tiles(bench, init, [m for m in bench.accepted])
+        later = sparse_mma(bench, rng, 10 * index + 2, fmt, 1, 8, col_block=col_block + 3,
+                           tile=index % 2, c_zero=True, case2_prob=0.0)
+        await bench.run([later])
+        assert bench.done[later.index] == ERR_NONE
+    await check_tiles(bench, init, bench.accepted)
+
+
+def operand_chunks(mma):
+    """Chunks a sparse MMA fetches: A, metadata and scales per pass, B and scales per block."""
+    a_unit = 2 * 64 + 64 + (64 if mma.fmt == FMT_FP4 else 0)
+    b_unit = 4 * 8 + (8 if mma.fmt == FMT_FP4 else 0)
+    return mma.passes * (a_unit + (mma.n // 8) * b_unit)
+
+
+@cocotb.test()
+async def sparse_operand_rate(dut):
+    """Operand-port bytes per cycle of sparse FP4 with scales and sparse FP16 at N = 8."""
+    bench, rng, init = await setup(dut, 34, 6000)
+    mmas = []
+    report = []
+    for fmt in (FMT_FP4, FMT_FP16):
+        if fmt == FMT_FP4 and not EN_FP4:
+            continue
+        bench.tmem = Tmem()
+        mma = sparse_mma(bench, rng, len(mmas), fmt, 16, 8)
+        await bench.run([mma])
+        mmas.append(mma)
+        assert bench.done[mma.index] == ERR_NONE
+        cycles = bench.fired[mma.index][-1] - bench.fired[mma.index][0] + 1
+        chunks = bench.granted[mma.index]
+        rate = chunks * 16 / cycles
+        report.append(f"{FMT_NAMES[fmt]} N=8: {chunks} chunks in {cycles} cycles, "
+                      f"{rate:.0f} bytes per cycle")
+        dut._log.info("sparse operand rate, %s", report[-1])
+        assert chunks == operand_chunks(mma), f"{chunks} chunks fetched, {operand_chunks(mma)} " \
+            "expected"
+        assert rate <= 1024, report[-1]
+    await check_tiles(bench, init, mmas)
+
+
+@cocotb.test()
+async def sparse_full_rate(dut):
+    """Sparse MMAs of every format issue one step per cycle at N = 8, 24 and 256 and in chains."""
+    bench, rng, init = await setup(dut, 35, 60000)
+    ints = IntColumns()
+    mmas = []
+    report = []
+    failing = []
+    for a_fmt, b_fmt in built_pairs():
+        for n, passes, count in ((8, 12, 1), (24, 4, 1), (256, 2, 1), (8, 1, 8)):
+            bench.tmem = Tmem()
+            batch = []
+            for index in range(count):
+                col_block = 0 if n == 256 else (index * 3) % 32 if count > 1 else \
+                    rng.randrange(32 - n // 8 + 1)
+                tile = (len(mmas) + index) % 2
+                c_zero = ints.c_zero(a_fmt, tile, col_block, n, index == 0 and count == 1)
+                batch.append(sparse_mma(bench, rng, len(mmas) + index, a_fmt, passes, n,
+                                        b_fmt=b_fmt, col_block=col_block, tile=tile,
+                                        c_zero=c_zero))
+            await bench.run(batch)
+            mmas += batch
+            timed = batch if count == 1 else batch[1:]
+            idle = idle_cycles(bench, timed)
+            report.append(f"{pair_name(batch[0])} N={n} passes={passes} x{count}: {idle}")
+            assert all(bench.done[m.index] == ERR_NONE for m in batch)
+            if idle:
+                failing.append(report[-1])
+    dut._log.info("idle array cycles per sparse case: %s", "; ".join(report))
+    await check_tiles(bench, init, mmas)
+    assert not failing, f"idle array cycles in {len(failing)} cases: {'; '.join(failing)}"
