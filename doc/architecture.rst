@@ -208,32 +208,80 @@ pass issues, the next pass's A slice and B blocks are fetched into the
 second buffer, and the next MMA's first operands are fetched during the
 last pass of the current one.
 
-Every format reads 32 bytes of each operand row per pass, so only the number
-of passes (K over the K-slice) depends on the format, and the formats travel
-with the step for opc to unpack. Fetching goes by units, one per A slice and
-one per B block:
+Every format reads 32 bytes of each A row per pass, dense or sparse, so
+only the number of passes (K over the K-slice) depends on the format, and
+the formats travel with the step for opc to unpack. A sparse K-slice is
+twice the dense one, and its pass reads 64 bytes of each B row. Fetching
+goes by units, one per A slice and one per B block. A unit of pass *p* is
+made of these reads:
 
-* two reads of one chunk column each (chunks 2p and 2p + 1 of pass p), 64
-  chunks for A and 8 for a B block;
-* for FP4, one more read of the scale chunk ⌊p/8⌋ of the same rows, from
-  which the pass keeps bytes 2p and 2p + 1 as the scales of its two 32-element
-  blocks.
+* the chunk columns of the pass, 64 chunks each for A and 8 for a B block.
+  A takes chunks 2\ *p* and 2\ *p* + 1 of its rows, a dense B block the
+  same, and a sparse B block chunks 4\ *p* to 4\ *p* + 3;
+* for a sparse A, the metadata chunk of the pass. It holds 128 bits of each
+  metadata row, so it serves 128/K-slice passes (four for FP16, one for
+  FP4);
+* for FP4, the scale chunk of the pass, read only when the pass starts a
+  new one (every eighth dense or fourth sparse pass). A B block at N > 8
+  reads its own every pass, because the blocks of a pass take turns.
 
-The operand port takes one read per cycle. At N = 8 a pass lasts 8 cycles
-and needs four reads, or six with FP4 scales. A unit may enter the second
-buffer only once the previous unit of its kind has moved on to the operand
-register, and its data are usable four cycles after the grant of its last
-read, which leaves five cycles for the six reads. To recover the cycle, the
-scale chunk is read last and its two bytes per row go into the operand
-register in the cycle they return. The scale registers are small (two bytes
-per row), so this bypass costs little, and an FP4 pass at N = 8 issues
-without a bubble. A build without FP4 leaves the scale registers out.
+The operand port takes one read per cycle. Two sequencers, one for A units
+and one for B units, share it. The A buffer is double (the operand register
+and one next slice) and the B buffer triple (the operand register and two
+next blocks), so B units can run two blocks ahead. An A unit starts only
+into a free next buffer and then keeps the port until its last read,
+because at N = 8 its data must be usable seven cycles after the buffer
+frees. B units take the cycles that A leaves. The scale chunk is read last
+and goes into the operand register in the cycle it returns, which saves the
+cycle that a four-read A unit at N = 8 has no room for.
 
-The step carries the scales as ywm_pkg::step_t gives them. Byte *i* of
-scale_a[r] is the E8M0 byte of scale block *i* of the step for A row *r* of
-the block, and byte *i* of scale_b[c] that of B column *c*. A dense FP4
-step uses bytes 0 and 1. Other formats set the scale fields to zero, and
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Reads per pass at N = 8
+     - A unit
+     - B unit
+   * - Dense
+     - 2
+     - 2
+   * - Dense FP4
+     - 2, and 1 every eighth pass
+     - 2, and 1 every eighth pass
+   * - Sparse
+     - 3
+     - 4
+   * - Sparse FP4
+     - 3, and 1 every fourth pass
+     - 4, and 1 every fourth pass
+
+A pass at N = 8 lasts 8 cycles, so every case fits except a sparse FP4 MMA
+of one pass, which needs nine reads for its eight steps. Chains of those
+lose about one cycle per MMA, and we list this as a known issue.
+
+Whole metadata and scale chunks are kept, the A ones in bank order beside
+the A slice and the B ones beside the B block. The issue stage picks the
+bits of the pass for the eight rows of a step. A build without sparsity
+leaves out the metadata registers and the upper two chunk columns of the B
+buffers, and a build without FP4 the scale registers.
+
+The step carries the operands as ywm_pkg::step_t gives them. A sparse step
+has 64 bytes of each B row in b[c] and the metadata bits of the pass in
+meta[r], LSB-aligned with the rest zero. A dense step leaves the upper half
+of b[c] and all of meta at zero. Byte *i* of scale_a[r] is the E8M0 byte of
+scale block *i* of the step for A row *r* of the block, and byte *i* of
+scale_b[c] that of B column *c*. A dense FP4 step uses bytes 0 and 1 and a
+sparse one bytes 0 to 3. Other formats set the scale fields to zero, and
 opc ignores them there.
+
+A step whose metadata holds a duplicate index comes back from the array
+with err set, the lowest such row of the block (err_row) and that row's
+lowest duplicate group within the step (err_group). seq drops its result,
+flushes the rest of the MMA and every younger one as for an abort, and
+reports ERR_SPARSE_IDX with the A row tag.row_block·8 + err_row in bits
+21:16 of the detail and the group tag.pass·K-slice/4 + err_group in bits
+15:0. Results of steps issued earlier were written before, because results
+return in issue order.
 
 acc words are opaque to seq. C reads, forwarding and ``c_zero`` (integer 0
 for INT8, the same word as +0.0) treat every word as 32 bits, so INT8 needs

@@ -1064,13 +1064,21 @@ which is the same word.
 
 An MMA issues N·K/K-slice steps, each computing one 8 x 8 block of the
 region over one K-slice. They issue pass by pass over the K-slices, and
-within a pass by column block, with the eight row blocks inner. While every operand read is granted at
-once and no C read waits for the epilogue, the steps of an MMA issue in
-consecutive cycles in every format and at every N, FP4 with its scales
-included, and an MMA handed over in time starts in the cycle after the
-last step of the one before. Chained MMAs with K = 16 and N = 8 on one tile
-thus issue at 8 cycles per MMA, with no idle array cycle between them, and
-so do chained FP4 MMAs with K = 64 and N = 8.
+within a pass by column block, with the eight row blocks inner. While every
+operand read is granted at once and no C read waits for the epilogue, the
+steps of an MMA issue in consecutive cycles in every format, dense or
+sparse, and at every N, FP4 with its scales included, and an MMA handed
+over in time starts in the cycle after the last step of the one before.
+Chained MMAs with K = 16 and N = 8 on one tile thus issue at 8 cycles per
+MMA, with no idle array cycle between them, and so do chained FP4 MMAs with
+K = 64 and N = 8.
+
+The one exception is a sparse FP4 MMA of a single pass (K = 128) at N = 8.
+Its eight steps need nine operand reads (two A chunk columns, the metadata,
+the A scales, four B chunk columns and the B scales), and the operand port
+takes one read per cycle, so a chain of such MMAs loses about one array
+cycle per MMA. Sparse FP4 MMAs of two or more passes share each scale chunk
+between four passes and run without a bubble.
 
 .. list-table::
    :header-rows: 1
@@ -1090,6 +1098,32 @@ so do chained FP4 MMAs with K = 64 and N = 8.
      - 0, 8 cycles per MMA
    * - ``chained_fp4_k64_n8``: 16 FP4 MMAs, K = 64, N = 8, one block column
      - 0, 8 cycles per MMA
+   * - ``sparse_full_rate``: every format and E4M3 with E5M2, sparse, N = 8
+       with 12 passes, N = 24 with 4, N = 256 with 2, and 8 one-pass MMAs at
+       N = 8 (two-pass for FP4)
+     - 0 in every case
+   * - ``sparse_chained``: 10 sparse MMAs at N = 8 per chain, one block
+       column, both tiles, one pass for FP16, TF32, E4M3 and INT8 and two
+       for FP4
+     - 0, 8 cycles per pass
+   * - ``sparse_fp4_one_pass_chain``: 8 sparse FP4 MMAs, K = 128, N = 8
+     - 5 over the last 7 MMAs (known issue)
+
+The operand port delivers up to 1,024 bytes per cycle. The sequencer unit
+test ``sparse_operand_rate`` counts the chunks granted to one sparse MMA of
+16 passes at N = 8, times 16 bytes, over the cycles from its first step to
+its last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Operand-port bytes per cycle measured by ``make test``
+   * - Sparse FP4 with scales, N = 8
+     - 484 (3,872 chunks in 128 cycles)
+   * - Sparse FP16, N = 8
+     - 448 (3,584 chunks in 128 cycles)
 
 
 Store from the accumulator

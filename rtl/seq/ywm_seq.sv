@@ -41,7 +41,6 @@ module ywm_seq
   localparam int unsigned MmaRows = AccRows;
   localparam int unsigned Parts = 6;
   localparam int unsigned PartWidth = 3;
-  localparam int unsigned PairWidth = 3;
 
   // Passes per MMA: K over the K-slice of the format, which covers 32 bytes
   // of an A row and is twice as long when sparse.
@@ -76,31 +75,36 @@ module ywm_seq
 
   // MMA QUEUE
   // Entries stay from hand-over until done. Pointers: head (oldest not done),
-  // issue, fetch and tail.
+  // issue, A fetch, B fetch and tail.
   mma_req_t [        Depth-1:0]             queue_q;
   logic     [        Depth-1:0][KWidth-1:0] queue_passes_m1_q;
   logic     [        Depth-1:0]             queue_skip_q;
   logic     [     PtrWidth-1:0]             head_q;
   logic     [     PtrWidth-1:0]             issue_q;
-  logic     [     PtrWidth-1:0]             fetch_q;
+  logic     [     PtrWidth-1:0]             fetch_a_q;
+  logic     [     PtrWidth-1:0]             fetch_b_q;
   logic     [     PtrWidth-1:0]             tail_q;
   logic     [     PtrWidth-1:0]             issue_d;
-  logic     [     PtrWidth-1:0]             fetch_d;
+  logic     [     PtrWidth-1:0]             fetch_a_d;
+  logic     [     PtrWidth-1:0]             fetch_b_d;
   logic     [$clog2(Depth)-1:0]             head_index;
   logic     [$clog2(Depth)-1:0]             issue_index;
-  logic     [$clog2(Depth)-1:0]             fetch_index;
+  logic     [$clog2(Depth)-1:0]             fetch_a_index;
+  logic     [$clog2(Depth)-1:0]             fetch_b_index;
   logic                                     active_q;
   logic                                     push;
   logic                                     pop;
 
   assign head_index = head_q[PtrWidth-2:0];
   assign issue_index = issue_q[PtrWidth-2:0];
-  assign fetch_index = fetch_q[PtrWidth-2:0];
+  assign fetch_a_index = fetch_a_q[PtrWidth-2:0];
+  assign fetch_b_index = fetch_b_q[PtrWidth-2:0];
 
   assign mma_req_ready_o = active_q
       && (PtrWidth'(tail_q - head_q) < PtrWidth'(Depth))
       && (PtrWidth'(tail_q - issue_q) < PtrWidth'(MaxUnissued))
-      && (PtrWidth'(tail_q - fetch_q) < PtrWidth'(MaxUnfetched));
+      && (PtrWidth'(tail_q - fetch_a_q) < PtrWidth'(MaxUnfetched))
+      && (PtrWidth'(tail_q - fetch_b_q) < PtrWidth'(MaxUnfetched));
   assign push = mma_req_valid_i && mma_req_ready_o;
 
   always_ff @(posedge clk_i) begin
@@ -228,40 +232,50 @@ module ywm_seq
 
   // POINTERS
   logic issue_valid;
-  logic fetch_valid;
+  logic fetch_a_valid;
+  logic fetch_b_valid;
   logic mma_issued;
-  logic mma_fetched;
+  logic mma_a_fetched;
+  logic mma_b_fetched;
 
-  assign issue_valid = (issue_q != tail_q) && !flush_q && !queue_skip_q[issue_index];
-  assign fetch_valid = (fetch_q != tail_q) && !flush_q && !queue_skip_q[fetch_index];
+  assign issue_valid   = (issue_q != tail_q) && !flush_q && !queue_skip_q[issue_index];
+  assign fetch_a_valid = (fetch_a_q != tail_q) && !flush_q && !queue_skip_q[fetch_a_index];
+  assign fetch_b_valid = (fetch_b_q != tail_q) && !flush_q && !queue_skip_q[fetch_b_index];
 
   always_comb begin
-    issue_d = issue_q;
-    fetch_d = fetch_q;
+    issue_d   = issue_q;
+    fetch_a_d = fetch_a_q;
+    fetch_b_d = fetch_b_q;
     if (flush_q || feature_fault) begin
-      issue_d = tail_q;
-      fetch_d = tail_q;
+      issue_d   = tail_q;
+      fetch_a_d = tail_q;
+      fetch_b_d = tail_q;
     end else begin
       if (mma_issued) begin
         issue_d = issue_q + 1'b1;
       end
-      if (mma_fetched) begin
-        fetch_d = fetch_q + 1'b1;
+      if (mma_a_fetched) begin
+        fetch_a_d = fetch_a_q + 1'b1;
+      end
+      if (mma_b_fetched) begin
+        fetch_b_d = fetch_b_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
+      head_q <= '0;
       issue_q <= '0;
-      fetch_q <= '0;
-      tail_q  <= '0;
+      fetch_a_q <= '0;
+      fetch_b_q <= '0;
+      tail_q <= '0;
     end else begin
-      head_q  <= head_q + PtrWidth'(pop);
-      tail_q  <= tail_q + PtrWidth'(push);
+      head_q <= head_q + PtrWidth'(pop);
+      tail_q <= tail_q + PtrWidth'(push);
       issue_q <= issue_d;
-      fetch_q <= fetch_d;
+      fetch_a_q <= fetch_a_d;
+      fetch_b_q <= fetch_b_d;
     end
   end
 
@@ -269,41 +283,49 @@ module ywm_seq
   logic                                gnt;
   logic                                gnt_b;
   logic [PartWidth-1:0]                gnt_part;
+  logic                                gnt_slot;
   logic [  MmaRows-1:0][BankWidth-1:0] gnt_map;
   logic                                ret;
   logic                                ret_b;
   logic [PartWidth-1:0]                ret_part;
   logic                                ret_last;
-  logic [PairWidth-1:0]                ret_pair;
+  logic                                ret_slot;
   logic [    Parts-1:0]                a_granted;
-  logic [    Parts-1:0]                b_granted;
+  logic                                a_load;
+  logic                                b_load;
 
   ywm_seq_fetch #(
       .EnSparse(EnSparse),
       .EnFp4   (EnFp4)
   ) u_fetch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (flush_q),
-      .mma_valid_i   (fetch_valid),
-      .mma_i         (queue_q[fetch_index]),
-      .passes_m1_i   (queue_passes_m1_q[fetch_index]),
-      .mma_fetched_o (mma_fetched),
-      .op_req_o      (op_req_o),
-      .op_gnt_i      (op_gnt_i),
-      .op_rsp_valid_i(op_rsp_i.valid),
-      .a_granted_i   (a_granted),
-      .b_granted_i   (b_granted),
-      .gnt_o         (gnt),
-      .gnt_b_o       (gnt_b),
-      .gnt_part_o    (gnt_part),
-      .gnt_map_o     (gnt_map),
-      .ret_o         (ret),
-      .ret_b_o       (ret_b),
-      .ret_part_o    (ret_part),
-      .ret_last_o    (ret_last),
-      .ret_pair_o    (ret_pair),
-      .idle_o        (fetch_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_q),
+      .mma_a_valid_i  (fetch_a_valid),
+      .mma_a_i        (queue_q[fetch_a_index]),
+      .passes_a_m1_i  (queue_passes_m1_q[fetch_a_index]),
+      .mma_a_fetched_o(mma_a_fetched),
+      .mma_b_valid_i  (fetch_b_valid),
+      .mma_b_i        (queue_q[fetch_b_index]),
+      .passes_b_m1_i  (queue_passes_m1_q[fetch_b_index]),
+      .mma_b_fetched_o(mma_b_fetched),
+      .op_req_o       (op_req_o),
+      .op_gnt_i       (op_gnt_i),
+      .op_rsp_valid_i (op_rsp_i.valid),
+      .a_granted_i    (a_granted),
+      .a_load_i       (a_load),
+      .b_load_i       (b_load),
+      .gnt_o          (gnt),
+      .gnt_b_o        (gnt_b),
+      .gnt_part_o     (gnt_part),
+      .gnt_slot_o     (gnt_slot),
+      .gnt_map_o      (gnt_map),
+      .ret_o          (ret),
+      .ret_b_o        (ret_b),
+      .ret_part_o     (ret_part),
+      .ret_last_o     (ret_last),
+      .ret_slot_o     (ret_slot),
+      .idle_o         (fetch_idle)
   );
 
   // OPERAND BUFFERS
@@ -315,8 +337,8 @@ module ywm_seq
   logic [    BlockRows-1:0][  StepBits-1:0] step_a;
   logic [    BlockCols-1:0][2*StepBits-1:0] step_b;
   logic [    BlockRows-1:0][  MetaBits-1:0] step_meta;
-  logic [    BlockRows-1:0][ ScaleBits-1:0] step_scale_a;
-  logic [    BlockCols-1:0][ ScaleBits-1:0] step_scale_b;
+  logic [    BlockRows-1:0][ChunkWidth-1:0] step_scale_a;
+  logic [    BlockCols-1:0][ChunkWidth-1:0] step_scale_b;
 
   ywm_seq_opbuf #(
       .EnSparse(EnSparse),
@@ -328,15 +350,17 @@ module ywm_seq
       .gnt_i         (gnt),
       .gnt_b_i       (gnt_b),
       .gnt_part_i    (gnt_part),
+      .gnt_slot_i    (gnt_slot),
       .gnt_map_i     (gnt_map),
       .ret_i         (ret),
       .ret_b_i       (ret_b),
       .ret_part_i    (ret_part),
       .ret_last_i    (ret_last),
-      .ret_pair_i    (ret_pair),
+      .ret_slot_i    (ret_slot),
       .ret_data_i    (op_rsp_i.data),
       .a_granted_o   (a_granted),
-      .b_granted_o   (b_granted),
+      .a_load_o      (a_load),
+      .b_load_o      (b_load),
       .a_valid_o     (a_valid),
       .b_valid_o     (b_valid),
       .take_a_i      (take_a),
@@ -391,16 +415,20 @@ module ywm_seq
 
   // CHECKS
   logic [PtrWidth-1:0] issued_count;
-  logic [PtrWidth-1:0] fetched_count;
+  logic [PtrWidth-1:0] a_fetched_count;
+  logic [PtrWidth-1:0] b_fetched_count;
   logic [PtrWidth-1:0] held_count;
 
   assign issued_count = issue_q - head_q;
-  assign fetched_count = fetch_q - head_q;
+  assign a_fetched_count = fetch_a_q - head_q;
+  assign b_fetched_count = fetch_b_q - head_q;
   assign held_count = tail_q - head_q;
 
   `YWM_ASSERT_HANDSHAKE(mma_req_hs, mma_req_valid_i, mma_req_ready_o, mma_req_i)
   `YWM_ASSERT(queue_bounded, held_count <= PtrWidth'(Depth))
-  `YWM_ASSERT(pointers_ordered, (issued_count <= fetched_count) && (fetched_count <= held_count))
+  `YWM_ASSERT(
+      pointers_ordered,
+      (issued_count <= a_fetched_count) && (a_fetched_count <= held_count) && (issued_count <= b_fetched_count) && (b_fetched_count <= held_count))
   `YWM_ASSERT(done_of_held_mma, mma_done_o.valid |-> $past(head_valid))
   `YWM_ASSERT(last_result_of_head, result_last |-> head_valid && (head_q != issue_q))
   `YWM_ASSERT(issue_stops_at_unsupported, mma_issued |-> !queue_skip_q[issue_index])

@@ -1,4 +1,4 @@
-// Operand fetch sequencer turning MMA passes into bank-resolved tile-memory reads.
+// Operand fetch sequencers turning MMA passes into bank-resolved tile-memory reads.
 module ywm_seq_fetch
   import ywm_pkg::*;
 #(
@@ -7,20 +7,24 @@ module ywm_seq_fetch
     localparam int unsigned MmaRows = AccRows,
     localparam int unsigned Parts = 6,  // four chunk columns, scales and metadata
     localparam int unsigned PartWidth = 3,
-    localparam int unsigned PairWidth = 3  // scale byte pair within a chunk
+    localparam int unsigned Slots = 2  // next B blocks
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
 
-    // MMA UNDER FETCH
-    input  logic                  mma_valid_i,
+    // MMAS UNDER FETCH
     // Only the formats, the tmem descriptors and the block count are used for fetching.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mma_req_t              mma_i,
+    input  logic                  mma_a_valid_i,
+    input  mma_req_t              mma_a_i,
+    input  logic     [KWidth-1:0] passes_a_m1_i,
+    output logic                  mma_a_fetched_o,
+    input  logic                  mma_b_valid_i,
+    input  mma_req_t              mma_b_i,
+    input  logic     [KWidth-1:0] passes_b_m1_i,
+    output logic                  mma_b_fetched_o,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [KWidth-1:0] passes_m1_i,
-    output logic                  mma_fetched_o,
 
     // TILE MEMORY OPERAND PORT
     output tmem_op_req_t op_req_o,
@@ -29,16 +33,18 @@ module ywm_seq_fetch
 
     // OPERAND BUFFERS
     input  logic [    Parts-1:0]                a_granted_i,
-    input  logic [    Parts-1:0]                b_granted_i,
+    input  logic                                a_load_i,
+    input  logic                                b_load_i,
     output logic                                gnt_o,
     output logic                                gnt_b_o,
     output logic [PartWidth-1:0]                gnt_part_o,
+    output logic                                gnt_slot_o,
     output logic [  MmaRows-1:0][BankWidth-1:0] gnt_map_o,    // bank of each row
     output logic                                ret_o,
     output logic                                ret_b_o,
     output logic [PartWidth-1:0]                ret_part_o,
     output logic                                ret_last_o,   // last part of its unit
-    output logic [PairWidth-1:0]                ret_pair_o,
+    output logic                                ret_slot_o,
     output logic                                idle_o
 );
 
@@ -50,134 +56,222 @@ module ywm_seq_fetch
   localparam logic [PartWidth-1:0] PartCol3 = 3'd3;
   localparam logic [PartWidth-1:0] PartScale = 3'd4;
   localparam logic [PartWidth-1:0] PartMeta = 3'd5;
+  localparam int unsigned UnitWidth = $clog2(Slots + 1);
 
-  // SEQUENCER
-  // Order of requests: per pass the A unit, then the unit of every B block.
-  // A unit is the chunk columns of its rows (two, or four for a sparse B
-  // block), then the metadata chunk of a sparse A, then the scale chunk of
-  // FP4. The scale chunk goes last because it bypasses the next buffer.
-  logic                      unit_b_q;
-  logic [     PartWidth-1:0] part_q;
-  logic [ ColBlockWidth-1:0] col_block_q;
-  logic [        KWidth-1:0] pass_q;
-  logic [ChunkAddrWidth-1:0] b_offset_q;  // col_block * 8 * b.stride
-  logic [ChunkAddrWidth-1:0] b_scale_offset_q;  // col_block * 8 * scale_b.stride
-  logic                      scaled;
-  logic                      sparse;
-  logic                      last_part;
-  logic [     PartWidth-1:0] part_next;
-  logic                      f1_load;
-  logic                      take;
-  logic                      last_col_block;
-  logic                      last_pass;
+  // A scale chunk holds 16 bytes, so eight dense FP4 passes (two bytes each)
+  // or four sparse ones (four bytes each) share it.
+  function automatic logic scale_chunk_starts(input logic sparse, input logic [2:0] pass);
+    return sparse ? (pass[1:0] == '0) : (pass[2:0] == '0);
+  endfunction
 
-  assign scaled = EnFp4 && (mma_i.a_fmt == FMT_FP4);
-  assign sparse = EnSparse && mma_i.sparse;
+  // A SEQUENCER
+  // An A unit is the two chunk columns of the pass, then the metadata chunk
+  // of a sparse A, then the scale chunk of FP4 when the pass starts a new
+  // one. The scale chunk goes last because it can bypass the next buffer.
+  logic [PartWidth-1:0] a_part_q;
+  logic [   KWidth-1:0] a_pass_q;
+  logic                 a_busy_q;  // a unit holds the next A buffer
+  logic                 a_sparse;
+  logic                 a_scale_due;
+  logic                 a_last_part;
+  logic                 a_last_pass;
+  logic [PartWidth-1:0] a_part_next;
+  logic                 a_may;
+  logic                 take_a;
+
+  assign a_sparse = EnSparse && mma_a_i.sparse;
+  assign a_scale_due = EnFp4 && (mma_a_i.a_fmt == FMT_FP4) && scale_chunk_starts(
+      a_sparse, a_pass_q[2:0]
+  );
+  assign a_last_pass = a_pass_q == passes_a_m1_i;
 
   always_comb begin
-    part_next = part_q + 1'b1;
-    last_part = 1'b0;
-    unique case (part_q)
+    a_part_next = a_part_q + 1'b1;
+    a_last_part = 1'b0;
+    unique case (a_part_q)
       PartCol1: begin
-        part_next = (sparse && unit_b_q) ? PartCol2 : sparse ? PartMeta : PartScale;
-        last_part = !sparse && !scaled;
+        a_part_next = a_sparse ? PartMeta : PartScale;
+        a_last_part = !a_sparse && !a_scale_due;
       end
-      PartCol3, PartMeta: begin
-        part_next = PartScale;
-        last_part = !scaled;
+      PartMeta: begin
+        a_part_next = PartScale;
+        a_last_part = !a_scale_due;
       end
-      PartScale: last_part = 1'b1;
-      default:   part_next = part_q + 1'b1;
+      PartScale: a_last_part = 1'b1;
+      default:   a_part_next = a_part_q + 1'b1;
     endcase
   end
 
-  assign take = mma_valid_i && !flush_i && f1_load;
-  assign last_col_block = col_block_q == mma_i.n_blocks_m1;
-  assign last_pass = pass_q == passes_m1_i;
-  assign mma_fetched_o = take && unit_b_q && last_part && last_col_block && last_pass;
+  // B SEQUENCER
+  // A B unit is the chunk columns of one block (two, or four when sparse),
+  // then its scale chunk. At N = 8 the block's scale chunk is fetched only
+  // when the pass starts a new one, since the current one is kept.
+  logic [     PartWidth-1:0] b_part_q;
+  logic [ ColBlockWidth-1:0] b_col_block_q;
+  logic [        KWidth-1:0] b_pass_q;
+  logic [ChunkAddrWidth-1:0] b_offset_q;  // col_block * 8 * b.stride
+  logic [ChunkAddrWidth-1:0] b_scale_offset_q;  // col_block * 8 * scale_b.stride
+  logic [     UnitWidth-1:0] b_units_q;  // units holding a next B slot
+  logic                      b_slot_q;
+  logic                      b_sparse;
+  logic                      b_scale_due;
+  logic                      b_last_part;
+  logic                      b_last_col_block;
+  logic                      b_last_pass;
+  logic [     PartWidth-1:0] b_part_next;
+  logic                      b_may;
+  logic                      take_b;
+
+  assign b_sparse = EnSparse && mma_b_i.sparse;
+  assign b_scale_due = EnFp4 && (mma_b_i.a_fmt == FMT_FP4)
+      && ((mma_b_i.n_blocks_m1 != '0) || scale_chunk_starts(
+      b_sparse, b_pass_q[2:0]
+  ));
+  assign b_last_col_block = b_col_block_q == mma_b_i.n_blocks_m1;
+  assign b_last_pass = b_pass_q == passes_b_m1_i;
+
+  always_comb begin
+    b_part_next = b_part_q + 1'b1;
+    b_last_part = 1'b0;
+    unique case (b_part_q)
+      PartCol1: begin
+        b_part_next = b_sparse ? PartCol2 : PartScale;
+        b_last_part = !b_sparse && !b_scale_due;
+      end
+      PartCol3: begin
+        b_part_next = PartScale;
+        b_last_part = !b_scale_due;
+      end
+      PartScale: b_last_part = 1'b1;
+      default:   b_part_next = b_part_q + 1'b1;
+    endcase
+  end
+
+  // ARBITRATION
+  // A unit starts only into a free next A buffer and then keeps the port
+  // until its last part, because the A slice of a pass at N = 8 has no cycle
+  // to spare. B units fill two slots ahead whenever A leaves the port.
+  logic f1_load;
+
+  assign a_may = mma_a_valid_i && !flush_i && ((a_part_q != PartCol0) || !a_busy_q);
+  assign b_may = mma_b_valid_i && !flush_i
+      && ((b_part_q != PartCol0) || (b_units_q < UnitWidth'(Slots)));
+  assign take_a = f1_load && a_may;
+  assign take_b = f1_load && !a_may && b_may;
+  assign mma_a_fetched_o = take_a && a_last_part && a_last_pass;
+  assign mma_b_fetched_o = take_b && b_last_part && b_last_col_block && b_last_pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unit_b_q <= 1'b0;
-      part_q <= PartCol0;
-      col_block_q <= '0;
-      pass_q <= '0;
-      b_offset_q <= '0;
-      b_scale_offset_q <= '0;
+      a_part_q <= PartCol0;
+      a_pass_q <= '0;
+      a_busy_q <= 1'b0;
     end else if (flush_i) begin
-      unit_b_q <= 1'b0;
-      part_q <= PartCol0;
-      col_block_q <= '0;
-      pass_q <= '0;
+      a_part_q <= PartCol0;
+      a_pass_q <= '0;
+      a_busy_q <= 1'b0;
+    end else begin
+      if (take_a && (a_part_q == PartCol0)) begin
+        a_busy_q <= 1'b1;
+      end else if (a_load_i) begin
+        a_busy_q <= 1'b0;
+      end
+      if (take_a) begin
+        if (!a_last_part) begin
+          a_part_q <= a_part_next;
+        end else begin
+          a_part_q <= PartCol0;
+          a_pass_q <= a_last_pass ? '0 : a_pass_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_part_q <= PartCol0;
+      b_col_block_q <= '0;
+      b_pass_q <= '0;
       b_offset_q <= '0;
       b_scale_offset_q <= '0;
-    end else if (take) begin
-      if (!last_part) begin
-        part_q <= part_next;
-      end else begin
-        part_q <= PartCol0;
-        if (!unit_b_q) begin
-          unit_b_q <= 1'b1;
-        end else if (!last_col_block) begin
-          col_block_q <= col_block_q + 1'b1;
-          b_offset_q <= b_offset_q + (mma_i.b.stride << 3);
-          b_scale_offset_q <= b_scale_offset_q + (mma_i.scale_b.stride << 3);
+      b_units_q <= '0;
+      b_slot_q <= 1'b0;
+    end else if (flush_i) begin
+      b_part_q <= PartCol0;
+      b_col_block_q <= '0;
+      b_pass_q <= '0;
+      b_offset_q <= '0;
+      b_scale_offset_q <= '0;
+      b_units_q <= '0;
+      b_slot_q <= 1'b0;
+    end else begin
+      b_units_q <= b_units_q + UnitWidth'(take_b && (b_part_q == PartCol0)) - UnitWidth'(b_load_i);
+      if (take_b) begin
+        if (!b_last_part) begin
+          b_part_q <= b_part_next;
         end else begin
-          unit_b_q <= 1'b0;
-          col_block_q <= '0;
-          b_offset_q <= '0;
-          b_scale_offset_q <= '0;
-          pass_q <= last_pass ? '0 : pass_q + 1'b1;
+          b_part_q <= PartCol0;
+          b_slot_q <= !b_slot_q;
+          if (!b_last_col_block) begin
+            b_col_block_q <= b_col_block_q + 1'b1;
+            b_offset_q <= b_offset_q + (mma_b_i.b.stride << 3);
+            b_scale_offset_q <= b_scale_offset_q + (mma_b_i.scale_b.stride << 3);
+          end else begin
+            b_col_block_q <= '0;
+            b_offset_q <= '0;
+            b_scale_offset_q <= '0;
+            b_pass_q <= b_last_pass ? '0 : b_pass_q + 1'b1;
+          end
         end
       end
     end
   end
 
   // ROW ADDRESSES
-  // A scale chunk holds 16 bytes, so eight dense FP4 passes (two bytes each)
-  // or four sparse ones (four bytes each) share it. A metadata chunk holds
-  // 128 bits, so it serves 128 / slice passes.
-  tmem_desc_t desc;
-  logic [ChunkAddrWidth-1:0] unit_offset;
-  logic [ChunkAddrWidth-1:0] column;
-  logic [ChunkAddrWidth-1:0] pass_chunks;
-  logic [ChunkAddrWidth-1:0] row_base;
-  logic [MmaRows-1:0][BankWidth-1:0] row_bank;
-  logic [MmaRows-1:0][BankRowWidth-1:0] row_line;
-  logic [PairWidth-1:0] pair;
+  // A metadata chunk holds 128 bits, so it serves 128 / slice passes.
+  logic                                              unit_b;
+  logic       [     PartWidth-1:0]                   part;
+  logic                                              last_part;
+  logic       [ChunkAddrWidth-1:0]                   pass_chunks;
+  tmem_desc_t                                        desc;
+  logic       [ChunkAddrWidth-1:0]                   unit_offset;
+  logic       [ChunkAddrWidth-1:0]                   column;
+  logic       [ChunkAddrWidth-1:0]                   row_base;
+  logic       [       MmaRows-1:0][   BankWidth-1:0] row_bank;
+  logic       [       MmaRows-1:0][BankRowWidth-1:0] row_line;
 
-  assign pass_chunks = ChunkAddrWidth'(pass_q);
+  assign unit_b = !a_may;
+  assign part = unit_b ? b_part_q : a_part_q;
+  assign last_part = unit_b ? b_last_part : a_last_part;
+  assign pass_chunks = ChunkAddrWidth'(unit_b ? b_pass_q : a_pass_q);
 
   always_comb begin
-    desc = mma_i.a;
+    desc = mma_a_i.a;
     unit_offset = '0;
-    if (part_q == PartScale) begin
-      desc = unit_b_q ? mma_i.scale_b : mma_i.scale_a;
-      unit_offset = unit_b_q ? b_scale_offset_q : '0;
-    end else if (part_q == PartMeta) begin
-      desc = mma_i.meta;
-    end else if (unit_b_q) begin
-      desc = mma_i.b;
-      unit_offset = b_offset_q;
+    if (unit_b) begin
+      desc = (part == PartScale) ? mma_b_i.scale_b : mma_b_i.b;
+      unit_offset = (part == PartScale) ? b_scale_offset_q : b_offset_q;
+    end else if (part == PartScale) begin
+      desc = mma_a_i.scale_a;
+    end else if (part == PartMeta) begin
+      desc = mma_a_i.meta;
     end
 
-    if (part_q == PartScale) begin
-      column = sparse ? pass_chunks >> 2 : pass_chunks >> 3;
-    end else if (part_q == PartMeta) begin
-      unique case (mma_i.a_fmt)
+    if (part == PartScale) begin
+      column = (unit_b ? b_sparse : a_sparse) ? pass_chunks >> 2 : pass_chunks >> 3;
+    end else if (part == PartMeta) begin
+      unique case (mma_a_i.a_fmt)
         FMT_FP16, FMT_BF16: column = pass_chunks >> 2;
         FMT_TF32:           column = pass_chunks >> 3;
         FMT_FP4:            column = pass_chunks;
         default:            column = pass_chunks >> 1;
       endcase
-    end else if (sparse && unit_b_q) begin
-      column = {pass_chunks[ChunkAddrWidth-3:0], part_q[1:0]};
+    end else if (unit_b && b_sparse) begin
+      column = {pass_chunks[ChunkAddrWidth-3:0], part[1:0]};
     end else begin
-      column = {pass_chunks[ChunkAddrWidth-2:0], part_q[0]};
+      column = {pass_chunks[ChunkAddrWidth-2:0], part[0]};
     end
   end
-
-  assign pair = sparse ? {pass_q[PairWidth-2:0], 1'b0} : pass_q[PairWidth-1:0];
 
   assign row_base = desc.base + unit_offset + column;
 
@@ -195,12 +289,14 @@ module ywm_seq_fetch
   logic                                   f1_b_q;
   logic [PartWidth-1:0]                   f1_part_q;
   logic                                   f1_last_q;
-  logic [PairWidth-1:0]                   f1_pair_q;
+  logic                                   f1_slot_q;
   logic [  MmaRows-1:0][   BankWidth-1:0] f1_bank_q;
   logic [  MmaRows-1:0][BankRowWidth-1:0] f1_line_q;
   logic                                   f1_move;
   logic                                   f2_free;
+  logic                                   take;
 
+  assign take = take_a || take_b;
   assign f1_move = f1_valid_q && f2_free && !flush_i;
   assign f1_load = !f1_valid_q || f1_move;
 
@@ -216,10 +312,10 @@ module ywm_seq_fetch
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      f1_b_q <= unit_b_q;
-      f1_part_q <= part_q;
+      f1_b_q <= unit_b;
+      f1_part_q <= part;
       f1_last_q <= last_part;
-      f1_pair_q <= pair;
+      f1_slot_q <= b_slot_q;
       f1_bank_q <= row_bank;
       f1_line_q <= row_line;
     end
@@ -254,7 +350,7 @@ module ywm_seq_fetch
   logic                                   f2_b_q;
   logic [PartWidth-1:0]                   f2_part_q;
   logic                                   f2_last_q;
-  logic [PairWidth-1:0]                   f2_pair_q;
+  logic                                   f2_slot_q;
   logic [TmemBanks-1:0]                   f2_en_q;
   logic [TmemBanks-1:0][BankRowWidth-1:0] f2_row_q;
   logic [  MmaRows-1:0][   BankWidth-1:0] f2_map_q;
@@ -263,9 +359,10 @@ module ywm_seq_fetch
   logic                                   present;
   logic                                   gnt;
 
-  // A request goes out only into an empty part of the next buffer, and once
-  // presented it is held until granted, even through a flush.
-  assign target_busy = f2_b_q ? b_granted_i[f2_part_q] : a_granted_i[f2_part_q];
+  // An A request goes out only into an empty part of the next buffer. A B
+  // unit owns its slot from its first part on. Once presented, a request is
+  // held until granted, even through a flush.
+  assign target_busy = !f2_b_q && a_granted_i[f2_part_q];
   assign present = f2_valid_q && (presented_q || (!flush_i && !target_busy));
   assign gnt = present && op_gnt_i;
   assign f2_free = !f2_valid_q || gnt;
@@ -289,7 +386,7 @@ module ywm_seq_fetch
       f2_b_q <= f1_b_q;
       f2_part_q <= f1_part_q;
       f2_last_q <= f1_last_q;
-      f2_pair_q <= f1_pair_q;
+      f2_slot_q <= f1_slot_q;
       f2_en_q <= scatter_en;
       f2_row_q <= scatter_row;
       f2_map_q <= f1_bank_q;
@@ -303,6 +400,7 @@ module ywm_seq_fetch
   assign gnt_o = gnt;
   assign gnt_b_o = f2_b_q;
   assign gnt_part_o = f2_part_q;
+  assign gnt_slot_o = f2_slot_q;
   assign gnt_map_o = f2_map_q;
 
   // RETURN PIPE
@@ -310,7 +408,7 @@ module ywm_seq_fetch
   logic [TmemReadLatency-1:0]                ret_b_q;
   logic [TmemReadLatency-1:0][PartWidth-1:0] ret_part_q;
   logic [TmemReadLatency-1:0]                ret_last_q;
-  logic [TmemReadLatency-1:0][PairWidth-1:0] ret_pair_q;
+  logic [TmemReadLatency-1:0]                ret_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,13 +416,13 @@ module ywm_seq_fetch
       ret_b_q <= '0;
       ret_part_q <= '0;
       ret_last_q <= '0;
-      ret_pair_q <= '0;
+      ret_slot_q <= '0;
     end else begin
       ret_valid_q <= {ret_valid_q[TmemReadLatency-2:0], gnt};
       ret_b_q <= {ret_b_q[TmemReadLatency-2:0], f2_b_q};
       ret_part_q <= {ret_part_q[TmemReadLatency-2:0], f2_part_q};
       ret_last_q <= {ret_last_q[TmemReadLatency-2:0], f2_last_q};
-      ret_pair_q <= {ret_pair_q[TmemReadLatency-2:0], f2_pair_q};
+      ret_slot_q <= {ret_slot_q[TmemReadLatency-2:0], f2_slot_q};
     end
   end
 
@@ -332,18 +430,20 @@ module ywm_seq_fetch
   assign ret_b_o = ret_b_q[TmemReadLatency-1];
   assign ret_part_o = ret_part_q[TmemReadLatency-1];
   assign ret_last_o = ret_last_q[TmemReadLatency-1];
-  assign ret_pair_o = ret_pair_q[TmemReadLatency-1];
+  assign ret_slot_o = ret_slot_q[TmemReadLatency-1];
   assign idle_o = !present && (ret_valid_q == '0);
 
   // CHECKS
   `YWM_STATIC_ASSERT(tmem_latency_at_least_two, TmemReadLatency >= 2)
-  `YWM_STATIC_ASSERT(pair_fills_chunk, (1 << PairWidth) * 2 * 8 == ChunkWidth)
+  `YWM_STATIC_ASSERT(two_b_slots, Slots == 2)
   `YWM_ASSERT_HANDSHAKE(op_req_hs, op_req_o.valid, op_gnt_i, op_req_o)
   `YWM_ASSERT(op_rsp_when_expected, op_rsp_valid_i == ret_o)
   `YWM_ASSERT(op_req_conflict_free, op_req_o.valid |-> $countones(op_req_o.bank_en)
                                     == (f2_b_q ? BlockCols : MmaRows))
   `YWM_ASSERT(op_req_into_empty_part, (op_req_o.valid && !presented_q) |-> !target_busy)
   `YWM_ASSERT(part_in_range, op_req_o.valid |-> f2_part_q < PartWidth'(Parts))
+  `YWM_ASSERT(b_units_bounded, b_units_q <= UnitWidth'(Slots))
+  `YWM_ASSERT(a_load_of_busy, a_load_i |-> a_busy_q || flush_i)
   `YWM_ASSERT_KNOWN(op_req_valid_known, op_req_o.valid)
 
   if (!EnFp4) begin : g_no_scale_check

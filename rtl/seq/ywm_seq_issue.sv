@@ -26,8 +26,8 @@ module ywm_seq_issue
     input  logic [    BlockRows-1:0][  StepBits-1:0] step_a_i,
     input  logic [    BlockCols-1:0][2*StepBits-1:0] step_b_i,
     input  logic [    BlockRows-1:0][  MetaBits-1:0] step_meta_i,
-    input  logic [    BlockRows-1:0][ ScaleBits-1:0] step_scale_a_i,
-    input  logic [    BlockCols-1:0][ ScaleBits-1:0] step_scale_b_i,
+    input  logic [    BlockRows-1:0][ChunkWidth-1:0] step_scale_a_i,
+    input  logic [    BlockCols-1:0][ChunkWidth-1:0] step_scale_b_i,
 
     // ARRAY
     output step_t   step_o,
@@ -80,6 +80,16 @@ module ywm_seq_issue
       FMT_FP4:            return chunk;
       default:            return MetaBits'(64'(chunk >> (64 * pass[0])));
     endcase
+  endfunction
+
+  // Scale bytes of a pass within its chunk: four for a sparse step, two for a
+  // dense one.
+  function automatic logic [ScaleBits-1:0] scales_of_pass(
+      input logic sparse, input logic [2:0] pass, input logic [ChunkWidth-1:0] chunk);
+    if (sparse) begin
+      return 32'(chunk >> (32 * pass[1:0]));
+    end
+    return ScaleBits'(16'(chunk >> (16 * pass)));
   endfunction
 
   // STEP POSITION
@@ -193,13 +203,12 @@ module ywm_seq_issue
         step_d.meta[row] = meta_of_pass(mma_i.a_fmt, pass_q[2:0], step_meta_i[row]);
       end
     end
-    // A dense FP4 step uses scale blocks 0 and 1 only.
     if (mma_i.a_fmt == FMT_FP4) begin
       for (int unsigned row = 0; row < BlockRows; row++) begin
-        step_d.scale_a[row] = sparse ? step_scale_a_i[row] : ScaleBits'(step_scale_a_i[row][15:0]);
+        step_d.scale_a[row] = scales_of_pass(sparse, pass_q[2:0], step_scale_a_i[row]);
       end
       for (int unsigned col = 0; col < BlockCols; col++) begin
-        step_d.scale_b[col] = sparse ? step_scale_b_i[col] : ScaleBits'(step_scale_b_i[col][15:0]);
+        step_d.scale_b[col] = scales_of_pass(sparse, pass_q[2:0], step_scale_b_i[col]);
       end
     end
     step_d.tag.pass = pass_q;

@@ -1,4 +1,4 @@
-// Double-buffered A slice and B block registers, with their FP4 scales, feeding the array steps.
+// Double-buffered A slice and B block registers, with metadata and FP4 scales, feeding the array steps.
 module ywm_seq_opbuf
   import ywm_pkg::*;
 #(
@@ -8,7 +8,7 @@ module ywm_seq_opbuf
     localparam int unsigned Halves = 2,
     localparam int unsigned Parts = 6,
     localparam int unsigned PartWidth = 3,
-    localparam int unsigned PairWidth = 3
+    localparam int unsigned Slots = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,15 +18,17 @@ module ywm_seq_opbuf
     input  logic                                 gnt_i,
     input  logic                                 gnt_b_i,
     input  logic [PartWidth-1:0]                 gnt_part_i,
+    input  logic                                 gnt_slot_i,
     input  logic [  MmaRows-1:0][ BankWidth-1:0] gnt_map_i,
     input  logic                                 ret_i,
     input  logic                                 ret_b_i,
     input  logic [PartWidth-1:0]                 ret_part_i,
     input  logic                                 ret_last_i,
-    input  logic [PairWidth-1:0]                 ret_pair_i,
+    input  logic                                 ret_slot_i,
     input  logic [TmemBanks-1:0][ChunkWidth-1:0] ret_data_i,
     output logic [    Parts-1:0]                 a_granted_o,
-    output logic [    Parts-1:0]                 b_granted_o,
+    output logic                                 a_load_o,
+    output logic                                 b_load_o,
 
     // ISSUE
     output logic                                     a_valid_o,
@@ -37,56 +39,57 @@ module ywm_seq_opbuf
     output logic [    BlockRows-1:0][  StepBits-1:0] step_a_o,
     output logic [    BlockCols-1:0][2*StepBits-1:0] step_b_o,
     output logic [    BlockRows-1:0][  MetaBits-1:0] step_meta_o,
-    output logic [    BlockRows-1:0][ ScaleBits-1:0] step_scale_a_o,
-    output logic [    BlockCols-1:0][ ScaleBits-1:0] step_scale_b_o
+    output logic [    BlockRows-1:0][ChunkWidth-1:0] step_scale_a_o,  // whole scale chunk
+    output logic [    BlockCols-1:0][ChunkWidth-1:0] step_scale_b_o
 );
 
   `include "ywm_assert.svh"
 
   localparam logic [PartWidth-1:0] PartScale = 3'd4;
   localparam logic [PartWidth-1:0] PartMeta = 3'd5;
-  localparam int unsigned PairBits = 16;  // scales of one row in one dense pass
   localparam int unsigned Columns = EnSparse ? 4 : 2;  // chunk columns of a B block
   localparam int unsigned ColumnWidth = EnSparse ? 2 : 1;
 
   `YWM_STATIC_ASSERT(slice_is_two_chunks, Halves * ChunkWidth == StepBits)
   `YWM_STATIC_ASSERT(slice_rows_one_per_bank, MmaRows == TmemBanks)
-  `YWM_STATIC_ASSERT(pairs_fill_chunk, (1 << PairWidth) * PairBits == ChunkWidth)
+  `YWM_STATIC_ASSERT(two_b_slots, Slots == 2)
 
   // NEXT A SLICE
   // The A slice is kept in bank order with the bank of each row beside it,
   // so rows are picked when a step is formed rather than on arrival.
-  logic [      Parts-1:0]                                next_a_granted_q;
-  logic                                                  next_a_full_q;
-  logic [     Halves-1:0][TmemBanks-1:0][ChunkWidth-1:0] next_a_q;
-  logic [      Parts-1:0][  MmaRows-1:0][ BankWidth-1:0] next_a_map_q;
+  logic [      Parts-1:0]                                                next_a_granted_q;
+  logic                                                                  next_a_full_q;
+  logic [     Halves-1:0][TmemBanks-1:0][ChunkWidth-1:0]                 next_a_q;
+  logic [      Parts-1:0][  MmaRows-1:0][ BankWidth-1:0]                 next_a_map_q;
 
-  // NEXT B BLOCK
-  logic [      Parts-1:0]                                next_b_granted_q;
-  logic                                                  next_b_full_q;
-  logic [    Columns-1:0][BlockCols-1:0][ChunkWidth-1:0] next_b_q;
-  logic [      Parts-1:0][BlockCols-1:0][ BankWidth-1:0] next_b_map_q;
+  // NEXT B BLOCKS
+  // Two slots, written and read in turn.
+  logic [      Slots-1:0]                                                next_b_full_q;
+  logic [      Slots-1:0][  Columns-1:0][ BlockCols-1:0][ChunkWidth-1:0] next_b_q;
+  logic [      Slots-1:0][    Parts-1:0][ BlockCols-1:0][ BankWidth-1:0] next_b_map_q;
+  logic                                                                  read_slot_q;
 
   // CURRENT
-  logic                                                  cur_a_valid_q;
-  logic [     Halves-1:0][TmemBanks-1:0][ChunkWidth-1:0] cur_a_q;
-  logic [      Parts-1:0][  MmaRows-1:0][ BankWidth-1:0] cur_a_map_q;
-  logic                                                  cur_b_valid_q;
-  logic [    Columns-1:0][BlockCols-1:0][ChunkWidth-1:0] cur_b_q;
+  logic                                                                  cur_a_valid_q;
+  logic [     Halves-1:0][TmemBanks-1:0][ChunkWidth-1:0]                 cur_a_q;
+  logic [      Parts-1:0][  MmaRows-1:0][ BankWidth-1:0]                 cur_a_map_q;
+  logic                                                                  cur_b_valid_q;
+  logic [    Columns-1:0][BlockCols-1:0][ChunkWidth-1:0]                 cur_b_q;
 
   // ARRIVAL
   // The last part of a unit completes it. A scale chunk is short enough to
   // be loaded straight from the return into the current registers, which
   // saves the cycle that an FP4 pass at N = 8 has no room for.
-  logic                                                  ret_a;
-  logic                                                  ret_b;
-  logic                                                  ret_scale;
-  logic                                                  ret_column;
-  logic [ColumnWidth-1:0]                                ret_column_index;
-  logic                                                  a_bypass;
-  logic                                                  b_bypass;
-  logic                                                  load_a;
-  logic                                                  load_b;
+  logic                                                                  ret_a;
+  logic                                                                  ret_b;
+  logic                                                                  ret_scale;
+  logic                                                                  ret_column;
+  logic [ColumnWidth-1:0]                                                ret_column_index;
+  logic                                                                  a_bypass;
+  logic                                                                  b_bypass;
+  logic                                                                  load_a;
+  logic                                                                  load_b;
+  logic                                                                  b_done;
 
   assign ret_a = ret_i && !ret_b_i;
   assign ret_b = ret_i && ret_b_i;
@@ -94,24 +97,26 @@ module ywm_seq_opbuf
   assign ret_column = ret_part_i < PartWidth'(Columns);
   assign ret_column_index = ret_part_i[ColumnWidth-1:0];
   assign a_bypass = ret_a && ret_last_i && ret_scale;
-  assign b_bypass = ret_b && ret_last_i && ret_scale;
+  assign b_bypass = ret_b && ret_last_i && ret_scale && (ret_slot_i == read_slot_q);
   assign load_a = (next_a_full_q || a_bypass) && (!cur_a_valid_q || take_a_i) && !flush_i;
-  assign load_b = (next_b_full_q || b_bypass) && (!cur_b_valid_q || take_b_i) && !flush_i;
+  assign load_b = (next_b_full_q[read_slot_q] || b_bypass) && (!cur_b_valid_q || take_b_i)
+      && !flush_i;
+  assign b_done = ret_b && ret_last_i && !(load_b && b_bypass);
 
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_a_granted_q <= '0;
       next_a_full_q <= 1'b0;
-      next_b_granted_q <= '0;
-      next_b_full_q <= 1'b0;
+      next_b_full_q <= '0;
+      read_slot_q <= 1'b0;
       cur_a_valid_q <= 1'b0;
       cur_b_valid_q <= 1'b0;
     end else if (flush_i) begin
       next_a_granted_q <= '0;
       next_a_full_q <= 1'b0;
-      next_b_granted_q <= '0;
-      next_b_full_q <= 1'b0;
+      next_b_full_q <= '0;
+      read_slot_q <= 1'b0;
       cur_a_valid_q <= 1'b0;
       cur_b_valid_q <= 1'b0;
     end else begin
@@ -127,15 +132,11 @@ module ywm_seq_opbuf
         end
       end
       if (load_b) begin
-        next_b_granted_q <= '0;
-        next_b_full_q <= 1'b0;
-      end else begin
-        if (gnt_i && gnt_b_i) begin
-          next_b_granted_q[gnt_part_i] <= 1'b1;
-        end
-        if (ret_b && ret_last_i) begin
-          next_b_full_q <= 1'b1;
-        end
+        next_b_full_q[read_slot_q] <= 1'b0;
+        read_slot_q <= !read_slot_q;
+      end
+      if (b_done) begin
+        next_b_full_q[ret_slot_i] <= 1'b1;
       end
       if (load_a) begin
         cur_a_valid_q <= 1'b1;
@@ -156,14 +157,15 @@ module ywm_seq_opbuf
       next_a_map_q[gnt_part_i] <= gnt_map_i;
     end
     if (gnt_i && gnt_b_i) begin
-      next_b_map_q[gnt_part_i] <= gnt_map_i[BlockCols-1:0];
+      next_b_map_q[gnt_slot_i][gnt_part_i] <= gnt_map_i[BlockCols-1:0];
     end
     if (ret_a && (ret_part_i < PartWidth'(Halves))) begin
       next_a_q[ret_part_i[0]] <= ret_data_i;
     end
     if (ret_b && ret_column) begin
       for (int unsigned col = 0; col < BlockCols; col++) begin
-        next_b_q[ret_column_index][col] <= ret_data_i[next_b_map_q[ret_part_i][col]];
+        next_b_q[ret_slot_i][ret_column_index][col] <=
+            ret_data_i[next_b_map_q[ret_slot_i][ret_part_i][col]];
       end
     end
     if (load_a) begin
@@ -171,7 +173,7 @@ module ywm_seq_opbuf
       cur_a_map_q <= next_a_map_q;
     end
     if (load_b) begin
-      cur_b_q <= next_b_q;
+      cur_b_q <= next_b_q[read_slot_q];
     end
   end
 
@@ -225,39 +227,63 @@ module ywm_seq_opbuf
   end
 
   // SCALES
-  // Four bytes from the pass's pair onwards are kept from each scale chunk,
-  // still in bank order for A. A dense pass uses the first two of them.
+  // Whole scale chunks are kept, A in bank order, because four sparse or
+  // eight dense passes share one. A unit without a scale part leaves the
+  // current chunk in place, and the scale map of the next A buffer then still
+  // belongs to that chunk.
   if (EnFp4) begin : g_scales
-    logic [TmemBanks-1:0][ScaleBits-1:0] ret_pairs;
-    logic [BlockCols-1:0][ScaleBits-1:0] ret_b_pairs;
-    logic [TmemBanks-1:0][ScaleBits-1:0] next_a_scale_q;
-    logic [BlockCols-1:0][ScaleBits-1:0] next_b_scale_q;
-    logic [TmemBanks-1:0][ScaleBits-1:0] cur_a_scale_q;
-    logic [BlockCols-1:0][ScaleBits-1:0] cur_b_scale_q;
+    logic [BlockCols-1:0][ChunkWidth-1:0]                 ret_b_scale;
+    logic                                                 next_a_scaled_q;
+    logic [TmemBanks-1:0][ChunkWidth-1:0]                 next_a_scale_q;
+    logic [    Slots-1:0]                                 next_b_scaled_q;
+    logic [    Slots-1:0][ BlockCols-1:0][ChunkWidth-1:0] next_b_scale_q;
+    logic [TmemBanks-1:0][ChunkWidth-1:0]                 cur_a_scale_q;
+    logic [BlockCols-1:0][ChunkWidth-1:0]                 cur_b_scale_q;
 
     always_comb begin
-      for (int unsigned bank = 0; bank < TmemBanks; bank++) begin
-        logic [ChunkWidth+PairBits-1:0] padded;
-        padded = {PairBits'(0), ret_data_i[bank]};
-        ret_pairs[bank] = padded[ret_pair_i*PairBits+:ScaleBits];
-      end
       for (int unsigned col = 0; col < BlockCols; col++) begin
-        ret_b_pairs[col] = ret_pairs[next_b_map_q[PartScale][col]];
+        ret_b_scale[col] = ret_data_i[next_b_map_q[ret_slot_i][PartScale][col]];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_a_scaled_q <= 1'b0;
+        next_b_scaled_q <= '0;
+      end else if (flush_i) begin
+        next_a_scaled_q <= 1'b0;
+        next_b_scaled_q <= '0;
+      end else begin
+        if (load_a) begin
+          next_a_scaled_q <= 1'b0;
+        end else if (ret_a && ret_scale) begin
+          next_a_scaled_q <= 1'b1;
+        end
+        if (load_b) begin
+          next_b_scaled_q[read_slot_q] <= 1'b0;
+        end
+        if (ret_b && ret_scale && !(load_b && b_bypass)) begin
+          next_b_scaled_q[ret_slot_i] <= 1'b1;
+        end
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (ret_a && ret_scale) begin
-        next_a_scale_q <= ret_pairs;
+        next_a_scale_q <= ret_data_i;
       end
       if (ret_b && ret_scale) begin
-        next_b_scale_q <= ret_b_pairs;
+        next_b_scale_q[ret_slot_i] <= ret_b_scale;
       end
-      if (load_a) begin
-        cur_a_scale_q <= a_bypass ? ret_pairs : next_a_scale_q;
+      if (load_a && a_bypass) begin
+        cur_a_scale_q <= ret_data_i;
+      end else if (load_a && next_a_scaled_q) begin
+        cur_a_scale_q <= next_a_scale_q;
       end
-      if (load_b) begin
-        cur_b_scale_q <= b_bypass ? ret_b_pairs : next_b_scale_q;
+      if (load_b && b_bypass) begin
+        cur_b_scale_q <= ret_b_scale;
+      end else if (load_b && next_b_scaled_q[read_slot_q]) begin
+        cur_b_scale_q <= next_b_scale_q[read_slot_q];
       end
     end
 
@@ -267,35 +293,31 @@ module ywm_seq_opbuf
         slice_row = {row_block_i, 3'(row)};
         step_scale_a_o[row] = cur_a_scale_q[cur_a_map_q[PartScale][slice_row]];
       end
-      for (int unsigned col = 0; col < BlockCols; col++) begin
-        step_scale_b_o[col] = cur_b_scale_q[col];
-      end
+      step_scale_b_o = cur_b_scale_q;
     end
   end else begin : g_no_scales
     // verilator lint_off UNUSEDSIGNAL
-    logic unused_scale_inputs;
-    assign unused_scale_inputs = ^{ret_pair_i, cur_a_map_q[PartScale]};
+    logic unused_scale_map;
+    assign unused_scale_map = ^cur_a_map_q[PartScale];
     // verilator lint_on UNUSEDSIGNAL
 
-    assign step_scale_a_o = '0;
-    assign step_scale_b_o = '0;
+    assign step_scale_a_o   = '0;
+    assign step_scale_b_o   = '0;
   end
 
   assign a_granted_o = next_a_granted_q;
-  assign b_granted_o = next_b_granted_q;
-  assign a_valid_o   = cur_a_valid_q;
-  assign b_valid_o   = cur_b_valid_q;
+  assign a_load_o = load_a;
+  assign b_load_o = load_b;
+  assign a_valid_o = cur_a_valid_q;
+  assign b_valid_o = cur_b_valid_q;
 
   // CHECKS
   `YWM_ASSERT(a_grant_into_free_part, (gnt_i && !gnt_b_i) |-> !next_a_granted_q[gnt_part_i])
-  `YWM_ASSERT(b_grant_into_free_part, (gnt_i && gnt_b_i) |-> !next_b_granted_q[gnt_part_i])
   `YWM_ASSERT(a_return_was_granted, (ret_a && !flush_i) |-> next_a_granted_q[ret_part_i])
-  `YWM_ASSERT(b_return_was_granted, (ret_b && !flush_i) |-> next_b_granted_q[ret_part_i])
   `YWM_ASSERT(a_unit_complete,
               (ret_a && ret_last_i && !flush_i) |-> (next_a_granted_q[0] && next_a_granted_q[1]))
-  `YWM_ASSERT(b_unit_complete,
-              (ret_b && ret_last_i && !flush_i) |-> (next_b_granted_q[0] && next_b_granted_q[1]))
-  `YWM_ASSERT(no_return_into_full, ret_i && !flush_i |-> !(ret_b_i ? next_b_full_q : next_a_full_q))
+  `YWM_ASSERT(no_a_return_into_full, (ret_a && !flush_i) |-> !next_a_full_q)
+  `YWM_ASSERT(no_b_return_into_full, (ret_b && !flush_i) |-> !next_b_full_q[ret_slot_i])
   `YWM_ASSERT(take_a_of_valid, take_a_i |-> cur_a_valid_q)
   `YWM_ASSERT(take_b_of_valid, take_b_i |-> cur_b_valid_q)
 

@@ -1329,12 +1329,14 @@ async def sparse_chained(dut):
     ints = IntColumns()
     mmas = []
     report = []
-    for fmt, tile, col_block in ((FMT_FP16, 0, 7), (FMT_FP4, 1, 12), (FMT_INT8, 1, 3),
-                                 (FMT_E4M3, 0, 30)):
+    # one-pass FP4 chains are the known exception, so FP4 chains here have two passes
+    for fmt, passes, tile, col_block in ((FMT_FP16, 1, 0, 7), (FMT_FP4, 2, 1, 12),
+                                         (FMT_INT8, 1, 1, 3), (FMT_E4M3, 1, 0, 30),
+                                         (FMT_TF32, 1, 1, 19)):
         if fmt == FMT_FP4 and not EN_FP4:
             continue
         bench.tmem = Tmem()
-        chain = [sparse_mma(bench, rng, len(mmas) + i, fmt, 1, 8, tile=tile,
+        chain = [sparse_mma(bench, rng, len(mmas) + i, fmt, passes, 8, tile=tile,
                             col_block=col_block, case2_prob=0.0,
                             c_zero=ints.c_zero(fmt, tile, col_block, 8, i == 0))
                  for i in range(10)]
@@ -1342,8 +1344,10 @@ async def sparse_chained(dut):
         mmas += chain
         assert all(bench.done[m.index] == ERR_NONE for m in chain)
         per_mma = (bench.fired[chain[-1].index][0] - bench.fired[chain[1].index][0]) / 8
-        report.append(f"{FMT_NAMES[fmt]} tile {tile}: {per_mma:.2f} cycles per MMA, "
-                      f"{idle_cycles(bench, chain[1:])} idle")
+        idle = idle_cycles(bench, chain[1:])
+        report.append(f"{FMT_NAMES[fmt]} K={chain[0].k} tile {tile}: {per_mma:.2f} cycles "
+                      f"per MMA, {idle} idle")
+        assert per_mma == 8 * passes and idle == 0, report[-1]
     await check_tiles(bench, init, mmas)
     dut._log.info("chained sparse MMAs: %s; %d reads needing forwarding", "; ".join(report),
                   bench.forwards)
@@ -1383,10 +1387,14 @@ async def sparse_duplicate_index(dut):
 
 
 def operand_chunks(mma):
-    """Chunks a sparse MMA fetches: A, metadata and scales per pass, B and scales per block."""
-    a_unit = 2 * 64 + 64 + (64 if mma.fmt == FMT_FP4 else 0)
-    b_unit = 4 * 8 + (8 if mma.fmt == FMT_FP4 else 0)
-    return mma.passes * (a_unit + (mma.n // 8) * b_unit)
+    """Chunks a sparse MMA fetches: A and metadata per pass, B per block, and the scale chunks,
+    which four passes share (every block fetches its own when N > 8)."""
+    blocks = mma.n // 8
+    chunks = mma.passes * (2 * 64 + 64 + blocks * 4 * 8)
+    if mma.fmt == FMT_FP4:
+        scale_chunks = -(-mma.passes // 4)
+        chunks += scale_chunks * 64 + (scale_chunks if blocks == 1 else mma.passes * blocks) * 8
+    return chunks
 
 
 @cocotb.test()
@@ -1415,16 +1423,14 @@ async def sparse_operand_rate(dut):
     await check_tiles(bench, init, mmas)
 
 
-@cocotb.test()
-async def sparse_full_rate(dut):
-    """Sparse MMAs of every format issue one step per cycle at N = 8, 24 and 256 and in chains."""
-    bench, rng, init = await setup(dut, 35, 60000)
+async def sparse_rate(dut, seed, pairs, cases):
+    bench, rng, init = await setup(dut, seed, 60000)
     ints = IntColumns()
     mmas = []
     report = []
     failing = []
-    for a_fmt, b_fmt in built_pairs():
-        for n, passes, count in ((8, 12, 1), (24, 4, 1), (256, 2, 1), (8, 1, 8)):
+    for a_fmt, b_fmt in pairs:
+        for n, passes, count in cases:
             bench.tmem = Tmem()
             batch = []
             for index in range(count):
@@ -1432,9 +1438,11 @@ async def sparse_full_rate(dut):
                     rng.randrange(32 - n // 8 + 1)
                 tile = (len(mmas) + index) % 2
                 c_zero = ints.c_zero(a_fmt, tile, col_block, n, index == 0 and count == 1)
+                # eight MMAs, or 256 B rows, with 64-line strides would not fit in tmem
                 batch.append(sparse_mma(bench, rng, len(mmas) + index, a_fmt, passes, n,
                                         b_fmt=b_fmt, col_block=col_block, tile=tile,
-                                        c_zero=c_zero))
+                                        c_zero=c_zero,
+                                        case2_prob=0.15 if count == 1 and n < 256 else 0.0))
             await bench.run(batch)
             mmas += batch
             timed = batch if count == 1 else batch[1:]
@@ -1446,3 +1454,67 @@ async def sparse_full_rate(dut):
     dut._log.info("idle array cycles per sparse case: %s", "; ".join(report))
     await check_tiles(bench, init, mmas)
     assert not failing, f"idle array cycles in {len(failing)} cases: {'; '.join(failing)}"
+
+
+@cocotb.test()
+async def sparse_full_rate(dut):
+    """Sparse MMAs of every format issue one step per cycle at N = 8, 24 and 256 and in chains."""
+    pairs = [pair for pair in built_pairs() if pair[0] != FMT_FP4]
+    await sparse_rate(dut, 35, pairs, ((8, 12, 1), (24, 4, 1), (256, 2, 1), (8, 1, 8)))
+    if EN_FP4:
+        await sparse_rate(dut, 36, [(FMT_FP4, FMT_FP4)], ((8, 12, 1), (24, 4, 1), (256, 2, 1),
+                                                          (8, 2, 8)))
+
+
+@cocotb.test()
+async def sparse_fp4_one_pass_chain(dut):
+    """Chained one-pass sparse FP4 MMAs at N = 8 issue one step per cycle."""
+    if not EN_FP4:
+        dut._log.info("FP4 is left out of this build")
+        return
+    await sparse_rate(dut, 37, [(FMT_FP4, FMT_FP4)], ((8, 1, 8),))
+
+
+@cocotb.test()
+async def sparse_random_backpressure(dut):
+    """Random sparse and dense MMAs under acc ready drops, refused grants, gaps and an abort."""
+    bench, rng, init = await setup(dut, 38, 30000, ready_drop=0.25, grant_deny=0.3,
+                                   gap_prob=0.3)
+    ints = IntColumns()
+
+    def batch(first, count, all_c_zero=False):
+        bench.tmem = Tmem()
+        mmas = []
+        for index in range(first, first + count):
+            a_fmt, b_fmt = rng.choice(built_pairs())
+            sparse = EN_SPARSE and rng.random() < 0.7
+            n = rng.choice([8, 16, 24, 64])
+            col_block = rng.randrange(32 - n // 8 + 1)
+            tile = rng.randrange(2)
+            c_zero = ints.c_zero(a_fmt, tile, col_block, n, all_c_zero or rng.random() < 0.2)
+            try:
+                mmas.append(Mma(index, index % 32, a_fmt,
+                                rng.randint(1, 5) * k_slice(a_fmt, sparse), n, col_block, tile,
+                                c_zero, rng, bench.tmem, b_fmt=b_fmt, sparse=sparse,
+                                case2_prob=0.05))
+            except MemoryError:
+                break
+        return mmas
+
+    first = batch(0, 16)
+    await bench.run(first)
+    assert all(bench.done[m.index] == ERR_NONE for m in first)
+
+    second = batch(100, 10)
+    bench.abort_at = bench.cycle + 150
+    await bench.run(second)
+    cancelled = [i for i, err in bench.done.items() if err == ERR_CANCELLED]
+    assert cancelled, "the abort came after every MMA was done"
+
+    third = batch(200, 8, all_c_zero=True)
+    await bench.run(third)
+    assert all(bench.done[m.index] == ERR_NONE for m in third)
+    everything = first + second + third
+    await check_tiles(bench, init, everything, partial=cancelled)
+    dut._log.info("%d MMAs (%d sparse) in %d cycles, %d cancelled", len(everything),
+                  sum(m.sparse for m in everything), bench.cycle, len(cancelled))

@@ -18,7 +18,8 @@ TESTS = ["single_mma", "chained_k16_n8", "chained_two_tiles", "random_backpressu
          "abort_mid_run", "unsupported_formats", "reset_mid_traffic", "k_walk_formats",
          "fp4_scale_descriptors", "full_rate_formats", "chained_fp4_k64_n8",
          "int8_words_opaque", "random_formats_backpressure", "sparse_formats",
-         "sparse_chained", "sparse_duplicate_index", "sparse_operand_rate", "sparse_full_rate"]
+         "sparse_chained", "sparse_duplicate_index", "sparse_operand_rate", "sparse_full_rate",
+         "sparse_fp4_one_pass_chain", "sparse_random_backpressure"]
 # The build without FP4 drops the scale registers, so its own tests check the
 # other formats and the refusal of FP4.
 NO_FP4_TESTS = ["unsupported_formats", "k_walk_formats", "full_rate_formats",
@@ -30,9 +31,10 @@ JOINED_TOP = "ywm_seq_acc_tb"
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
 KNOWN_ISSUES = {
-    "sparse_full_rate": "sparse MMAs at N = 8 leave about one idle array cycle per pass: the "
-                        "A and B units of a pass (7 accesses, 9 with FP4 scales) are fetched in "
-                        "one window of the single-depth operand buffers",
+    "sparse_fp4_one_pass_chain": "a one-pass sparse FP4 MMA at N = 8 needs 9 operand-port "
+                                 "accesses (A slice 2, metadata 1, A scales 1, B block 4, B "
+                                 "scales 1) for its 8 steps, so a chain of them loses about "
+                                 "one array cycle per MMA",
 }
 JOINED_FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/seq/ywm_seq.f",
                     "rtl/acc/ywm_acc.f"]
