@@ -14,7 +14,7 @@ module ywm_seq_fetch
     input logic flush_i,
 
     // MMAS UNDER FETCH
-    // Only the formats, the tmem descriptors and the block count are used for fetching.
+    // Only the formats, sparse, the tmem descriptors and the block count are used for fetching.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                  mma_a_valid_i,
     input  mma_req_t              mma_a_i,

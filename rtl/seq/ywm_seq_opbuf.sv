@@ -1,4 +1,4 @@
-// Double-buffered A slice and B block registers, with metadata and FP4 scales, feeding the array steps.
+// Operand registers of the A slice, the B blocks, metadata and FP4 scales feeding the array steps.
 module ywm_seq_opbuf
   import ywm_pkg::*;
 #(
@@ -79,7 +79,7 @@ module ywm_seq_opbuf
   // ARRIVAL
   // The last part of a unit completes it. A scale chunk is short enough to
   // be loaded straight from the return into the current registers, which
-  // saves the cycle that an FP4 pass at N = 8 has no room for.
+  // saves the cycle that an A unit of four reads at N = 8 has no room for.
   logic                                                                  ret_a;
   logic                                                                  ret_b;
   logic                                                                  ret_scale;
