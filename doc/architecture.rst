@@ -148,10 +148,10 @@ What is built
 Every unit is built at its final microarchitecture, with every operand
 format (FP16, BF16, TF32, E4M3 and E5M2 mixable, INT8, FP4 with E8M0 block
 scales), the whole epilogue and the absolute maximum. 2:4 sparsity is not
-built yet. The dot unit is sized for the sparse FP4 step (four block paths
-per unit), but seq fetches no metadata and opc selects no B rows, so a
-sparse MMA is decoded and validated like any other and then faults with
-ERR_FEATURE.
+built yet. opc and the dot array select B by the metadata, use four block
+paths for sparse FP4 and report duplicate indices, but seq fetches no
+metadata, so a sparse MMA is decoded and validated like any other and then
+faults with ERR_FEATURE.
 
 Pipelines
 ---------
@@ -248,9 +248,10 @@ nothing of its own in seq or acc.
    * - −1
      - seq operand register, step issued
    * - 0
-     - opc unpack, exponent sums, sparse select (``OpcLatency`` = 1), acc read of C accepted
+     - opc unpack, 2:4 candidates, positions and duplicate check (``OpcLatency`` = 1), acc read
+       of C accepted
    * - 1
-     - dot stage 1, significand products beside the product-exponent maximum tree
+     - dot stage 1, 2:4 select, significand products beside the product-exponent maximum tree
    * - 2
      - dot stage 2, compare with C's exponent (C arrives at ``CLatency`` = 2), shift amounts,
        masked FP4 block sums
@@ -279,6 +280,38 @@ across chained MMAs. When the C read of a step would come before the
 producing write has landed, seq forwards the result into the C input, and
 it holds issue only when even forwarding cannot meet the step. Chained
 N = 8 MMAs run with forwarding and without a bubble.
+
+Operand unpack and 2:4 select
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+opc turns every A row and B column of a step into 16 multiplier slots of sign, exponent,
+significand and class bits. A slot holds one FP16, BF16 or TF32 element, two FP8 or INT8
+elements (halves) or four FP4 elements (quarters). In a sparse step the B element of a product
+depends on the A row as well as on the column, so it cannot be unpacked once per column.
+Instead opc unpacks, for every B column and slot, four candidates, one per group position, and
+for every A row and slot five 2-bit selects taken from the metadata. The slot mapping keeps
+the choice local:
+
+* FP16, BF16 and TF32 slot s holds stored value s, so its candidates are the four elements of
+  group s/2;
+* an FP8 or INT8 slot holds one group, and each candidate carries the same element in both
+  halves;
+* an FP4 slot holds two groups, and each candidate carries one element of group 2s in quarters
+  0 and 1 and one of group 2s+1 in quarters 2 and 3.
+
+Each dot unit has a select stage (``ywm_dot_select``) ahead of its multipliers, which takes
+every field of a slot from the candidate that the position of its own element names. Select 0
+covers half 0, quarter 0 and significand bits 3:0, select 1 bits 7:4, select 2 quarter 2 and
+bits 11:8, select 3 quarter 3 and bits 15:12, and select 4 the other fields of half 1 and
+quarter 1. One 4:1 choice per bit thus serves all formats. The candidates are registered once
+per column, and the choice, which is repeated in all 64 units, stays a single 4:1 multiplexer
+per operand bit. A dense step sends its B in candidate 0 with all selects 0.
+
+opc also checks every group of the step in the 8 rows of the block for a duplicate position and
+passes ``err``, the lowest failing row and that row's lowest failing group beside the step. The
+dot array delays them with the tag to ``step_d``. Without ``EnSparse`` the candidates 1 to 3, the
+selects, the duplicate check and the select stages are not built, and each unit takes
+candidate 0.
 
 Epilogue
 ~~~~~~~~

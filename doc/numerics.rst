@@ -208,21 +208,56 @@ shows.
 An array step carries the scales in its ``scale_a`` and ``scale_b`` fields. Byte i of the
 32-bit word of A row r (bits 8i+7 to 8i) is the scale of block i of the step's K-slice for that
 row, and the B column words are laid out the same way. A dense FP4 step covers 64 elements and
-uses blocks 0 and 1, and bytes 2 and 3 are ignored. A sparse FP4 step will use all four. The
-scale fields are ignored for every other format, and a 0xFF byte in an ignored position does not
-make the step a NaN.
+uses blocks 0 and 1, and bytes 2 and 3 are ignored. A sparse FP4 step covers 128 K positions and
+uses all four. The scale fields are ignored for every other format, and a 0xFF byte in an
+ignored position does not make the step a NaN.
 
 Each dot unit has four block paths of 16 products. A dense step gives block 0 to paths 0 and 1
 and block 1 to paths 2 and 3, and both paths of a block use the same mask, so the result is the
-same as for one path per block.
+same as for one path per block. A sparse step gives block i to path i.
 
 2:4 sparsity
 ------------
 
-With sparsity, an A row holds two values and two 2-bit indices per group of four K positions.
-Value i of group g multiplies B element 4g + index(i), and the step is then the dense step over
-the selected pairs. Two values of one group with the same index are an error of the step (the
-``err`` bit of the result) and of its MMA.
+A sparse A row stores two values per group of four K positions, and the metadata gives each
+stored value its position (0 to 3) in the group. Stored value 2g+j of the step (j = 0, 1)
+multiplies B element 4g + pos_j, where the step's B row holds twice as many elements as A. The
+step is then the fused step above over these products and C, with the same window and the same
+single rounding. A group's two products are ordinary terms, and their order does not matter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Stored values per step
+     - Groups per step
+     - B elements per step
+   * - FP16, BF16
+     - 16
+     - 8
+     - 32
+   * - TF32
+     - 8
+     - 4
+     - 16
+   * - E4M3, E5M2, INT8
+     - 32
+     - 16
+     - 64
+   * - FP4
+     - 64
+     - 32
+     - 128
+
+The ``meta`` word of A row r holds the positions of the step from bit 0, two bits per stored
+value, so group g is bits 4g+3 to 4g (the position of value 2g in the low two bits). Bits past
+the step's groups are ignored. For FP4, a product belongs to the scale block of its K position,
+and because a group never straddles a block, stored values 16i to 16i+15 form block i.
+
+Two values of one group with the same position are a duplicate index. The step then sets
+``err`` in its result, with ``err_row`` the lowest row of the block that has a duplicate and
+``err_group`` that row's lowest duplicate group within the step. The result words of a step with
+``err`` set are not defined, because the step writes nothing.
 
 Worked examples
 ---------------
@@ -364,7 +399,17 @@ compares every result word, its valid bit and its tag with the model. It runs:
 * INT8 wraparound in both directions and 32 products of -128 * -128;
 * FP4 blocks whose scales differ by more than the window, NaN scales on either side, the
   smallest and largest scales, zero signs and the FP4 block sum example;
-* the accuracy target for every float format, with E4M3 A against E5M2 B as the mixed pair.
+* the accuracy target for every float format, with E4M3 A against E5M2 B as the mixed pair;
+* sparse steps of every format and format pair against the model's fused step over the selected
+  products, mixed with dense steps and bubbles;
+* each of the 12 legal position pairs in every group of every row, and each of the 4 duplicate
+  pairs, in every format;
+* a duplicate in each row at the first and the last group of the step, and several duplicates
+  in one step, checking ``err``, ``err_row`` and ``err_group`` with the tag of the step;
+* metadata bits past the step's groups, zero or random, which raise no error;
+* the FP4 block sum example with the two blocks placed over all four blocks of a sparse step.
+
+A 2 by 2 array built without sparsity runs the random and directed dense steps.
 
 For the accuracy target each of the 64 units of an array step counts as one fused step. Every
 array step has fresh random A rows, B rows and C words, and each unit draws its C from its own

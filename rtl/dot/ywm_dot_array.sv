@@ -1,11 +1,12 @@
-// Array of fused dot units with the step's valid, tag and error flag travelling beside the data.
+// Array of fused dot units with the step's valid, tag and 2:4 error travelling beside the data.
 module ywm_dot_array
   import ywm_pkg::*;
   import ywm_num_pkg::*;
 #(
-    parameter int unsigned Rows  = 8,
-    parameter int unsigned Cols  = 8,
-    parameter bit          EnFp4 = 1'b1
+    parameter int unsigned Rows     = 8,
+    parameter int unsigned Cols     = 8,
+    parameter bit          EnSparse = 1'b1,
+    parameter bit          EnFp4    = 1'b1
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
@@ -26,13 +27,15 @@ module ywm_dot_array
     for (genvar c = 0; c < BlockCols; c++) begin : g_col
       if (r < Rows && c < Cols) begin : g_unit
         ywm_dot_unit #(
-            .EnFp4(EnFp4)
+            .EnSparse(EnSparse),
+            .EnFp4   (EnFp4)
         ) u_unit (
             .clk_i    (clk_i),
             .rst_ni   (rst_ni),
             .mode_i   (opc_i.mode),
             .a_i      (opc_i.a[r]),
             .b_i      (opc_i.b[c]),
+            .select_i (opc_i.select[r]),
             .a_scale_i(opc_i.a_scale[r]),
             .b_scale_i(opc_i.b_scale[c]),
             .c_i      (c_i.data[r*BlockCols+c]),
@@ -48,6 +51,8 @@ module ywm_dot_array
   // STEP CONTROL PIPELINE
   logic [DotStages-1:0] valid_q;
   logic [DotStages-1:0] err_q;
+  logic [DotStages-1:0][RowBlockWidth-1:0] err_row_q;
+  logic [DotStages-1:0][SparseGroupWidth-1:0] err_group_q;
   step_tag_t [DotStages-1:0] tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -60,15 +65,17 @@ module ywm_dot_array
 
   always_ff @(posedge clk_i) begin
     err_q <= {err_q[DotStages-2:0], opc_i.err};
+    err_row_q <= {err_row_q[DotStages-2:0], opc_i.err_row};
+    err_group_q <= {err_group_q[DotStages-2:0], opc_i.err_group};
     tag_q <= {tag_q[DotStages-2:0], opc_i.tag};
   end
 
-  assign d_o.valid = valid_q[DotStages-1];
-  assign d_o.err   = err_q[DotStages-1];
-  assign d_o.err_row = '0;
-  assign d_o.err_group = '0;
-  assign d_o.tag   = tag_q[DotStages-1];
-  assign d_o.data  = unit_d;
+  assign d_o.valid     = valid_q[DotStages-1];
+  assign d_o.err       = err_q[DotStages-1];
+  assign d_o.err_row   = err_row_q[DotStages-1];
+  assign d_o.err_group = err_group_q[DotStages-1];
+  assign d_o.tag       = tag_q[DotStages-1];
+  assign d_o.data      = unit_d;
 
   // verilator lint_off UNUSEDSIGNAL
   // C words of absent units in a reduced array are not read.
@@ -79,6 +86,5 @@ module ywm_dot_array
   // ASSERTIONS
   `YWM_ASSERT_KNOWN(valid_known, d_o.valid)
   `YWM_ASSERT(c_meets_step, !valid_q[CLatency-OpcLatency-1] || c_i.valid)
-  `YWM_ASSERT(err_low_until_sparse, !d_o.valid || !d_o.err)
 
 endmodule

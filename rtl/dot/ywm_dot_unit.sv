@@ -2,13 +2,15 @@
 module ywm_dot_unit
   import ywm_num_pkg::*;
 #(
-    parameter bit EnFp4 = 1'b1  // without it the FP4 paths are removed
+    parameter bit EnSparse = 1'b1,  // without it B is used dense
+    parameter bit EnFp4    = 1'b1   // without it the FP4 paths are removed
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  prod_mode_e            mode_i,
     input  unit_operand_t         a_i,
-    input  unit_operand_t         b_i,
+    input  unit_choice_t          b_i,        // dense B in candidate 0
+    input  unit_select_t          select_i,
     input  operand_scale_t        a_scale_i,
     input  operand_scale_t        b_scale_i,
     input  logic           [31:0] c_i,        // one cycle after a_i and b_i
@@ -40,6 +42,24 @@ module ywm_dot_unit
   localparam int MinNormalExp = 1 - int'(Fp32ExpBias);
   localparam int MaxNormalExp = int'(Fp32ExpBias);
 
+  // 2:4 SELECT
+  unit_operand_t b_operand;
+
+  if (EnSparse) begin : g_select
+    ywm_dot_select u_select (
+        .choice_i (b_i),
+        .select_i (select_i),
+        .operand_o(b_operand)
+    );
+  end else begin : g_dense
+    assign b_operand = b_i[0];
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_sparse;
+    assign unused_sparse = ^{b_i[GroupPositions-1:1], select_i};
+    // verilator lint_on UNUSEDSIGNAL
+  end
+
   // STAGE 1: PRODUCTS AND EXPONENT MAXIMUM
   logic is_int;
   logic is_fp4;
@@ -60,7 +80,7 @@ module ywm_dot_unit
       .rst_ni     (rst_ni),
       .mode_i     (mode_i),
       .a_i        (a_i),
-      .b_i        (b_i),
+      .b_i        (b_operand),
       .low_prod_o (low_prod),
       .high_prod_o(high_prod),
       .lane_o     (lane),

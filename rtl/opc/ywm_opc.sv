@@ -16,6 +16,7 @@ module ywm_opc
 
   localparam int unsigned Tf32Slots = SlotsPerUnit / 2;
   localparam int unsigned ScaleBlocks = ScaleBits / ScaleWidth;
+  localparam int unsigned MetaGroups = MetaBits / 4;
 
   // SLOT ELEMENTS
   // Slot s takes bits [16s+15:16s] of a 256-bit row, or the 32-bit element s
@@ -259,17 +260,97 @@ module ywm_opc
 
   // BLOCK SCALES
   // Scale block i of a dense step covers elements 32i to 32i+31, which are
-  // the products of paths 2i and 2i+1.
-  function automatic operand_scale_t unpack_scale(input logic [ScaleBits-1:0] bytes);
+  // the products of paths 2i and 2i+1. A sparse step has four blocks, one
+  // per path.
+  function automatic operand_scale_t unpack_scale(input logic [ScaleBits-1:0] bytes,
+                                                  input logic sparse);
     operand_scale_t scale;
     scale.nan = 1'b0;
     for (int p = 0; p < Fp4Paths; p++) begin
-      scale.exp[p] = bytes[ScaleWidth*(p/2)+:ScaleWidth];
+      scale.exp[p] = bytes[ScaleWidth*(sparse?p : p/2)+:ScaleWidth];
     end
-    for (int i = 0; i < 2; i++) begin
-      scale.nan = scale.nan | (bytes[ScaleWidth*i+:ScaleWidth] == 8'hFF);
+    for (int i = 0; i < ScaleBlocks; i++) begin
+      if (sparse || i < 2) scale.nan = scale.nan | (bytes[ScaleWidth*i+:ScaleWidth] == 8'hFF);
     end
     return scale;
+  endfunction
+
+  // 2:4 CANDIDATES
+  // Candidate p of B slot s is the element at position p of the group that
+  // the slot's A element belongs to. FP8 and INT8 copy it into both halves,
+  // and FP4 into quarters 0 and 1 (group 2s) and 2 and 3 (group 2s+1).
+  function automatic logic [31:0] candidate_raw(input logic [2*StepBits-1:0] row, input fmt_e fmt,
+                                                input int unsigned slot,
+                                                input int unsigned position);
+    logic [7:0] element_byte;
+    logic [3:0] low_nibble;
+    logic [3:0] high_nibble;
+    unique case (fmt)
+      FMT_E4M3, FMT_E5M2, FMT_INT8: begin
+        element_byte = row[8*(4*slot+position)+:8];
+        return {16'b0, element_byte, element_byte};
+      end
+      FMT_FP4: begin
+        low_nibble  = row[4*(8*slot+position)+:4];
+        high_nibble = row[4*(8*slot+4+position)+:4];
+        return {16'b0, high_nibble, high_nibble, low_nibble, low_nibble};
+      end
+      FMT_TF32: begin
+        // slots 8 to 15 are cleared after the unpack
+        return row[32*(4*((slot%Tf32Slots)/2)+position)+:32];
+      end
+      default: begin
+        return {16'b0, row[16*(4*(slot/2)+position)+:16]};
+      end
+    endcase
+  endfunction
+
+  function automatic slot_operand_t unpack_candidate(
+      input fmt_e fmt, input logic [2*StepBits-1:0] row, input int unsigned slot,
+      input int unsigned position);
+    slot_operand_t operand;
+    operand = unpack(fmt, candidate_raw(row, fmt, slot, position), 1'b0, EnFp4);
+    if (fmt == FMT_TF32 && slot >= Tf32Slots) begin
+      operand.zero = '1;
+      operand.sign = '0;
+    end
+    return operand;
+  endfunction
+
+  // Selects of slot s from A row metadata, where stored element i has its
+  // group position in bits 2i+1:2i.
+  function automatic slot_select_t slot_positions(input logic [MetaBits-1:0] meta, input fmt_e fmt,
+                                                  input int unsigned slot);
+    slot_select_t positions;
+    logic [PositionWidth-1:0] first;
+    logic [PositionWidth-1:0] second;
+    unique case (fmt)
+      FMT_E4M3, FMT_E5M2, FMT_INT8: begin
+        first = meta[4*slot+:PositionWidth];
+        second = meta[4*slot+2+:PositionWidth];
+        positions = {second, second, second, first, first};
+      end
+      FMT_FP4: begin
+        for (int q = 0; q < QuartersPerSlot; q++) begin
+          positions[q] = meta[8*slot+2*q+:PositionWidth];
+        end
+        positions[HalfOneSelect] = positions[1];
+      end
+      default: begin
+        positions = {SlotSelects{meta[2*slot+:PositionWidth]}};
+      end
+    endcase
+    return positions;
+  endfunction
+
+  // Groups of one step: 8 FP16 or BF16, 4 TF32, 16 FP8 or INT8, 32 FP4.
+  function automatic logic [MetaGroups-1:0] step_groups(input fmt_e fmt);
+    unique case (fmt)
+      FMT_TF32: return MetaGroups'({4{1'b1}});
+      FMT_E4M3, FMT_E5M2, FMT_INT8: return MetaGroups'({16{1'b1}});
+      FMT_FP4: return '1;
+      default: return MetaGroups'({8{1'b1}});
+    endcase
   endfunction
 
   // MULTIPLIER MODE
@@ -284,31 +365,53 @@ module ywm_opc
     endcase
   end
 
-  // B rows are used dense. The 2:4 select on the upper 256 bits comes with sparsity.
+  // UNPACK
+  logic sparse;
   opc_out_t opc_d;
+  unit_choice_t [BlockCols-1:0] b_d;
+
+  assign sparse = EnSparse && step_i.sparse;
 
   always_comb begin
     opc_d.valid = step_i.valid;
-    opc_d.err   = 1'b0;
-    opc_d.mode  = mode;
-    opc_d.tag   = step_i.tag;
+    opc_d.err = 1'b0;
+    opc_d.err_row = '0;
+    opc_d.err_group = '0;
+    opc_d.mode = mode;
+    opc_d.tag = step_i.tag;
+    opc_d.select = '0;
     for (int r = 0; r < BlockRows; r++) begin
       for (int s = 0; s < SlotsPerUnit; s++) begin
         opc_d.a[r][s] = unpack_slot(step_i.a_fmt, step_i.a[r], s, 1'b1);
       end
-      opc_d.a_scale[r] = unpack_scale(step_i.scale_a[r]);
+      opc_d.a_scale[r] = unpack_scale(step_i.scale_a[r], sparse);
     end
     for (int c = 0; c < BlockCols; c++) begin
-      for (int s = 0; s < SlotsPerUnit; s++) begin
-        opc_d.b[c][s] = unpack_slot(step_i.b_fmt, step_i.b[c][StepBits-1:0], s, 1'b0);
+      for (int p = 0; p < GroupPositions; p++) begin
+        for (int s = 0; s < SlotsPerUnit; s++) begin
+          if (sparse) begin
+            b_d[c][p][s] = unpack_candidate(step_i.b_fmt, step_i.b[c], s, p);
+          end else if (p == 0) begin
+            b_d[c][p][s] = unpack_slot(step_i.b_fmt, step_i.b[c][StepBits-1:0], s, 1'b0);
+          end else begin
+            b_d[c][p][s] = '0;
+          end
+        end
       end
-      opc_d.b_scale[c] = unpack_scale(step_i.scale_b[c]);
+      opc_d.b[c] = '0;
+      opc_d.b_scale[c] = unpack_scale(step_i.scale_b[c], sparse);
     end
   end
 
   // OUTPUT STAGE
   logic valid_q;
   opc_out_t payload_q;
+  unit_operand_t [BlockCols-1:0] b_dense_q;  // dense B, or candidate 0
+  unit_operand_t [BlockCols-1:0][GroupPositions-1:1] b_other_q;
+  logic err_q;
+  logic [RowBlockWidth-1:0] err_row_q;
+  logic [SparseGroupWidth-1:0] err_group_q;
+  unit_select_t [BlockRows-1:0] select_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,28 +423,90 @@ module ywm_opc
 
   always_ff @(posedge clk_i) begin
     payload_q <= opc_d;
+    for (int c = 0; c < BlockCols; c++) b_dense_q[c] <= b_d[c][0];
+  end
+
+  if (EnSparse) begin : g_sparse
+    // Duplicate check
+    logic [BlockRows-1:0][MetaGroups-1:0] duplicate;
+    logic [BlockRows-1:0] row_fails;
+    logic [RowBlockWidth-1:0] err_row;
+    logic [SparseGroupWidth-1:0] err_group;
+
+    always_comb begin
+      for (int r = 0; r < BlockRows; r++) begin
+        for (int g = 0; g < MetaGroups; g++) begin
+          duplicate[r][g] = step_i.meta[r][4*g+:PositionWidth] ==
+              step_i.meta[r][4*g+2+:PositionWidth];
+        end
+        duplicate[r] = duplicate[r] & step_groups(step_i.a_fmt) & {MetaGroups{step_i.sparse}};
+        row_fails[r] = |duplicate[r];
+      end
+    end
+
+    // Lowest failing row, then its lowest failing group
+    always_comb begin
+      err_row = '0;
+      for (int r = BlockRows - 1; r >= 0; r--) begin
+        if (row_fails[r]) err_row = RowBlockWidth'(r);
+      end
+      err_group = '0;
+      for (int g = MetaGroups - 1; g >= 0; g--) begin
+        if (duplicate[err_row][g]) err_group = SparseGroupWidth'(g);
+      end
+    end
+
+    // Positions per A row
+    unit_select_t [BlockRows-1:0] select_d;
+
+    always_comb begin
+      for (int r = 0; r < BlockRows; r++) begin
+        for (int s = 0; s < SlotsPerUnit; s++) begin
+          select_d[r][s] = step_i.sparse ? slot_positions(step_i.meta[r], step_i.a_fmt, s) : '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      err_q <= |row_fails;
+      err_row_q <= err_row;
+      err_group_q <= err_group;
+      select_q <= select_d;
+      for (int c = 0; c < BlockCols; c++) b_other_q[c] <= b_d[c][GroupPositions-1:1];
+    end
+  end else begin : g_dense
+    assign err_q = 1'b0;
+    assign err_row_q = '0;
+    assign err_group_q = '0;
+    assign select_q = '0;
+    for (genvar c = 0; c < BlockCols; c++) begin : g_no_candidates
+      assign b_other_q[c] = '0;
+    end
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Without sparsity the metadata and the upper half of each B row are not read.
+    logic unused_sparse;
+    assign unused_sparse = ^{step_i.meta, step_i.sparse};
+    for (genvar c = 0; c < BlockCols; c++) begin : g_unused_b
+      logic unused_b_high;
+      assign unused_b_high = ^step_i.b[c][2*StepBits-1:StepBits];
+    end
+    // verilator lint_on UNUSEDSIGNAL
   end
 
   always_comb begin
     opc_o = payload_q;
     opc_o.valid = valid_q;
+    opc_o.err = err_q;
+    opc_o.err_row = err_row_q;
+    opc_o.err_group = err_group_q;
+    opc_o.select = select_q;
+    for (int c = 0; c < BlockCols; c++) opc_o.b[c] = {b_other_q[c], b_dense_q[c]};
   end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // Meta, the sparse flag, the upper B half and scale blocks 2 and 3 feed the
-  // 2:4 select, which this build does not have yet.
-  logic unused_inputs;
-  assign unused_inputs = ^{step_i.meta, step_i.sparse, EnSparse};
-  for (genvar c = 0; c < BlockCols; c++) begin : g_unused_b
-    logic unused_b_high;
-    assign unused_b_high = ^step_i.b[c][2*StepBits-1:StepBits];
-  end
-  // verilator lint_on UNUSEDSIGNAL
 
   // ASSERTIONS
   `YWM_STATIC_ASSERT(two_blocks_per_dense_step, ScaleBlocks >= 2)
   `YWM_ASSERT_KNOWN(valid_known, valid_q)
-  `YWM_ASSERT(err_low_until_sparse, !valid_q || !payload_q.err)
 
   // A finite non-zero operand leaves opc normalized.
   for (genvar s = 0; s < SlotsPerUnit; s++) begin : g_slot_asserts

@@ -78,6 +78,21 @@ package ywm_num_pkg;
 
   typedef slot_operand_t [SlotsPerUnit-1:0] unit_operand_t;
 
+  // 2:4 SELECT
+  // Sparse B comes as four candidates per slot, one per group position, and
+  // each A row gives every slot five positions. Select 0 picks half 0,
+  // quarter 0 and sig[3:0], select 1 sig[7:4], select 2 quarter 2 and
+  // sig[11:8], select 3 quarter 3 and sig[15:12], and select 4 the sign,
+  // zero, class and exponent fields of half 1 and quarter 1.
+  localparam int unsigned GroupPositions = 4;
+  localparam int unsigned PositionWidth = 2;
+  localparam int unsigned SlotSelects = 5;
+  localparam int unsigned HalfOneSelect = 4;
+
+  typedef logic [SlotSelects-1:0][PositionWidth-1:0] slot_select_t;
+  typedef slot_select_t [SlotsPerUnit-1:0] unit_select_t;
+  typedef unit_operand_t [GroupPositions-1:0] unit_choice_t;  // dense B in candidate 0
+
   // E8M0 scales of one A row or B column, one per FP4 block path.
   typedef struct packed {
     logic nan;  // a scale byte of the step is 0xFF
@@ -87,10 +102,13 @@ package ywm_num_pkg;
   typedef struct packed {
     logic valid;
     logic err;  // duplicate 2:4 index
+    logic [ywm_pkg::RowBlockWidth-1:0] err_row;
+    logic [ywm_pkg::SparseGroupWidth-1:0] err_group;
     prod_mode_e mode;
     ywm_pkg::step_tag_t tag;
     unit_operand_t [ywm_pkg::BlockRows-1:0] a;
-    unit_operand_t [ywm_pkg::BlockCols-1:0] b;
+    unit_select_t [ywm_pkg::BlockRows-1:0] select;
+    unit_choice_t [ywm_pkg::BlockCols-1:0] b;
     operand_scale_t [ywm_pkg::BlockRows-1:0] a_scale;
     operand_scale_t [ywm_pkg::BlockCols-1:0] b_scale;
   } opc_out_t;

@@ -27,6 +27,21 @@ TESTS = [
     ("tb_dot", "accuracy_fp4"),
     ("tb_dot_directed", "directed_back_to_back"),
     ("tb_dot_directed", "directed_with_bubbles"),
+    ("tb_dot_sparse", "sparse_index_patterns"),
+    ("tb_dot_sparse", "sparse_duplicate_places"),
+    ("tb_dot_sparse", "sparse_ignored_metadata"),
+    ("tb_dot_sparse", "random_sparse_formats"),
+    ("tb_dot_sparse", "sparse_fp4_block_masking"),
+    ("tb_dot_sparse", "sparse_err_with_tag"),
+]
+
+# A 2 x 2 array without sparsity keeps the dense results.
+NO_SPARSE = {"Rows": 2, "Cols": 2, "EnSparse": 0}
+NO_SPARSE_TESTS = [
+    ("tb_dot", "random_fp16_bf16"),
+    ("tb_dot", "random_other_formats"),
+    ("tb_dot", "directed_fp4"),
+    ("tb_dot_directed", "directed_back_to_back"),
 ]
 
 
@@ -35,6 +50,17 @@ def runner():
     return build(NAME, TOP, FILELISTS, extra_sources=[HERE / "ywm_dot_tb.sv"], ports_only=True)
 
 
+@pytest.fixture(scope="module")
+def no_sparse_runner():
+    return build(f"{NAME}_no_sparse", TOP, FILELISTS, extra_sources=[HERE / "ywm_dot_tb.sv"],
+                 parameters=NO_SPARSE, ports_only=True)
+
+
 @pytest.mark.parametrize("module,testcase", TESTS, ids=[name for _, name in TESTS])
 def test_dot(runner, module, testcase):
     run(runner, NAME, TOP, module, HERE, testcase=testcase, seed=1)
+
+
+@pytest.mark.parametrize("module,testcase", NO_SPARSE_TESTS, ids=[name for _, name in NO_SPARSE_TESTS])
+def test_dot_no_sparse(no_sparse_runner, module, testcase):
+    run(no_sparse_runner, f"{NAME}_no_sparse", TOP, module, HERE, testcase=testcase, seed=1)

@@ -2,8 +2,9 @@
 module ywm_dot_tb
   import ywm_pkg::*;
 #(
-    parameter int unsigned Rows = BlockRows,
-    parameter int unsigned Cols = BlockCols
+    parameter int unsigned Rows     = BlockRows,
+    parameter int unsigned Cols     = BlockCols,
+    parameter bit          EnSparse = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,6 +29,8 @@ module ywm_dot_tb
     // RESULT
     output logic                               d_valid_o,
     output logic                               d_err_o,
+    output logic [          RowBlockWidth-1:0] d_err_row_o,
+    output logic [       SparseGroupWidth-1:0] d_err_group_o,
     output logic [      $bits(step_tag_t)-1:0] d_tag_o,
     output logic [BlockWords*AccWordWidth-1:0] d_data_o,
 
@@ -35,7 +38,8 @@ module ywm_dot_tb
     output logic [7:0] c_latency_o,
     output logic [7:0] step_latency_o,
     output logic [7:0] rows_o,
-    output logic [7:0] cols_o
+    output logic [7:0] cols_o,
+    output logic       sparse_built_o
 );
 
   step_t step;
@@ -60,7 +64,9 @@ module ywm_dot_tb
   assign step_c.data  = c_data_i;
 
   // UNITS
-  ywm_opc u_opc (
+  ywm_opc #(
+      .EnSparse(EnSparse)
+  ) u_opc (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .step_i(step),
@@ -68,8 +74,9 @@ module ywm_dot_tb
   );
 
   ywm_dot_array #(
-      .Rows(Rows),
-      .Cols(Cols)
+      .Rows    (Rows),
+      .Cols    (Cols),
+      .EnSparse(EnSparse)
   ) u_dot_array (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -81,6 +88,8 @@ module ywm_dot_tb
   // RESULT PORTS
   assign d_valid_o      = step_d.valid;
   assign d_err_o        = step_d.err;
+  assign d_err_row_o    = step_d.err_row;
+  assign d_err_group_o  = step_d.err_group;
   assign d_tag_o        = step_d.tag;
   assign d_data_o       = step_d.data;
 
@@ -88,5 +97,6 @@ module ywm_dot_tb
   assign step_latency_o = 8'(ywm_num_pkg::StepLatency);
   assign rows_o         = 8'(Rows);
   assign cols_o         = 8'(Cols);
+  assign sparse_built_o = EnSparse;
 
 endmodule
