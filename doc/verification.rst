@@ -47,9 +47,14 @@ A TENSOR that is cancelled behind a fault found after its command started
 (an AXI, barrier or 2:4 index error) may already have written its entry.
 The model keeps both values of such an entry, gives a cancelled LOAD or
 store behind it the union of both footprints, and raises an error if a
-later command uses the entry before a TENSOR writes it again. The sparse
-operand layout is not defined yet, so the model raises an error for a
-sparse MMA even when sparsity is switched on.
+later command uses the entry before a TENSOR writes it again.
+
+A sparse MMA reads K/2 stored values per A row, the metadata rows and B at
+64 bytes per row and pass, and forms each pass from the B elements that the
+metadata selects. When a pass holds a duplicate index, the model writes the
+blocks that Interface says were issued before the faulting step, logs
+``ERR_SPARSE_IDX`` with the row and group of the detail, and leaves the
+regions of the younger MMAs it cancels unchanged.
 
 The model follows the built feature set. Sparse MMAs fault with
 ``ERR_FEATURE``, as Interface states. ``BUILT_FORMATS``, ``SPARSE_BUILT``
@@ -92,6 +97,12 @@ the same file. The top-level test files get the shipped builds from
        exponents, window truncation, specials and zero signs, INT8 wrap,
        sparse selection, FP4 block masking, and the accuracy check of
        100,000 random steps per float format against the exact sum
+   * - ``dv/model/tests/test_sparse_mma.py``
+     - Metadata bit order, sparse row layout, every index pattern, sparse
+       MMAs of every format against float64 matmul with A expanded to dense
+       and against the scalar fused step, FP4 scales by logical position,
+       duplicate ordering, the partial update and the detail of
+       ``ERR_SPARSE_IDX``, and the metadata descriptor rules
    * - ``dv/model/tests/test_epilogue_math.py``
      - Epilogue FMA, every output conversion, INT32 to FP32 and the whole
        chain against softfloatpy, over random words and the subnormal range

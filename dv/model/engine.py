@@ -368,17 +368,23 @@ def _round_fp32(total, lsb):
 def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits, a_scales=None, b_scales=None):
     """Fused steps of a whole block: a (rows, P), b (cols, P) codes, c (rows, cols) FP32 bits.
 
-    FP4 takes E8M0 scales of shape (rows, P/32) and (cols, P/32). Follows the same
-    contract as numerics.fused_step, element for element.
+    A sparse step passes b as (rows, cols, P), the B elements each row selects. FP4 takes
+    E8M0 scales of shape (rows, blocks) and (cols, blocks), each block covering an equal run
+    of the P products. Follows the same contract as numerics.fused_step, element for element.
     """
     rows, products = a_codes.shape
-    cols = b_codes.shape[0]
+    per_row = b_codes.ndim == 3
+    cols = b_codes.shape[-2]
     if a_fmt == "int8":
         a_values = a_codes.astype(np.int64)
         a_values = np.where(a_values >= 128, a_values - 256, a_values)
         b_values = b_codes.astype(np.int64)
         b_values = np.where(b_values >= 128, b_values - 256, b_values)
-        total = a_values @ b_values.T + c_bits.astype(np.int64)
+        if per_row:
+            products_sum = np.einsum("rp,rcp->rc", a_values, b_values)
+        else:
+            products_sum = a_values @ b_values.T
+        total = products_sum + c_bits.astype(np.int64)
         return (total & 0xFFFFFFFF).astype(np.uint32)
 
     a_cls, a_sign, a_mant, a_exp, a_norm = _decode_operands(a_fmt, a_codes)
@@ -393,8 +399,9 @@ def fused_block(a_fmt, b_fmt, a_codes, b_codes, c_bits, a_scales=None, b_scales=
         b_exp, b_norm = b_exp + shift, b_norm + shift
     a_cls, a_sign, a_mant, a_exp, a_norm = (t[:, None, :] for t in (a_cls, a_sign, a_mant,
                                                                      a_exp, a_norm))
-    b_cls, b_sign, b_mant, b_exp, b_norm = (t[None, :, :] for t in (b_cls, b_sign, b_mant,
-                                                                     b_exp, b_norm))
+    if not per_row:
+        b_cls, b_sign, b_mant, b_exp, b_norm = (t[None, :, :] for t in (b_cls, b_sign, b_mant,
+                                                                         b_exp, b_norm))
     c_cls, c_sign, c_mant, c_exp, c_norm = _decode_fp32(c_bits)
 
     # specials
@@ -603,13 +610,15 @@ class Engine:
                 key = (0 if queue == cm.Q_LOAD else 1, later.index)
                 old = self.entry_choices.get(key, [self.tables[key[0]][key[1]]])
                 self.entry_choices[key] = old + [self._tensor_entry(later)]
-            self._cancel(queue, later_seq, later)
+            self._cancel(queue, later_seq, later, flushed=err == cm.ERR_SPARSE_IDX)
 
-    def _cancel(self, queue, seq, command):
+    def _cancel(self, queue, seq, command, flushed=False):
+        """Retire a command cancelled. MMAs flushed behind a 2:4 index fault write nothing."""
         self.retirements[queue].append(Retirement(queue, seq, command.opcode, "cancel",
                                                   cm.ERR_CANCELLED))
         self._irq_retired(queue, None)
-        self._undefine_effects(queue, seq, command)
+        if not (flushed and command.opcode == cm.OP_MMA):
+            self._undefine_effects(queue, seq, command)
 
     def _undefine_effects(self, queue, seq, command):
         """A cancelled command may have started, so its destination may be partly written.
@@ -760,6 +769,8 @@ class Engine:
             scale_chunks = scale_row_chunks(command.k)
             checks += [(command.scale_a, ACC_ROWS, scale_chunks, True),
                        (command.scale_b, command.n, scale_chunks, True)]
+        if command.sparse:
+            checks.append((command.meta, ACC_ROWS, meta_row_chunks(command.k), True))
         for desc, rows, row_chunks, _ in checks:
             if desc.base + (rows - 1) * desc.stride + row_chunks > TMEM_CHUNKS:
                 return cm.ERR_TMEM_RANGE, 0
@@ -970,17 +981,27 @@ class Engine:
             out[row] = data[:k // SCALE_BLOCK]
         return out
 
+    def meta_rows(self, desc, k):
+        """2:4 positions of the metadata rows, shape (64, K/2): entry 2g+j is bits 4g+2j+1:4g+2j."""
+        data = np.zeros((ACC_ROWS, k // 8), dtype=np.int64)
+        for row in range(ACC_ROWS):
+            data[row] = self.tmem.read(desc.base + row * desc.stride, meta_row_chunks(k),
+                                       desc.swizzle)[:k // 8]
+        pairs = np.stack([(data >> shift) & 3 for shift in (0, 2, 4, 6)], axis=2)
+        return pairs.reshape(ACC_ROWS, k // 2)
+
     def _mma(self, command):
-        if command.sparse:
-            raise NotImplementedError("the sparse operand layout is not modelled yet")
         a_name = cm.FMT_NAMES[command.a_fmt]
         b_name = cm.FMT_NAMES[command.b_fmt]
-        a_codes = self.operand_codes(command.a, ACC_ROWS, command.a_fmt, command.k)
+        sparse = command.sparse
+        a_codes = self.operand_codes(command.a, ACC_ROWS, command.a_fmt,
+                                     command.k // 2 if sparse else command.k)
         b_codes = self.operand_codes(command.b, command.n, command.b_fmt, command.k)
         a_scales = b_scales = None
         if command.a_fmt == cm.FMT_FP4:
             a_scales = self.scale_rows(command.scale_a, ACC_ROWS, command.k)
             b_scales = self.scale_rows(command.scale_b, command.n, command.k)
+        positions = self.meta_rows(command.meta, command.k) if sparse else None
         columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
         if command.c_zero:
             acc = np.zeros((ACC_ROWS, command.n), dtype=np.uint32)
@@ -989,22 +1010,54 @@ class Engine:
                 raise ModelError("MMA reads an accumulator region never written")
             acc = self.acc[command.tile, :, columns].copy()
 
-        step = SLICE[command.a_fmt]
+        step = SLICE[command.a_fmt] * (2 if sparse else 1)
+        stored = step // 2 if sparse else step
         blocks = step // SCALE_BLOCK
-        for first in range(0, command.k, step):
-            a_slice = a_codes[:, first:first + step]
-            b_slice = b_codes[:, first:first + step]
-            scales = (None, None)
-            if a_scales is not None:
-                block = first // SCALE_BLOCK
-                scales = (a_scales[:, block:block + blocks], b_scales[:, block:block + blocks])
-            if self.fast:
-                acc = fused_block(a_name, b_name, a_slice, b_slice, acc, *scales)
-            else:
-                acc = self.scalar_block(a_name, b_name, a_slice, b_slice, acc, *scales)
-        self.acc[command.tile, :, columns] = acc
-        self.acc_defined[command.tile, :, columns] = True
-        return cm.ERR_NONE, 0, 0, ()
+
+        def pass_operands(index):
+            a_slice = a_codes[:, index * stored:(index + 1) * stored]
+            b_slice = b_codes[:, index * step:(index + 1) * step]
+            if sparse:
+                b_slice = select_b(b_slice, positions[:, index * stored:(index + 1) * stored])
+            if a_scales is None:
+                return a_slice, b_slice, None, None
+            block = index * step // SCALE_BLOCK
+            return (a_slice, b_slice, a_scales[:, block:block + blocks],
+                    b_scales[:, block:block + blocks])
+
+        # passes before any fault
+        fault = first_duplicate(positions, stored) if sparse else None
+        full_passes = command.k // step if fault is None else fault[0]
+        for index in range(full_passes):
+            acc = self._step_block(a_name, b_name, *pass_operands(index), acc)
+        if fault is None:
+            self.acc[command.tile, :, columns] = acc
+            self.acc_defined[command.tile, :, columns] = True
+            return cm.ERR_NONE, 0, 0, ()
+
+        # faulting pass
+        # Steps run row block innermost, so of the faulting pass only the blocks of the first
+        # column block above the failing row block were issued, and they write their result.
+        pass_number, row, group = fault
+        done_rows = 8 * (row // 8)
+        first_column = command.col_block * 8
+        if pass_number > 0 or not command.c_zero:
+            self.acc[command.tile, :, columns] = acc
+            self.acc_defined[command.tile, :, columns] = True
+        if done_rows:
+            a_slice, b_slice, a_block, b_block = pass_operands(pass_number)
+            done = self._step_block(a_name, b_name, a_slice[:done_rows], b_slice[:done_rows, :8],
+                                    None if a_block is None else a_block[:done_rows],
+                                    None if b_block is None else b_block[:8],
+                                    acc[:done_rows, :8])
+            self.acc[command.tile, :done_rows, first_column:first_column + 8] = done
+            self.acc_defined[command.tile, :done_rows, first_column:first_column + 8] = True
+        return cm.ERR_SPARSE_IDX, sparse_detail(row, group), 0, ()
+
+    def _step_block(self, a_name, b_name, a_slice, b_slice, a_scales, b_scales, acc):
+        if self.fast:
+            return fused_block(a_name, b_name, a_slice, b_slice, acc, a_scales, b_scales)
+        return self.scalar_block(a_name, b_name, a_slice, b_slice, acc, a_scales, b_scales)
 
     @staticmethod
     def scalar_block(a_name, b_name, a_slice, b_slice, acc, a_scales=None, b_scales=None):
@@ -1012,9 +1065,10 @@ class Engine:
         for row in range(a_slice.shape[0]):
             a_row = [int(x) for x in a_slice[row]]
             row_scales = None if a_scales is None else [int(x) for x in a_scales[row]]
-            for col in range(b_slice.shape[0]):
+            b_rows = b_slice[row] if b_slice.ndim == 3 else b_slice
+            for col in range(b_rows.shape[0]):
                 col_scales = None if b_scales is None else [int(x) for x in b_scales[col]]
-                out[row, col] = fused_step(a_name, b_name, a_row, [int(x) for x in b_slice[col]],
+                out[row, col] = fused_step(a_name, b_name, a_row, [int(x) for x in b_rows[col]],
                                            int(acc[row, col]), row_scales, col_scales)
         return out
 
@@ -1029,6 +1083,45 @@ class Engine:
 def scale_row_chunks(k):
     """Chunks of one E8M0 scale row: K/32 bytes, one per 32 logical K positions."""
     return -(-k // (SCALE_BLOCK * CHUNK_BYTES))
+
+
+def meta_row_chunks(k):
+    """Chunks of one metadata row: K/4 groups of 4 bits."""
+    return -(-k // 128)
+
+
+def select_b(b_slice, positions):
+    """B elements that each A row selects, shape (rows, cols, stored).
+
+    b_slice is (cols, slice) in logical K; positions (rows, stored) holds the 2:4 position of
+    every stored A element, so stored element 2g+j meets B element 4g + positions[2g+j].
+    """
+    stored = positions.shape[1]
+    logical = 4 * (np.arange(stored) // 2) + positions
+    return np.transpose(b_slice[:, logical], (1, 0, 2))
+
+
+def first_duplicate(positions, stored):
+    """(pass, row, group) of the first duplicate index, or None.
+
+    The pass is the first with a duplicate in any row, the row the lowest with one in that
+    pass and the group its lowest duplicate group there, counted over the whole of K.
+    """
+    rows, count = positions.shape
+    pairs = positions.reshape(rows, count // 2, 2)
+    duplicate = (pairs[:, :, 0] == pairs[:, :, 1]).reshape(rows, count // stored, stored // 2)
+    hit_passes = np.flatnonzero(duplicate.any(axis=(0, 2)))
+    if not len(hit_passes):
+        return None
+    pass_number = int(hit_passes[0])
+    row = int(np.flatnonzero(duplicate[:, pass_number].any(axis=1))[0])
+    group = int(np.flatnonzero(duplicate[row, pass_number])[0])
+    return pass_number, row, pass_number * (stored // 2) + group
+
+
+def sparse_detail(row, group):
+    """Error log detail of ERR_SPARSE_IDX: the A row in bits 21:16, the group in bits 15:0."""
+    return (row << 16) | group
 
 
 def conflict_free(desc, row_chunks, scales=False):
@@ -1049,4 +1142,5 @@ def conflict_free(desc, row_chunks, scales=False):
 
 
 __all__ = ["Engine", "GlobalMemory", "TileMemory", "AxiFaults", "ModelError", "fused_block",
-           "swizzle_bank", "physical_chunk", "box_rows", "conflict_free"]
+           "swizzle_bank", "physical_chunk", "box_rows", "conflict_free", "select_b",
+           "first_duplicate", "sparse_detail"]

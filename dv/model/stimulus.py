@@ -184,3 +184,35 @@ def scale_bytes(scales):
     out = np.zeros((scales.shape[0], width), dtype=np.uint8)
     out[:, :scales.shape[1]] = scales
     return out
+
+
+# 2:4 SPARSITY
+PAIRS_OF_FOUR = [(first, second) for first in range(4) for second in range(4) if first != second]
+
+
+def sparse_positions(rng, rows, k):
+    """Legal 2:4 positions of rows of K logical elements, shape (rows, K/2), either order."""
+    choice = rng.integers(0, len(PAIRS_OF_FOUR), size=(rows, k // 4))
+    return np.asarray(PAIRS_OF_FOUR, dtype=np.int64)[choice].reshape(rows, k // 2)
+
+
+def meta_bytes(positions):
+    """Metadata rows padded to whole chunks: stored element i at bits 2i+1:2i of the row."""
+    positions = np.asarray(positions, dtype=np.int64)
+    rows, count = positions.shape
+    quads = positions.reshape(rows, count // 4, 4)
+    packed = quads[:, :, 0] | (quads[:, :, 1] << 2) | (quads[:, :, 2] << 4) | (quads[:, :, 3] << 6)
+    width = -(-packed.shape[1] // 16) * 16
+    out = np.zeros((rows, width), dtype=np.uint8)
+    out[:, :packed.shape[1]] = packed
+    return out
+
+
+def dense_from_sparse(values, positions):
+    """Logical rows of a sparse A: stored element 2g+j at 4g + its position, zero elsewhere."""
+    values = np.asarray(values)
+    rows, count = values.shape
+    dense = np.zeros((rows, 2 * count), dtype=values.dtype)
+    columns = 4 * (np.arange(count) // 2) + np.asarray(positions)
+    np.put_along_axis(dense, columns, values, axis=1)
+    return dense

@@ -315,6 +315,7 @@ OPERAND_A = cm.TmemDesc(0, 4, cm.SWZ_4)
 OPERAND_B = cm.TmemDesc(4096, 4, cm.SWZ_4)
 FP4_SCALES = dict(scale_a=cm.TmemDesc(8192, 1, cm.SWZ_NONE),
                   scale_b=cm.TmemDesc(8320, 1, cm.SWZ_NONE))
+META = cm.TmemDesc(12288, 1, cm.SWZ_NONE)
 FULL_BUILD = dict(built_formats=set(cm.FMT_NAMES), sparse_built=True, epilogue_raw_only=False)
 # the ERR_FEATURE rule is checked with the smallest built set, whatever the switches say
 UNBUILT = dict(built_formats={cm.FMT_FP16, cm.FMT_BF16}, sparse_built=False,
@@ -354,7 +355,7 @@ def test_mma_not_built_faults_with_feature(a_fmt, b_fmt, k, sparse):
     engine = Engine(**UNBUILT)
     scales = FP4_SCALES if a_fmt == cm.FMT_FP4 else {}
     command = cm.Mma(a_fmt=a_fmt, b_fmt=b_fmt, k=k, sparse=sparse, a=OPERAND_A, b=OPERAND_B,
-                     **scales)
+                     meta=META, **scales)
     assert dispatch_error(engine, command) == (cm.ERR_FEATURE, 0)
     assert [r.status for r in engine.retirements[cm.Q_MMA]] == ["fault"]
     assert not engine.acc_defined.any()
