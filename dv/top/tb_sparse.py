@@ -270,6 +270,62 @@ async def sparse_step_rate_fp4_n256(dut):
     await sparse_step_rate(dut, "fp4", 256, 144)
 
 
+# DUPLICATE INDEX
+async def duplicate_index(dut, seed, duplicates, c_zero, detail):
+    """A sparse MMA with duplicate indices on a region that an earlier MMA wrote.
+
+    The faulting MMA leaves the blocks issued before its first faulting step written and
+    the rest as they were after the earlier passes, and the MMA queued behind it writes
+    nothing. The region is stored once the MMA queue has halted.
+    """
+    env = await start(dut, seed, MemoryTiming(read_latency=(4, 40)))
+    rng = np.random.default_rng(seed)
+    builder = st.Builder()
+    k, n, tile, col_block = 4 * SPARSE_SLICES["fp16"], 24, 1, 5
+    staging = Staging(env.initial, 0x3000_0000)
+    clean = random_sparse(rng, "fp16", k)
+    positions = clean.positions.copy()
+    for row, group in duplicates:
+        positions[row, 2 * group + 1] = positions[row, 2 * group]
+    faulty = SparseOperand("fp16", clean.codes, positions)
+    clean.stage(staging)
+    faulty.stage(staging)
+    b = random_operand(rng, "fp16", n, k).stage(staging)
+    loaded = staging.finish(builder)
+    builder.add(cm.Nop(qsel=cm.Q_MMA).wait(loaded, 0))
+    builder.add(sparse_mma(clean, b, n, tile, col_block))
+    builder.add(sparse_mma(faulty, b, n, tile, col_block, c_zero=c_zero))
+    builder.add(sparse_mma(clean, b, n, tile, col_block, c_zero=False))
+    model = begin(env)
+
+    async def body():
+        await env.send(builder.stream)
+        await env.wait_halted(cm.Q_MMA)
+        store_builder = st.Builder(next_bar=builder.next_bar)
+        store_region(store_builder, 0, OUT_BASE, tile, col_block, n)
+        await env.send(store_builder.stream)
+        await env.wait_retired(model.retired_counts())
+        await env.scoreboard()
+    await watchdog(body(), 60000)
+
+    assert [(record.err, record.detail) for record in model.error_history] == [
+        (cm.ERR_SPARSE_IDX, detail)]
+    assert [item.status for item in model.retirements[cm.Q_MMA]] == [
+        "done", "done", "fault", "cancel"]
+
+
+@cocotb.test()
+async def sparse_duplicate_second_pass(dut):
+    # pass 1 holds the first duplicates, row 20 is the lowest and group 11 its lowest there
+    await duplicate_index(dut, 161, [(40, 8), (20, 12), (20, 11), (3, 17)], False,
+                          (20 << 16) | 11)
+
+
+@cocotb.test()
+async def sparse_duplicate_first_pass_c_zero(dut):
+    await duplicate_index(dut, 162, [(17, 5), (60, 2)], True, (17 << 16) | 5)
+
+
 # RANDOM STREAMS
 PAIRS = list(SHAPES)
 
