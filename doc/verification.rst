@@ -158,9 +158,10 @@ the same file. The top-level test files get the shipped builds from
        the array
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
-   * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
-     - The format, timing, epilogue and GEMM tests listed under Formats
-       and the epilogue
+   * - ``dv/top/test_formats.py``, ``test_sparse.py``, ``test_epilogue.py``,
+       ``test_gemm.py``
+     - The format, sparsity, timing, epilogue and GEMM tests listed under
+       Formats and the epilogue
    * - ``dv/top/test_errors.py``
      - The error-path tests listed below (``tb_errors.py``,
        ``tb_errors_decode.py``) on the default build
@@ -346,6 +347,22 @@ case file.
    * - ``chained_k16_n8_fp16`` (``tb_formats.py``)
      - Chained K = 16, N = 8 FP16 MMAs on one block, at most one idle array
        cycle between them, measured at the ports
+   * - ``sparse_<a>`` and ``sparse_<a>_<b>`` (``tb_sparse.py``)
+     - The jobs of ``format_<a>`` with a 2:4 sparse A in every format pair,
+       N from 8 to 256 and one to five passes across the formats. The
+       exact job is checked against float64 matmul with A expanded to dense.
+   * - ``sparse_step_rate_<a>_n<N>`` (``tb_sparse.py``)
+     - One step per cycle in a long sparse MMA, FP16 and FP4 with scales at
+       N = 8 and N = 256, measured at the ports as ``step_rate_<a>``
+   * - ``sparse_duplicate_second_pass``,
+       ``sparse_duplicate_first_pass_c_zero`` (``tb_sparse.py``)
+     - Duplicate 2:4 indices: the log detail, the region left by the
+       faulting MMA (stored after the MMA queue halts) and a younger MMA that
+       writes nothing
+   * - ``sparse_random_stream_seed_151``, ``sparse_random_stream_seed_152``
+       (``tb_sparse.py``)
+     - Eight random sparse jobs of every format pair under random latency
+       and backpressure, with chains and C from the accumulator (long runs)
    * - ``epilogue_formats_fp32_acc``, ``epilogue_formats_int32_acc``
      - Every output format with each combination of ReLU, scale and bias,
        from FP32 words and from INT32 words of INT8 MMAs above 2\ :sup:`24`
@@ -551,9 +568,13 @@ CI runs ``make lint test elab mutants``.
 Known issues
 ------------
 
-No test is marked as an expected failure today. A test that fails is kept
-in the suite with its reason in the ``KNOWN_ISSUES`` table of its pytest
-file, so it does not fail CI, and is listed here.
+A test that fails is kept in the suite with its reason in the
+``KNOWN_ISSUES`` table of its pytest file, so it does not fail CI, and is
+listed here.
+
+* Every case of ``dv/top/test_sparse.py`` is marked as an expected failure,
+  because sparse MMAs fault with ``ERR_FEATURE`` while sparsity is not
+  built.
 
 Not covered yet
 ---------------
