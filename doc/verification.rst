@@ -158,10 +158,9 @@ the same file. The top-level test files get the shipped builds from
        the array
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
-   * - ``dv/top/test_formats.py``, ``test_sparse.py``, ``test_epilogue.py``,
-       ``test_gemm.py``
-     - The format, sparsity, timing, epilogue and GEMM tests listed under
-       Formats and the epilogue
+   * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
+     - The format, timing, epilogue and GEMM tests listed under Formats
+       and the epilogue
    * - ``dv/top/test_errors.py``
      - The error-path tests listed below (``tb_errors.py``,
        ``tb_errors_decode.py``) on the default build
@@ -347,22 +346,6 @@ case file.
    * - ``chained_k16_n8_fp16`` (``tb_formats.py``)
      - Chained K = 16, N = 8 FP16 MMAs on one block, at most one idle array
        cycle between them, measured at the ports
-   * - ``sparse_<a>`` and ``sparse_<a>_<b>`` (``tb_sparse.py``)
-     - The jobs of ``format_<a>`` with a 2:4 sparse A in every format pair,
-       N from 8 to 256 and one to five passes across the formats. The
-       exact job is checked against float64 matmul with A expanded to dense.
-   * - ``sparse_step_rate_<a>_n<N>`` (``tb_sparse.py``)
-     - One step per cycle in a long sparse MMA, FP16 and FP4 with scales at
-       N = 8 and N = 256, measured at the ports as ``step_rate_<a>``
-   * - ``sparse_duplicate_second_pass``,
-       ``sparse_duplicate_first_pass_c_zero`` (``tb_sparse.py``)
-     - Duplicate 2:4 indices: the log detail, the region left by the
-       faulting MMA (stored after the MMA queue halts) and a younger MMA that
-       writes nothing
-   * - ``sparse_random_stream_seed_151``, ``sparse_random_stream_seed_152``
-       (``tb_sparse.py``)
-     - Eight random sparse jobs of every format pair under random latency
-       and backpressure, with chains and C from the accumulator (long runs)
    * - ``epilogue_formats_fp32_acc``, ``epilogue_formats_int32_acc``
      - Every output format with each combination of ReLU, scale and bias,
        from FP32 words and from INT32 words of INT8 MMAs above 2\ :sup:`24`
@@ -398,6 +381,37 @@ for an MMA of 2 K-slices and one of 10, and the difference must equal the
 the same in both and cancel. The chained test uses the same method with
 chains of 8 and 24 MMAs queued behind the barrier, and the 16 extra MMAs
 must take at most 16 × 9 cycles.
+
+Sparsity
+~~~~~~~~
+
+The sparse tests in ``tb_sparse.py`` run on the default build and
+compare every byte with the model, as the format tests do. A sparse A is
+staged as its stored values, its metadata rows and, for FP4, scale rows of
+logical K, each loaded by a LOAD of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``sparse_<a>`` and ``sparse_<a>_<b>``
+     - The jobs of ``format_<a>`` with a 2:4 sparse A in every format pair,
+       N from 8 to 256 and one to five passes across the formats. The
+       exact job is checked against float64 matmul with A expanded to dense.
+   * - ``sparse_step_rate_<a>_n<N>``
+     - One step per cycle in a long sparse MMA, FP16 and FP4 with scales at
+       N = 8 and N = 256, measured at the ports as ``step_rate_<a>``
+   * - ``sparse_duplicate_second_pass``,
+       ``sparse_duplicate_first_pass_c_zero``
+     - Duplicate 2:4 indices: the log detail, the region left by the
+       faulting MMA (stored after the MMA queue halts) and a younger MMA that
+       writes nothing
+   * - ``sparse_random_stream_seed_151``, ``sparse_random_stream_seed_152``
+      
+     - Eight random sparse jobs of every format pair under random latency
+       and backpressure, with chains and C from the accumulator (long runs)
 
 Error paths
 ~~~~~~~~~~~
