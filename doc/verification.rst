@@ -409,7 +409,6 @@ logical K, each loaded by a LOAD of its own.
        faulting MMA (stored after the MMA queue halts) and a younger MMA that
        writes nothing
    * - ``sparse_random_stream_seed_151``, ``sparse_random_stream_seed_152``
-      
      - Eight random sparse jobs of every format pair under random latency
        and backpressure, with chains and C from the accumulator (long runs)
 
