@@ -235,7 +235,6 @@ async def sparse_step_rate(dut, fmt, n, seed):
         store_region(store_builder, 0, OUT_BASE, 0, 0, n)
         await env.send(store_builder.stream)
         await env.wait_retired(model.retired_counts())
-        await env.scoreboard()
         return times
     times = await watchdog(body(), 60000)
 
@@ -246,6 +245,7 @@ async def sparse_step_rate(dut, fmt, n, seed):
             f"{steps} extra array steps")
     dut._log.info(text)
     report(f"sparse_step_rate_{fmt}_n{n}", text)
+    await env.scoreboard()
     assert model.error_history == []
     assert extra <= steps, f"{extra - steps} idle array cycles in {steps} steps"
 
