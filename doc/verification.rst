@@ -47,9 +47,14 @@ A TENSOR that is cancelled behind a fault found after its command started
 (an AXI, barrier or 2:4 index error) may already have written its entry.
 The model keeps both values of such an entry, gives a cancelled LOAD or
 store behind it the union of both footprints, and raises an error if a
-later command uses the entry before a TENSOR writes it again. The sparse
-operand layout is not defined yet, so the model raises an error for a
-sparse MMA even when sparsity is switched on.
+later command uses the entry before a TENSOR writes it again.
+
+A sparse MMA reads K/2 stored values per A row, the metadata rows and B at
+64 bytes per row and pass, and forms each pass from the B elements that the
+metadata selects. When a pass holds a duplicate index, the model writes the
+blocks that Interface says were issued before the faulting step, logs
+``ERR_SPARSE_IDX`` with the row and group of the detail, and leaves the
+regions of the younger MMAs it cancels unchanged.
 
 The model follows the built feature set. Sparse MMAs fault with
 ``ERR_FEATURE``, as Interface states. ``BUILT_FORMATS``, ``SPARSE_BUILT``
@@ -92,6 +97,12 @@ the same file. The top-level test files get the shipped builds from
        exponents, window truncation, specials and zero signs, INT8 wrap,
        sparse selection, FP4 block masking, and the accuracy check of
        100,000 random steps per float format against the exact sum
+   * - ``dv/model/tests/test_sparse_mma.py``
+     - Metadata bit order, sparse row layout, every index pattern, sparse
+       MMAs of every format against float64 matmul with A expanded to dense
+       and against the scalar fused step, FP4 scales by logical position,
+       duplicate ordering, the partial update and the detail of
+       ``ERR_SPARSE_IDX``, and the metadata descriptor rules
    * - ``dv/model/tests/test_epilogue_math.py``
      - Epilogue FMA, every output conversion, INT32 to FP32 and the whole
        chain against softfloatpy, over random words and the subnormal range
@@ -416,6 +427,36 @@ the same in both and cancel. The chained test uses the same method with
 chains of 8 and 24 MMAs queued behind the barrier, and the 16 extra MMAs
 must take at most 16 × 9 cycles.
 
+Sparsity
+~~~~~~~~
+
+The sparse tests in ``tb_sparse.py`` run on the default build and
+compare every byte with the model, as the format tests do. A sparse A is
+staged as its stored values, its metadata rows and, for FP4, scale rows of
+logical K, each loaded by a LOAD of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``sparse_<a>`` and ``sparse_<a>_<b>``
+     - The jobs of ``format_<a>`` with a 2:4 sparse A in every format pair,
+       N from 8 to 256 and one to five passes across the formats. The
+       exact job is checked against float64 matmul with A expanded to dense.
+   * - ``sparse_step_rate_<a>_n<N>``
+     - One step per cycle in a long sparse MMA, FP16 and FP4 with scales at
+       N = 8 and N = 256, measured at the ports as ``step_rate_<a>``
+   * - ``sparse_duplicate_second_pass``,
+       ``sparse_duplicate_first_pass_c_zero``
+     - Duplicate 2:4 indices: the log detail, the region left by the
+       faulting MMA (stored after the MMA queue halts) and a younger MMA that
+       writes nothing
+   * - ``sparse_random_stream_seed_151``, ``sparse_random_stream_seed_152``
+     - Eight random sparse jobs of every format pair under random latency
+       and backpressure, with chains and C from the accumulator (long runs)
+
 Error paths
 ~~~~~~~~~~~
 
@@ -733,9 +774,13 @@ which CI does not install.
 Known issues
 ------------
 
-No test is marked as an expected failure today. A test that fails is kept
-in the suite with its reason in the ``KNOWN_ISSUES`` table of its pytest
-file, so it does not fail CI, and is listed here.
+A test that fails is kept in the suite with its reason in the
+``KNOWN_ISSUES`` table of its pytest file, so it does not fail CI, and is
+listed here.
+
+* Every case of ``dv/top/test_sparse.py`` is marked as an expected failure,
+  because sparse MMAs fault with ``ERR_FEATURE`` while sparsity is not
+  built.
 
 Not covered yet
 ---------------
