@@ -280,18 +280,6 @@ We ship four builds: the default, and one with each of ``EnSparse``,
 of the build is a decode error (``ERR_FEATURE``). The BUILD register reports
 the parameters.
 
-Features not built yet
-~~~~~~~~~~~~~~~~~~~~~~
-
-2:4 sparsity is not built yet in any of the four builds, whatever the
-parameters and BUILD say. An MMA with ``sparse`` set faults at dispatch with
-``ERR_FEATURE``, in the same way as a command that needs a feature left out
-of the build, and does nothing. The rules of Validation that come ahead of
-``ERR_FEATURE`` still apply first, so such an MMA can also fault with
-``ERR_FORMAT`` or ``ERR_SHAPE``. The sections on sparsity describe the
-behaviour it will have once built.
-
-
 Reset
 -----
 
@@ -1414,9 +1402,6 @@ commands, which of several broken rules is logged is free.
      - ``ERR_SHAPE``
    * - MMA
      - ``sparse`` in a build without sparsity, or FP4 in a build without FP4
-     - ``ERR_FEATURE``
-   * - MMA
-     - ``sparse`` set (not built yet)
      - ``ERR_FEATURE``
    * - MMA
      - A or B rows, with FP4 the scale rows, or with ``sparse`` the

@@ -44,7 +44,7 @@ OUT_NAMES = {cm.OUT_FP32: "fp32", cm.OUT_FP16: "fp16", cm.OUT_BF16: "bf16",
 # these as the operand formats, sparsity and the epilogue arithmetic land.
 BUILT_FORMATS = frozenset({cm.FMT_FP16, cm.FMT_BF16, cm.FMT_TF32, cm.FMT_E4M3, cm.FMT_E5M2,
                            cm.FMT_INT8, cm.FMT_FP4})
-SPARSE_BUILT = False
+SPARSE_BUILT = True
 EPILOGUE_RAW_ONLY = False
 
 

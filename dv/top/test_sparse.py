@@ -22,8 +22,7 @@ RANDOM_TESTS = ["sparse_random_stream_seed_151", "sparse_random_stream_seed_152"
 LONG_TESTS = set(RANDOM_TESTS)
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-UNBUILT = "sparse MMAs fault with ERR_FEATURE while sparsity is not built"
-KNOWN_ISSUES = {name: UNBUILT for name in FORMAT_TESTS + RATE_TESTS + ERROR_TESTS + RANDOM_TESTS}
+KNOWN_ISSUES = {}
 
 
 def _case(name):

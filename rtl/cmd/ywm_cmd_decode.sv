@@ -65,7 +65,7 @@ module ywm_cmd_decode
   localparam bit BuiltE5m2 = 1'b1;
   localparam bit BuiltInt8 = 1'b1;
   localparam bit BuiltFp4 = 1'b1;
-  localparam bit BuiltSparse = 1'b0;
+  localparam bit BuiltSparse = 1'b1;
   localparam bit BuiltEpilogue = 1'b1;  // output formats other than raw, ReLU, scale, bias
   localparam bit BuiltAmax = 1'b1;
 

@@ -12,7 +12,7 @@ OUT_ESIZE = {0: 2, 1: 2, 2: 1, 3: 1, 4: 0, 5: 0}
 # Features built so far, as Features not built yet lists them. The testbench can switch on
 # every one of them with build["AllBuilt"].
 BUILT_FORMATS = (FP16, BF16, TF32, E4M3, E5M2, INT8, FP4)
-SPARSE_BUILT = False
+SPARSE_BUILT = True
 EPILOGUE_BUILT = True
 AMAX_BUILT = True
 
