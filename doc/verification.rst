@@ -47,9 +47,14 @@ A TENSOR that is cancelled behind a fault found after its command started
 (an AXI, barrier or 2:4 index error) may already have written its entry.
 The model keeps both values of such an entry, gives a cancelled LOAD or
 store behind it the union of both footprints, and raises an error if a
-later command uses the entry before a TENSOR writes it again. The sparse
-operand layout is not defined yet, so the model raises an error for a
-sparse MMA even when sparsity is switched on.
+later command uses the entry before a TENSOR writes it again.
+
+A sparse MMA reads K/2 stored values per A row, the metadata rows and B at
+64 bytes per row and pass, and forms each pass from the B elements that the
+metadata selects. When a pass holds a duplicate index, the model writes the
+blocks that Interface says were issued before the faulting step, logs
+``ERR_SPARSE_IDX`` with the row and group of the detail, and leaves the
+regions of the younger MMAs it cancels unchanged.
 
 The model follows the built feature set. Sparse MMAs fault with
 ``ERR_FEATURE``, as Interface states. ``BUILT_FORMATS``, ``SPARSE_BUILT``
@@ -92,6 +97,12 @@ the same file. The top-level test files get the shipped builds from
        exponents, window truncation, specials and zero signs, INT8 wrap,
        sparse selection, FP4 block masking, and the accuracy check of
        100,000 random steps per float format against the exact sum
+   * - ``dv/model/tests/test_sparse_mma.py``
+     - Metadata bit order, sparse row layout, every index pattern, sparse
+       MMAs of every format against float64 matmul with A expanded to dense
+       and against the scalar fused step, FP4 scales by logical position,
+       duplicate ordering, the partial update and the detail of
+       ``ERR_SPARSE_IDX``, and the metadata descriptor rules
    * - ``dv/model/tests/test_epilogue_math.py``
      - Epilogue FMA, every output conversion, INT32 to FP32 and the whole
        chain against softfloatpy, over random words and the subnormal range
@@ -152,10 +163,15 @@ the same file. The top-level test files get the shipped builds from
        and the epilogue
    * - ``dv/top/test_errors.py``
      - The error-path tests listed below (``tb_errors.py``,
-       ``tb_errors_decode.py``) on the default build
+       ``tb_errors_decode.py``, ``tb_errors_sparse.py``) on the default build
    * - ``dv/top/test_builds.py``
      - One short test per reduced build (``tb_builds.py``), each on its own
        Verilator build
+   * - ``dv/top/test_sparse.py``
+     - Sparse MMAs at the top level (``tb_sparse.py``) on the default build:
+       every format and mixed FP8 pair, the sparse step rate of FP16 and FP4
+       at N = 8 and N = 256, duplicate indices, and two long random sparse
+       streams (see Sparsity)
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/mutants``
@@ -205,6 +221,46 @@ own scheduling instead of cocotbext-axi's ``AxiRam``. ``AxiRam`` serves
 one read burst at a time, in order and with no added latency, so it cannot
 hold 32 reads in flight at 160 cycles of latency, interleave R beats of
 different bursts or complete bursts out of order, which the tests need.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of ``dv/top/cover_points.py`` are sampled from the
+commands that the command monitor sees accepted, from the APB transfers,
+from the model's error log at the end of a stream and, for sparse MMAs,
+from the model as it executes them. The model reads the metadata at that
+moment, because a later LOAD may overwrite it before the stream ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover point
+     - Bins
+   * - ``top.command.opcode``, ``top.command.barriers``
+     - Every opcode, and each combination of the wait and arrive flags
+   * - ``top.mma.format``, ``top.mma.sparse``, ``top.mma.n``,
+       ``top.mma.k``, ``top.mma.c_zero``, ``top.mma.tile``,
+       ``top.mma.offset``
+     - The A format (all seven), dense and sparse, N and K in ranges, C
+       from zero or the accumulator, both tiles, a column offset or none,
+       and the format crossed with ``c_zero``
+   * - ``top.sparse.format``, ``top.sparse.n``
+     - For sparse MMAs alone, the A format and the N range (8, 16, 64,
+       128, 192 and 256 as upper edges), and their cross
+   * - ``top.sparse.index_pattern``
+     - The 16 pairs of metadata positions in a group (stored element
+       2\ *g*, stored element 2\ *g* + 1), the four equal pairs being
+       duplicates. Each pair counts once per MMA in which any row holds it.
+   * - ``top.sparse.duplicate_pass``, ``top.sparse.duplicate_row_block``
+     - A duplicate reported by ``ERR_SPARSE_IDX``: in the first pass or a
+       later one, and the row block of the row named in the detail
+   * - ``top.axi.ar_size``, ``top.axi.ar_beats``, ``top.axi.aw_size``
+     - Burst sizes and read burst lengths
+   * - ``top.apb.register``, ``top.apb.write``, ``top.apb.slverr``
+     - Every register, reads and writes, and PSLVERR
+   * - ``top.fault.code``
+     - AXI SLVERR and DECERR, the watchdog and ``ERR_SPARSE_IDX``
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -297,9 +353,9 @@ fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load
 to ``axi_error_mid_load_other_queues_drain``. Subnormal products cancelling
 to zero are in ``directed_corners`` of the dot unit test and in the model's
 numerics tests. E4M3 against E5M2 specials are in ``format_e4m3_e5m2`` and
-``format_e5m2_e4m3`` and in the model's numerics tests, and fail at the top
-level until FP8 is built. Duplicate 2:4 indices need sparsity, which is not
-built yet.
+``format_e5m2_e4m3`` and in the model's numerics tests. Duplicate 2:4
+indices are in the ``sparse_duplicate_*`` tests of Sparsity and Error
+paths, which are known issues until sparsity is built.
 
 Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -371,6 +427,36 @@ the same in both and cancel. The chained test uses the same method with
 chains of 8 and 24 MMAs queued behind the barrier, and the 16 extra MMAs
 must take at most 16 × 9 cycles.
 
+Sparsity
+~~~~~~~~
+
+The sparse tests in ``tb_sparse.py`` run on the default build and
+compare every byte with the model, as the format tests do. A sparse A is
+staged as its stored values, its metadata rows and, for FP4, scale rows of
+logical K, each loaded by a LOAD of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``sparse_<a>`` and ``sparse_<a>_<b>``
+     - The jobs of ``format_<a>`` with a 2:4 sparse A in every format pair,
+       N from 8 to 256 and one to five passes across the formats. The
+       exact job is checked against float64 matmul with A expanded to dense.
+   * - ``sparse_step_rate_<a>_n<N>``
+     - One step per cycle in a long sparse MMA, FP16 and FP4 with scales at
+       N = 8 and N = 256, measured at the ports as ``step_rate_<a>``
+   * - ``sparse_duplicate_second_pass``,
+       ``sparse_duplicate_first_pass_c_zero``
+     - Duplicate 2:4 indices: the log detail, the region left by the
+       faulting MMA (stored after the MMA queue halts) and a younger MMA that
+       writes nothing
+   * - ``sparse_random_stream_seed_151``, ``sparse_random_stream_seed_152``
+     - Eight random sparse jobs of every format pair under random latency
+       and backpressure, with chains and C from the accumulator (long runs)
+
 Error paths
 ~~~~~~~~~~~
 
@@ -434,6 +520,28 @@ retirements imply.
      - Each broken rule alone, with a legal neighbour where the rule has a
        boundary, the rule order of MMA and STORE_ACC, and the rows of the
        FP4 scale descriptors, the largest box and the epilogue vectors
+   * - ``sparse_duplicate_middle_pass``
+     - A sparse FP16 MMA (K = 256, N = 64, eight passes) with a duplicate
+       index in pass 4, while three LOADs and four STOREs run. The MMA
+       retires faulted with the row and group of Interface in the detail,
+       two younger MMAs with the interrupt flag are cancelled and set no
+       retirement bit, the STORE_ACC waiting on the MMA ends through the
+       store watchdog and writes nothing, and the other queues' results
+       match the model. After HALT_CLEAR a raw STORE_ACC reads the partial
+       update.
+   * - ``sparse_duplicate_first_step``, ``sparse_duplicate_last_step``
+     - The same with the duplicate in the first step (the region keeps its
+       old content under ``c_zero``) and in the last step of an N = 8 MMA
+   * - ``sparse_duplicate_first_reported``
+     - Seven duplicates over three passes. The log names the lowest pass,
+       then the lowest row in it, then that row's lowest group.
+
+The sparse error tests compare the faulted region with two further model
+runs on the same data, whose metadata has its duplicates replaced by legal
+positions. One covers passes 0 to *p* − 1 and the other passes 0 to *p*. The
+blocks of the first column block above the faulting row block must match
+the second and every other block the first, with *p* = 0 meaning the old
+content.
 
 A decode case waits on a barrier that nothing initializes. A command that
 breaks a rule faults at once, and a legal one ends through the watchdog, so
@@ -584,9 +692,10 @@ Make targets
      - Every pytest file under ``dv``: model, unit, top-level and formal
        tests, with the targets above. The cases are spread one by one over
        ``TEST_JOBS`` workers (all cores by default). The four shipped
-       top-level builds start in the background at once, and the top-level
-       cases, longest first, follow the unit tests. The two long random streams
-       are left out (see ``make test-top-long``).
+       top-level builds start in the background at once. The formal proofs,
+       model and unit tests go out first and the top-level cases follow, in
+       each part the longest cases first. The long random streams are left
+       out (see ``make test-top-long``).
    * - ``make elab``
      - Yosys reads the whole design and finds no unintended latch,
        combinational loop, undriven or multiply driven net
@@ -597,7 +706,9 @@ Make targets
    * - ``make mutants``
      - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each applied
        to a copy of the tree and run against the test named in its row.
-       The table records the result of each.
+       Each named test first runs on the unchanged tree, with the build
+       folder of ``make test``, and must pass. The table records the result
+       of each mutant.
    * - ``make test-top-long``
      - Every top-level test, including ``random_stream_seed_11`` and
        ``random_stream_seed_12``, which take over 100 s of simulation each
@@ -616,12 +727,88 @@ Make targets
 
 CI runs ``make lint test elab mutants``.
 
+Run time
+~~~~~~~~
+
+The last CI run took 51 minutes, against the ten-minute aim. We did not
+run the whole of CI again. Instead we timed single stages on the shared
+8-core, 24 GB machine while other builds ran, at a load average of 15 to
+22, with ``YWM_BUILD_JOBS=2``. Wall times on an idle machine are roughly
+half of these. The earlier ``make elab`` figures are from Yosys's own
+summary in the log of that run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - Stage
+     - Measured
+     - Run by
+   * - Top-level simulator build, default configuration, from scratch
+     - 577 s, of which Verilator's conversion 126 s on one thread
+       (1.3 GB peak)
+     - ``make test`` (``ywm_build.top()``)
+   * - The same build found up to date by a later test
+     - 1.1 s
+     - ``make test``
+   * - Top-level cases on that build
+     - 5 s (``registers_after_reset``) to 23 s (``mma_jobs_directed``)
+     - ``make test`` (four cases, two workers)
+   * - Model tests
+     - 211 s with two workers, the six accuracy checks 31 to 92 s each
+     - ``make test`` (``dv/model``, two workers)
+   * - Dot array unit build and tests
+     - Build 940 s, more than the top level. The 16 cases then take 1 to
+       80 s each, the seven accuracy runs 42 to 80 s, and the whole file
+       1,204 s.
+     - ``make test`` (``dv/unit/dot``, two workers)
+   * - Barrier proof
+     - 223 s (k-induction, one solver)
+     - ``make test`` (``test_formal_bar``)
+   * - Yosys elaboration, default build
+     - No result within the 900 s limit of ``scripts/elab.py`` (349 s of
+       CPU and 6.9 GB when it was stopped). The earlier run took 616 s
+       (514 s of CPU, 6.7 GB peak), a third of it in ``opt_expr`` and
+       ``check``, and the four builds 17 minutes.
+     - ``make elab``
+
+Most of the time goes into the simulator builds (four top-level
+configurations, the dot array and about twenty unit testbenches, each of
+which also compiles the Verilator runtime again) and into Yosys, whose
+four runs of the whole design fit on the machine only two at a time. The
+simulations themselves are short. We changed two things that save time
+without dropping or weakening a check:
+
+* ``make test`` hands out the longest cases first (the mutant equivalence
+  and barrier proofs, then the accuracy runs), so that none of them starts
+  late and holds up the end of the run.
+* ``make mutants`` runs the baseline of each catching test on the
+  unchanged tree with the build folder of ``make test``, two at a time,
+  instead of on a fresh copy one after another. The baselines reuse the
+  testbench builds of ``make test`` instead of building every unit
+  testbench once more. The seq unit test, for example, took 289 s as a
+  baseline on a fresh copy and 220 s with its builds in place, and the
+  build of the dot array alone takes 940 s.
+
+Running the four elaborations at once would need about 27 GB. Sharing
+the Verilator runtime objects between builds needs a compiler cache,
+which CI does not install.
+
 Known issues
 ------------
 
-No test is marked as an expected failure today. A test that fails is kept
-in the suite with its reason in the ``KNOWN_ISSUES`` table of its pytest
-file, so it does not fail CI, and is listed here.
+A test that fails is kept in the suite with its reason in the
+``KNOWN_ISSUES`` table of its pytest file, so it does not fail CI, and is
+listed here.
+
+* Every case of ``dv/top/test_sparse.py`` is marked as an expected failure,
+  because sparse MMAs fault with ``ERR_FEATURE`` while sparsity is not
+  built.
+* The four ``sparse_duplicate_*`` tests, ``sparse_meta_past_tile_memory``
+  and ``sparse_meta_conflict_free_rule`` are expected to fail while
+  ``SPARSE_BUILT`` is false in the model, because the design and the model
+  then fault every sparse MMA with ``ERR_FEATURE``. The mark is dropped
+  when the switch is set.
 
 Not covered yet
 ---------------
@@ -632,7 +819,8 @@ Not covered yet
   arrive flags, MMA format, N, K, tile and offset, AXI burst sizes and
   lengths, fault codes, register accesses) are written by each test that
   reaches the scoreboard, so a test that ends before it adds nothing.
-* 2:4 sparsity is not built, including the duplicate-index error.
+* 2:4 sparsity is not built, so the duplicate-index tests and the metadata
+  descriptor rules have not yet passed on the design.
 * The port does not say which command a burst belongs to, so the box
   checker gives it to the oldest command whose untouched bytes hold it,
   completed commands first. Where the boxes of two commands in flight
@@ -652,8 +840,10 @@ Not covered yet
   its entry (Interface, What stands after a fault). Only
   ``younger_tensor_after_read_error`` exercises this. The other error-path
   tests write their table entries ahead of any faulting command.
-* The sparse rows of Validation are tested only for ``ERR_FEATURE`` and
-  ``ERR_SHAPE``, because sparsity is not built.
+* While sparsity is not built, the sparse rows of Validation pass only
+  for ``ERR_FEATURE`` and ``ERR_SHAPE``, and ``sparse_k_not_a_multiple``
+  and ``mma_sparse_not_built`` expect ``ERR_FEATURE`` for a legal sparse
+  MMA. They expect the watchdog once the model's switch is set.
 * INT8 wraparound and the FP4 block-masking case of Design review (R9) are
   run in the dot unit test and the model tests. The top-level format tests
   use ordinary random values.
