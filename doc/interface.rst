@@ -280,18 +280,6 @@ We ship four builds: the default, and one with each of ``EnSparse``,
 of the build is a decode error (``ERR_FEATURE``). The BUILD register reports
 the parameters.
 
-Features not built yet
-~~~~~~~~~~~~~~~~~~~~~~
-
-2:4 sparsity is not built yet in any of the four builds, whatever the
-parameters and BUILD say. An MMA with ``sparse`` set faults at dispatch with
-``ERR_FEATURE``, in the same way as a command that needs a feature left out
-of the build, and does nothing. The rules of Validation that come ahead of
-``ERR_FEATURE`` still apply first, so such an MMA can also fault with
-``ERR_FORMAT`` or ``ERR_SHAPE``. The sections on sparsity describe the
-behaviour it will have once built.
-
-
 Reset
 -----
 
@@ -1064,13 +1052,21 @@ which is the same word.
 
 An MMA issues N·K/K-slice steps, each computing one 8 x 8 block of the
 region over one K-slice. They issue pass by pass over the K-slices, and
-within a pass by column block, with the eight row blocks inner. While every operand read is granted at
-once and no C read waits for the epilogue, the steps of an MMA issue in
-consecutive cycles in every format and at every N, FP4 with its scales
-included, and an MMA handed over in time starts in the cycle after the
-last step of the one before. Chained MMAs with K = 16 and N = 8 on one tile
-thus issue at 8 cycles per MMA, with no idle array cycle between them, and
-so do chained FP4 MMAs with K = 64 and N = 8.
+within a pass by column block, with the eight row blocks inner. While every
+operand read is granted at once and no C read waits for the epilogue, the
+steps of an MMA issue in consecutive cycles in every format, dense or
+sparse, and at every N, FP4 with its scales included, and an MMA handed
+over in time starts in the cycle after the last step of the one before.
+Chained MMAs with K = 16 and N = 8 on one tile thus issue at 8 cycles per
+MMA, with no idle array cycle between them, and so do chained FP4 MMAs with
+K = 64 and N = 8.
+
+The one exception is a sparse FP4 MMA of a single pass (K = 128) at N = 8.
+Its eight steps need nine operand reads (two A chunk columns, the metadata,
+the A scales, four B chunk columns and the B scales), and the operand port
+takes one read per cycle, so a chain of such MMAs loses about one array
+cycle per MMA. Sparse FP4 MMAs of two or more passes share each scale chunk
+between four passes and run without a bubble.
 
 .. list-table::
    :header-rows: 1
@@ -1090,6 +1086,32 @@ so do chained FP4 MMAs with K = 64 and N = 8.
      - 0, 8 cycles per MMA
    * - ``chained_fp4_k64_n8``: 16 FP4 MMAs, K = 64, N = 8, one block column
      - 0, 8 cycles per MMA
+   * - ``sparse_full_rate``: every format and E4M3 with E5M2, sparse, N = 8
+       with 12 passes, N = 24 with 4, N = 256 with 2, and 8 one-pass MMAs at
+       N = 8 (two-pass for FP4)
+     - 0 in every case
+   * - ``sparse_chained``: 10 sparse MMAs at N = 8 per chain, one block
+       column, both tiles, one pass for FP16, TF32, E4M3 and INT8 and two
+       for FP4
+     - 0, 8 cycles per pass
+   * - ``sparse_fp4_one_pass_chain``: 8 sparse FP4 MMAs, K = 128, N = 8
+     - 5 over the last 7 MMAs (known issue)
+
+The operand port delivers up to 1,024 bytes per cycle. The sequencer unit
+test ``sparse_operand_rate`` counts the chunks granted to one sparse MMA of
+16 passes at N = 8, times 16 bytes, over the cycles from its first step to
+its last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Operand-port bytes per cycle measured by ``make test``
+   * - Sparse FP4 with scales, N = 8
+     - 484 (3,872 chunks in 128 cycles)
+   * - Sparse FP16, N = 8
+     - 448 (3,584 chunks in 128 cycles)
 
 
 Store from the accumulator
@@ -1165,19 +1187,20 @@ BARRIER_INIT
 ~~~~~~~~~~~~
 
 A BARRIER_INIT starts only after every earlier command of its own queue has
-retired. It then sets phase = 0, initialized = 1, and both the remaining
-counts and the reload values to its ``arrivals`` and ``bytes``, and
-completes. This takes effect before its queue's dispatch pointer moves on,
-so the next command of the queue sees the new state. An INIT with
+retired. It completes when it starts, and in the next cycle it is applied to
+the barrier: phase = 0, initialized = 1, and both the remaining counts and
+the reload values set to its ``arrivals`` and ``bytes``. No wait on that
+barrier is met in the cycle the INIT is applied, so the next command of the
+queue sees the new state. An INIT with
 ``arrivals`` = 0 is a decode error (``ERR_BAR_INIT``). An INIT of a barrier
 that is in use restarts it and loses the arrivals already counted.
 
 Arrivals
 ~~~~~~~~
 
-A command with ``arrive_en`` set arrives on ``arrive_bar`` in the cycle it
-retires, after all its writes have landed. It brings a byte count, which is
-the whole box in bytes for a LOAD (box_size[0]·box_size[1]·box_size[2]·
+A command with ``arrive_en`` set arrives on ``arrive_bar`` after all its
+writes have landed, at the time given under Execution and retirement. It
+brings a byte count, which is the whole box in bytes for a LOAD (box_size[0]·box_size[1]·box_size[2]·
 box_size[3]·e, zero fill included) and 0 for every other command. The
 arrival is checked in this order, and the first rule that applies decides.
 
@@ -1206,11 +1229,11 @@ Byte counts are 32 bits wide, in the completion of a LOAD as well as in the
 barrier. A box of 2\ :sup:`32` bytes or more is rejected at validation with
 ``ERR_BOX``, so the count that a LOAD brings is always exact.
 
-Arrivals from the three queues can land in one cycle. They are applied in
-the order load, MMA, store, each against the state left by the one before,
-and each gets its own result. A BARRIER_INIT in the same cycle is applied
-before the arrivals. At most one BARRIER_INIT is applied per cycle. When
-several queues have an INIT ready in the same cycle, the load queue's is
+Arrivals from the three queues can be applied in one cycle. They are
+applied in the order load, MMA, store, each against the state left by the
+one before, and each gets its own result. A BARRIER_INIT applied in the
+same cycle comes before the arrivals. At most one BARRIER_INIT is applied
+per cycle. When several queues have an INIT ready in the same cycle, the load queue's is
 applied first, then the MMA queue's, then the store queue's, each in a cycle
 of its own. The cycle in which an INIT becomes ready depends on timing, so
 software must order two INITs of one barrier from different queues through
@@ -1254,9 +1277,21 @@ and the MMA engine fetches the next MMA's operands while the current one
 issues.
 
 Commands retire strictly in queue order, each exactly once, as completed,
-faulted or cancelled. A command retires once its engine reports it done
-and every older command of its queue has retired. Its arrival is applied
-in the retire cycle. RETIRED counts every retirement.
+faulted or cancelled. RETIRED counts every retirement. A command counts as
+done from the cycle after its engine reports it done (or after it completes
+at dispatch).
+
+* A command without an arrival, or a cancelled or faulted one, retires in
+  the first cycle in which it is done and every older command of its queue
+  has retired.
+* A command with an arrival sends its arrival in the first cycle in which it is done
+  and every older command of its queue has retired or retires in that
+  cycle. The arrival is applied to the barrier in the next cycle, and the
+  command retires in the cycle after that, as faulted if the arrival failed
+  (see Arrivals).
+
+A command that faults at retirement cancels every younger command of its
+queue, so the command behind a failed arrival never arrives.
 
 Timing
 ~~~~~~
@@ -1278,8 +1313,12 @@ limits of the implementation that software and tests can rely on.
      - At most one command per queue per cycle
    * - Retirement
      - At most one command per queue per cycle
-   * - BARRIER_INIT
-     - At most one applied per cycle over all queues (see Arrivals)
+   * - Arrivals of one queue
+     - At least two cycles apart. Two apart while each next command is done
+       by the time the one before it retires
+   * - BARRIER_INIT starting in cycle *t*
+     - Applied in cycle *t* + 1. At most one applied per cycle over all
+       queues (see Arrivals)
 
 Each engine holds a bounded number of started commands. A command that
 would exceed it stays at the dispatch pointer until the engine has room.
@@ -1363,9 +1402,6 @@ commands, which of several broken rules is logged is free.
      - ``ERR_SHAPE``
    * - MMA
      - ``sparse`` in a build without sparsity, or FP4 in a build without FP4
-     - ``ERR_FEATURE``
-   * - MMA
-     - ``sparse`` set (not built yet)
      - ``ERR_FEATURE``
    * - MMA
      - A or B rows, with FP4 the scale rows, or with ``sparse`` the
