@@ -11,7 +11,6 @@ for path in (str(REPO / "dv"), str(TOP_DIR)):
         sys.path.insert(0, path)
 
 from common.ywm_build import TOP_TOPLEVEL as TOPLEVEL, run  # noqa: E402
-from model.engine import SPARSE_BUILT  # noqa: E402
 
 BUILD_NAME = "top"
 
@@ -84,12 +83,6 @@ SPARSE_TESTS = [
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
 KNOWN_ISSUES = {}
-if not SPARSE_BUILT:
-    UNBUILT = ("sparsity is not built yet: the design and the model fault every sparse MMA "
-               "with ERR_FEATURE")
-    for name in SPARSE_TESTS + ["sparse_meta_past_tile_memory",
-                                "sparse_meta_conflict_free_rule"]:
-        KNOWN_ISSUES[name] = UNBUILT
 
 
 def case(name, known=KNOWN_ISSUES):
