@@ -3,6 +3,7 @@ from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 import registers as regs
 from model import commands as cm
+from model.engine import SLICE
 
 N_BINS = [8, 16, 64, 128, 192, 256]
 K_BINS = [16, 32, 64, 128, 256]
@@ -15,8 +16,6 @@ META_GROUPS_PER_CHUNK = 32
 LOGICAL_PER_GROUP = 4
 # (position of stored element 2g, position of stored element 2g+1); equal is a duplicate
 INDEX_PATTERNS = [(first, second) for first in range(4) for second in range(4)]
-DENSE_SLICE = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 8, cm.FMT_E4M3: 32,
-               cm.FMT_E5M2: 32, cm.FMT_INT8: 32, cm.FMT_FP4: 64}
 
 
 def _bucket(value, bins):
@@ -81,7 +80,7 @@ def sample_sparse_execution(command, tmem, err, detail):
     for pattern in sorted(index_patterns(command, tmem)):
         sample_index_pattern(pattern)
     if err == cm.ERR_SPARSE_IDX:
-        groups_per_pass = 2 * DENSE_SLICE[command.a_fmt] // LOGICAL_PER_GROUP
+        groups_per_pass = 2 * SLICE[command.a_fmt] // LOGICAL_PER_GROUP
         row, group = (detail >> 16) & 0x3F, detail & 0xFFFF
         sample_duplicate(group < groups_per_pass, row // 8)
 
