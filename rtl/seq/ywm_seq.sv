@@ -2,6 +2,7 @@
 module ywm_seq
   import ywm_pkg::*;
 #(
+    parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1
 ) (
     input logic clk_i,
@@ -38,61 +39,80 @@ module ywm_seq
   localparam int unsigned MaxUnissued = 3;  // issuing, prefetched and next
   localparam int unsigned MaxUnfetched = 2;
   localparam int unsigned MmaRows = AccRows;
-  localparam int unsigned Parts = 3;
-  localparam int unsigned PartWidth = 2;
-  localparam int unsigned PairWidth = 3;
+  localparam int unsigned Parts = 6;
+  localparam int unsigned PartWidth = 3;
 
-  // Passes per MMA: K over the dense K-slice of the format (32 bytes per row).
-  function automatic logic [KWidth-1:0] passes_m1(input fmt_e fmt, input logic [KWidth-1:0] k);
+  // Passes per MMA: K over the K-slice of the format, which covers 32 bytes
+  // of an A row and is twice as long when sparse.
+  function automatic logic [KWidth-1:0] passes_m1(input fmt_e fmt, input logic sparse,
+                                                  input logic [KWidth-1:0] k);
+    logic [KWidth-1:0] passes;
     unique case (fmt)
-      FMT_FP16, FMT_BF16: return (k >> 4) - 1'b1;
-      FMT_TF32:           return (k >> 3) - 1'b1;
-      FMT_FP4:            return (k >> 6) - 1'b1;
-      default:            return (k >> 5) - 1'b1;
+      FMT_FP16, FMT_BF16: passes = k >> 4;
+      FMT_TF32:           passes = k >> 3;
+      FMT_FP4:            passes = k >> 6;
+      default:            passes = k >> 5;
+    endcase
+    return (sparse ? passes >> 1 : passes) - 1'b1;
+  endfunction
+
+  // log2 of the 2:4 groups in a sparse step.
+  function automatic logic [2:0] groups_log2(input fmt_e fmt);
+    unique case (fmt)
+      FMT_FP16, FMT_BF16: return 3'd3;
+      FMT_TF32:           return 3'd2;
+      FMT_FP4:            return 3'd5;
+      default:            return 3'd4;
     endcase
   endfunction
 
-  // Sparse A needs the metadata fetch, which is not built, and FP4 needs the
-  // scale fetch, which a build without FP4 leaves out. cmd refuses both
-  // first, and seq still completes such an MMA with ERR_FEATURE rather than
-  // issue it with wrong operands.
+  // A build without sparsity or FP4 leaves out the metadata or scale fetch.
+  // cmd refuses such an MMA first, and seq still completes it with
+  // ERR_FEATURE rather than issue it with wrong operands.
   function automatic logic unsupported(input logic sparse, input fmt_e a_fmt, input fmt_e b_fmt);
-    return sparse || (!EnFp4 && ((a_fmt == FMT_FP4) || (b_fmt == FMT_FP4)));
+    return (!EnSparse && sparse) || (!EnFp4 && ((a_fmt == FMT_FP4) || (b_fmt == FMT_FP4)));
   endfunction
 
   // MMA QUEUE
   // Entries stay from hand-over until done. Pointers: head (oldest not done),
-  // issue, fetch and tail.
+  // issue, A fetch, B fetch and tail.
   mma_req_t [        Depth-1:0]             queue_q;
   logic     [        Depth-1:0][KWidth-1:0] queue_passes_m1_q;
   logic     [        Depth-1:0]             queue_skip_q;
   logic     [     PtrWidth-1:0]             head_q;
   logic     [     PtrWidth-1:0]             issue_q;
-  logic     [     PtrWidth-1:0]             fetch_q;
+  logic     [     PtrWidth-1:0]             fetch_a_q;
+  logic     [     PtrWidth-1:0]             fetch_b_q;
   logic     [     PtrWidth-1:0]             tail_q;
   logic     [     PtrWidth-1:0]             issue_d;
-  logic     [     PtrWidth-1:0]             fetch_d;
+  logic     [     PtrWidth-1:0]             fetch_a_d;
+  logic     [     PtrWidth-1:0]             fetch_b_d;
   logic     [$clog2(Depth)-1:0]             head_index;
   logic     [$clog2(Depth)-1:0]             issue_index;
-  logic     [$clog2(Depth)-1:0]             fetch_index;
+  logic     [$clog2(Depth)-1:0]             fetch_a_index;
+  logic     [$clog2(Depth)-1:0]             fetch_b_index;
   logic                                     active_q;
   logic                                     push;
   logic                                     pop;
 
   assign head_index = head_q[PtrWidth-2:0];
   assign issue_index = issue_q[PtrWidth-2:0];
-  assign fetch_index = fetch_q[PtrWidth-2:0];
+  assign fetch_a_index = fetch_a_q[PtrWidth-2:0];
+  assign fetch_b_index = fetch_b_q[PtrWidth-2:0];
 
   assign mma_req_ready_o = active_q
       && (PtrWidth'(tail_q - head_q) < PtrWidth'(Depth))
       && (PtrWidth'(tail_q - issue_q) < PtrWidth'(MaxUnissued))
-      && (PtrWidth'(tail_q - fetch_q) < PtrWidth'(MaxUnfetched));
+      && (PtrWidth'(tail_q - fetch_a_q) < PtrWidth'(MaxUnfetched))
+      && (PtrWidth'(tail_q - fetch_b_q) < PtrWidth'(MaxUnfetched));
   assign push = mma_req_valid_i && mma_req_ready_o;
 
   always_ff @(posedge clk_i) begin
     if (push) begin
       queue_q[tail_q[PtrWidth-2:0]] <= mma_req_i;
-      queue_passes_m1_q[tail_q[PtrWidth-2:0]] <= passes_m1(mma_req_i.a_fmt, mma_req_i.k);
+      queue_passes_m1_q[tail_q[PtrWidth-2:0]] <= passes_m1(
+          mma_req_i.a_fmt, EnSparse && mma_req_i.sparse, mma_req_i.k
+      );
     end
   end
 
@@ -113,6 +133,8 @@ module ywm_seq
   logic flush_q;
   logic await_abort_q;
   logic sparse_err_q;
+  logic [AxiAddrWidth-1:0] sparse_detail_q;  // A row in 21:16, group in 15:0
+  logic [AxiAddrWidth-1:0] sparse_detail;
   logic fault;
   logic release_flush;
   logic in_flight;
@@ -146,6 +168,26 @@ module ywm_seq
     end
   end
 
+  // ERROR DETAIL
+  // The faulting result belongs to the MMA at the head, whose format sets the
+  // groups per pass.
+  always_comb begin
+    logic [15:0] group;
+    group = (16'(step_d_i.tag.pass) << groups_log2(queue_q[head_index].a_fmt)) +
+        16'(step_d_i.err_group);
+    sparse_detail = '0;
+    sparse_detail[21:16] = {step_d_i.tag.row_block, step_d_i.err_row};
+    sparse_detail[15:0] = group;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sparse_detail_q <= '0;
+    end else if (fault) begin
+      sparse_detail_q <= sparse_detail;
+    end
+  end
+
   // COMPLETION
   // An MMA is done in the cycle its last result is written. A cancelled MMA
   // is done once nothing is in flight, so no late write can follow its done.
@@ -169,7 +211,8 @@ module ywm_seq
     done_d.valid = pop;
     done_d.slot = queue_q[head_index].slot;
     if (flush_pop) begin
-      done_d.err = sparse_err_q ? ERR_SPARSE_IDX : ERR_CANCELLED;
+      done_d.err  = sparse_err_q ? ERR_SPARSE_IDX : ERR_CANCELLED;
+      done_d.addr = sparse_err_q ? sparse_detail_q : '0;
     end else if (queue_skip_q[head_index]) begin
       done_d.err = ERR_FEATURE;
     end else begin
@@ -189,40 +232,50 @@ module ywm_seq
 
   // POINTERS
   logic issue_valid;
-  logic fetch_valid;
+  logic fetch_a_valid;
+  logic fetch_b_valid;
   logic mma_issued;
-  logic mma_fetched;
+  logic mma_a_fetched;
+  logic mma_b_fetched;
 
-  assign issue_valid = (issue_q != tail_q) && !flush_q && !queue_skip_q[issue_index];
-  assign fetch_valid = (fetch_q != tail_q) && !flush_q && !queue_skip_q[fetch_index];
+  assign issue_valid   = (issue_q != tail_q) && !flush_q && !queue_skip_q[issue_index];
+  assign fetch_a_valid = (fetch_a_q != tail_q) && !flush_q && !queue_skip_q[fetch_a_index];
+  assign fetch_b_valid = (fetch_b_q != tail_q) && !flush_q && !queue_skip_q[fetch_b_index];
 
   always_comb begin
-    issue_d = issue_q;
-    fetch_d = fetch_q;
+    issue_d   = issue_q;
+    fetch_a_d = fetch_a_q;
+    fetch_b_d = fetch_b_q;
     if (flush_q || feature_fault) begin
-      issue_d = tail_q;
-      fetch_d = tail_q;
+      issue_d   = tail_q;
+      fetch_a_d = tail_q;
+      fetch_b_d = tail_q;
     end else begin
       if (mma_issued) begin
         issue_d = issue_q + 1'b1;
       end
-      if (mma_fetched) begin
-        fetch_d = fetch_q + 1'b1;
+      if (mma_a_fetched) begin
+        fetch_a_d = fetch_a_q + 1'b1;
+      end
+      if (mma_b_fetched) begin
+        fetch_b_d = fetch_b_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
+      head_q <= '0;
       issue_q <= '0;
-      fetch_q <= '0;
-      tail_q  <= '0;
+      fetch_a_q <= '0;
+      fetch_b_q <= '0;
+      tail_q <= '0;
     end else begin
-      head_q  <= head_q + PtrWidth'(pop);
-      tail_q  <= tail_q + PtrWidth'(push);
+      head_q <= head_q + PtrWidth'(pop);
+      tail_q <= tail_q + PtrWidth'(push);
       issue_q <= issue_d;
-      fetch_q <= fetch_d;
+      fetch_a_q <= fetch_a_d;
+      fetch_b_q <= fetch_b_d;
     end
   end
 
@@ -230,55 +283,66 @@ module ywm_seq
   logic                                gnt;
   logic                                gnt_b;
   logic [PartWidth-1:0]                gnt_part;
+  logic                                gnt_slot;
   logic [  MmaRows-1:0][BankWidth-1:0] gnt_map;
   logic                                ret;
   logic                                ret_b;
   logic [PartWidth-1:0]                ret_part;
   logic                                ret_last;
-  logic [PairWidth-1:0]                ret_pair;
+  logic                                ret_slot;
   logic [    Parts-1:0]                a_granted;
-  logic [    Parts-1:0]                b_granted;
+  logic                                a_load;
+  logic                                b_load;
 
   ywm_seq_fetch #(
-      .EnFp4(EnFp4)
+      .EnSparse(EnSparse),
+      .EnFp4   (EnFp4)
   ) u_fetch (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (flush_q),
-      .mma_valid_i   (fetch_valid),
-      .mma_i         (queue_q[fetch_index]),
-      .passes_m1_i   (queue_passes_m1_q[fetch_index]),
-      .mma_fetched_o (mma_fetched),
-      .op_req_o      (op_req_o),
-      .op_gnt_i      (op_gnt_i),
-      .op_rsp_valid_i(op_rsp_i.valid),
-      .a_granted_i   (a_granted),
-      .b_granted_i   (b_granted),
-      .gnt_o         (gnt),
-      .gnt_b_o       (gnt_b),
-      .gnt_part_o    (gnt_part),
-      .gnt_map_o     (gnt_map),
-      .ret_o         (ret),
-      .ret_b_o       (ret_b),
-      .ret_part_o    (ret_part),
-      .ret_last_o    (ret_last),
-      .ret_pair_o    (ret_pair),
-      .idle_o        (fetch_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_q),
+      .mma_a_valid_i  (fetch_a_valid),
+      .mma_a_i        (queue_q[fetch_a_index]),
+      .passes_a_m1_i  (queue_passes_m1_q[fetch_a_index]),
+      .mma_a_fetched_o(mma_a_fetched),
+      .mma_b_valid_i  (fetch_b_valid),
+      .mma_b_i        (queue_q[fetch_b_index]),
+      .passes_b_m1_i  (queue_passes_m1_q[fetch_b_index]),
+      .mma_b_fetched_o(mma_b_fetched),
+      .op_req_o       (op_req_o),
+      .op_gnt_i       (op_gnt_i),
+      .op_rsp_valid_i (op_rsp_i.valid),
+      .a_granted_i    (a_granted),
+      .a_load_i       (a_load),
+      .b_load_i       (b_load),
+      .gnt_o          (gnt),
+      .gnt_b_o        (gnt_b),
+      .gnt_part_o     (gnt_part),
+      .gnt_slot_o     (gnt_slot),
+      .gnt_map_o      (gnt_map),
+      .ret_o          (ret),
+      .ret_b_o        (ret_b),
+      .ret_part_o     (ret_part),
+      .ret_last_o     (ret_last),
+      .ret_slot_o     (ret_slot),
+      .idle_o         (fetch_idle)
   );
 
   // OPERAND BUFFERS
-  logic                                    a_valid;
-  logic                                    b_valid;
-  logic                                    take_a;
-  logic                                    take_b;
-  logic [RowBlockWidth-1:0]                row_block;
-  logic [    BlockRows-1:0][ StepBits-1:0] step_a;
-  logic [    BlockCols-1:0][ StepBits-1:0] step_b;
-  logic [    BlockRows-1:0][ScaleBits-1:0] step_scale_a;
-  logic [    BlockCols-1:0][ScaleBits-1:0] step_scale_b;
+  logic                                     a_valid;
+  logic                                     b_valid;
+  logic                                     take_a;
+  logic                                     take_b;
+  logic [RowBlockWidth-1:0]                 row_block;
+  logic [    BlockRows-1:0][  StepBits-1:0] step_a;
+  logic [    BlockCols-1:0][2*StepBits-1:0] step_b;
+  logic [    BlockRows-1:0][  MetaBits-1:0] step_meta;
+  logic [    BlockRows-1:0][ChunkWidth-1:0] step_scale_a;
+  logic [    BlockCols-1:0][ChunkWidth-1:0] step_scale_b;
 
   ywm_seq_opbuf #(
-      .EnFp4(EnFp4)
+      .EnSparse(EnSparse),
+      .EnFp4   (EnFp4)
   ) u_opbuf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -286,15 +350,17 @@ module ywm_seq
       .gnt_i         (gnt),
       .gnt_b_i       (gnt_b),
       .gnt_part_i    (gnt_part),
+      .gnt_slot_i    (gnt_slot),
       .gnt_map_i     (gnt_map),
       .ret_i         (ret),
       .ret_b_i       (ret_b),
       .ret_part_i    (ret_part),
       .ret_last_i    (ret_last),
-      .ret_pair_i    (ret_pair),
+      .ret_slot_i    (ret_slot),
       .ret_data_i    (op_rsp_i.data),
       .a_granted_o   (a_granted),
-      .b_granted_o   (b_granted),
+      .a_load_o      (a_load),
+      .b_load_o      (b_load),
       .a_valid_o     (a_valid),
       .b_valid_o     (b_valid),
       .take_a_i      (take_a),
@@ -302,12 +368,15 @@ module ywm_seq
       .row_block_i   (row_block),
       .step_a_o      (step_a),
       .step_b_o      (step_b),
+      .step_meta_o   (step_meta),
       .step_scale_a_o(step_scale_a),
       .step_scale_b_o(step_scale_b)
   );
 
   // ISSUE
-  ywm_seq_issue u_issue (
+  ywm_seq_issue #(
+      .EnSparse(EnSparse)
+  ) u_issue (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush_q),
@@ -322,6 +391,7 @@ module ywm_seq
       .row_block_o   (row_block),
       .step_a_i      (step_a),
       .step_b_i      (step_b),
+      .step_meta_i   (step_meta),
       .step_scale_a_i(step_scale_a),
       .step_scale_b_i(step_scale_b),
       .step_o        (step_o),
@@ -345,16 +415,20 @@ module ywm_seq
 
   // CHECKS
   logic [PtrWidth-1:0] issued_count;
-  logic [PtrWidth-1:0] fetched_count;
+  logic [PtrWidth-1:0] a_fetched_count;
+  logic [PtrWidth-1:0] b_fetched_count;
   logic [PtrWidth-1:0] held_count;
 
   assign issued_count = issue_q - head_q;
-  assign fetched_count = fetch_q - head_q;
+  assign a_fetched_count = fetch_a_q - head_q;
+  assign b_fetched_count = fetch_b_q - head_q;
   assign held_count = tail_q - head_q;
 
   `YWM_ASSERT_HANDSHAKE(mma_req_hs, mma_req_valid_i, mma_req_ready_o, mma_req_i)
   `YWM_ASSERT(queue_bounded, held_count <= PtrWidth'(Depth))
-  `YWM_ASSERT(pointers_ordered, (issued_count <= fetched_count) && (fetched_count <= held_count))
+  `YWM_ASSERT(
+      pointers_ordered,
+      (issued_count <= a_fetched_count) && (a_fetched_count <= held_count) && (issued_count <= b_fetched_count) && (b_fetched_count <= held_count))
   `YWM_ASSERT(done_of_held_mma, mma_done_o.valid |-> $past(head_valid))
   `YWM_ASSERT(last_result_of_head, result_last |-> head_valid && (head_q != issue_q))
   `YWM_ASSERT(issue_stops_at_unsupported, mma_issued |-> !queue_skip_q[issue_index])
