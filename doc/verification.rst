@@ -355,7 +355,7 @@ to zero are in ``directed_corners`` of the dot unit test and in the model's
 numerics tests. E4M3 against E5M2 specials are in ``format_e4m3_e5m2`` and
 ``format_e5m2_e4m3`` and in the model's numerics tests. Duplicate 2:4
 indices are in the ``sparse_duplicate_*`` tests of Sparsity and Error
-paths, which are known issues until sparsity is built.
+paths.
 
 Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -800,14 +800,9 @@ A test that fails is kept in the suite with its reason in the
 ``KNOWN_ISSUES`` table of its pytest file, so it does not fail CI, and is
 listed here.
 
-* Every case of ``dv/top/test_sparse.py`` is marked as an expected failure,
-  because sparse MMAs fault with ``ERR_FEATURE`` while sparsity is not
-  built.
-* The four ``sparse_duplicate_*`` tests, ``sparse_meta_past_tile_memory``
-  and ``sparse_meta_conflict_free_rule`` are expected to fail while
-  ``SPARSE_BUILT`` is false in the model, because the design and the model
-  then fault every sparse MMA with ``ERR_FEATURE``. The mark is dropped
-  when the switch is set.
+* ``sparse_fp4_one_pass_chain`` in the seq unit test. A one-pass sparse
+  FP4 MMA at N = 8 needs nine operand-port accesses for its eight steps, so
+  a chain of them loses about one array cycle per MMA.
 
 Not covered yet
 ---------------
@@ -818,8 +813,6 @@ Not covered yet
   arrive flags, MMA format, N, K, tile and offset, AXI burst sizes and
   lengths, fault codes, register accesses) are written by each test that
   reaches the scoreboard, so a test that ends before it adds nothing.
-* 2:4 sparsity is not built, so the duplicate-index tests and the metadata
-  descriptor rules have not yet passed on the design.
 * The port does not say which command a burst belongs to, so the box
   checker gives it to the oldest command whose untouched bytes hold it,
   completed commands first. Where the boxes of two commands in flight
@@ -839,10 +832,6 @@ Not covered yet
   its entry (Interface, What stands after a fault). Only
   ``younger_tensor_after_read_error`` exercises this. The other error-path
   tests write their table entries ahead of any faulting command.
-* While sparsity is not built, the sparse rows of Validation pass only
-  for ``ERR_FEATURE`` and ``ERR_SHAPE``, and ``sparse_k_not_a_multiple``
-  and ``mma_sparse_not_built`` expect ``ERR_FEATURE`` for a legal sparse
-  MMA. They expect the watchdog once the model's switch is set.
 * INT8 wraparound and the FP4 block-masking case of Design review (R9) are
   run in the dot unit test and the model tests. The top-level format tests
   use ordinary random values.
