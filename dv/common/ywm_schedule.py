@@ -11,6 +11,7 @@ LATE = ("dv/top/",)
 LONGEST_FIRST = (
     "test_mutant_equivalence",
     "test_formal_bar",
+    "test_formal_burst",
     "test_cmd_mutant_equivalence",
     "accuracy",
     "epilogue_widths",
