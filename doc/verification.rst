@@ -778,9 +778,9 @@ four runs of the whole design fit on the machine only two at a time. The
 simulations themselves are short. We changed two things that save time
 without dropping or weakening a check:
 
-* ``make test`` hands out the longest cases first (the mutant equivalence
-  and barrier proofs, then the accuracy runs), so that none of them starts
-  late and holds up the end of the run.
+* ``make test`` hands out the longest cases first (the mutant equivalence,
+  barrier and burst proofs, then the accuracy runs), so that none of them
+  starts late and holds up the end of the run.
 * ``make mutants`` runs the baseline of each catching test on the
   unchanged tree with the build folder of ``make test``, two at a time,
   instead of on a fresh copy one after another. The baselines reuse the
