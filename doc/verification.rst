@@ -770,6 +770,10 @@ summary in the log of that run.
        (514 s of CPU, 6.7 GB peak), a third of it in ``opt_expr`` and
        ``check``, and the four builds 17 minutes.
      - ``make elab``
+   * - Three seq mutants with the baseline of the seq unit test, in two
+       copies
+     - 643 s, of which the baseline 289 s
+     - ``make mutants`` (``scripts/mutants.py run --ids``)
 
 Most of the time goes into the simulator builds (four top-level
 configurations, the dot array and about twenty unit testbenches, each of
