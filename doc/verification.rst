@@ -746,7 +746,8 @@ summary in the log of that run.
      - Run by
    * - Top-level simulator build, default configuration, from scratch
      - 577 s, of which Verilator's conversion 126 s on one thread
-       (1.3 GB peak)
+       (1.3 GB peak). A later build of the same configuration took 361 s
+       at a load average of 7 to 15.
      - ``make test`` (``ywm_build.top()``)
    * - The same build found up to date by a later test
      - 1.1 s
