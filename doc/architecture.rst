@@ -289,7 +289,7 @@ significand and class bits. A slot holds one FP16, BF16 or TF32 element, two FP8
 elements (halves) or four FP4 elements (quarters). In a sparse step the B element of a product
 depends on the A row as well as on the column, so it cannot be unpacked once per column.
 Instead opc unpacks, for every B column and slot, four candidates, one per group position, and
-for every A row and slot five 2-bit selects taken from the metadata. The slot mapping keeps
+for every A row and slot five one-hot selects taken from the metadata. The slot mapping keeps
 the choice local:
 
 * FP16, BF16 and TF32 slot s holds stored value s, so its candidates are the four elements of
@@ -303,9 +303,12 @@ Each dot unit has a select stage (``ywm_dot_select``) ahead of its multipliers, 
 every field of a slot from the candidate that the position of its own element names. Select 0
 covers half 0, quarter 0 and significand bits 3:0, select 1 bits 7:4, select 2 quarter 2 and
 bits 11:8, select 3 quarter 3 and bits 15:12, and select 4 the other fields of half 1 and
-quarter 1. One 4:1 choice per bit thus serves all formats. The candidates are registered once
-per column, and the choice, which is repeated in all 64 units, stays a single 4:1 multiplexer
-per operand bit. A dense step sends its B in candidate 0 with all selects 0.
+quarter 1. One 4:1 AND-OR choice per bit thus serves all formats. The candidates and selects
+are registered once per column or row in opc, and only the choice is repeated in the 64 units.
+With one-hot selects the choice costs about 1,800 cells per unit (57,100 against 55,300 without
+the select stage), against about 6,900 with 2-bit selects, and the unit keeps a worst setup
+slack of +656 ps at 3,125 ps (``make -C syn synth-unit UNIT=ywm_dot_unit``). A dense step sends
+its B in candidate 0 and selects it in every slot.
 
 opc also checks every group of the step in the 8 rows of the block for a duplicate position and
 passes ``err``, the lowest failing row and that row's lowest failing group beside the step. The

@@ -318,17 +318,16 @@ module ywm_opc
   endfunction
 
   // Selects of slot s from A row metadata, where stored element i has its
-  // group position in bits 2i+1:2i.
-  function automatic slot_select_t slot_positions(input logic [MetaBits-1:0] meta, input fmt_e fmt,
-                                                  input int unsigned slot);
-    slot_select_t positions;
-    logic [PositionWidth-1:0] first;
-    logic [PositionWidth-1:0] second;
+  // group position in bits 2i+1:2i. A dense step selects candidate 0.
+  function automatic slot_select_t slot_selects(input logic [MetaBits-1:0] meta, input fmt_e fmt,
+                                                input logic sparse, input int unsigned slot);
+    logic [SlotSelects-1:0][PositionWidth-1:0] positions;
+    slot_select_t selects;
     unique case (fmt)
       FMT_E4M3, FMT_E5M2, FMT_INT8: begin
-        first = meta[4*slot+:PositionWidth];
-        second = meta[4*slot+2+:PositionWidth];
-        positions = {second, second, second, first, first};
+        for (int k = 0; k < SlotSelects; k++) begin
+          positions[k] = meta[4*slot+((k<2)?0 : 2)+:PositionWidth];
+        end
       end
       FMT_FP4: begin
         for (int q = 0; q < QuartersPerSlot; q++) begin
@@ -340,7 +339,10 @@ module ywm_opc
         positions = {SlotSelects{meta[2*slot+:PositionWidth]}};
       end
     endcase
-    return positions;
+    for (int k = 0; k < SlotSelects; k++) begin
+      selects[k] = sparse ? GroupPositions'(1) << positions[k] : GroupPositions'(1);
+    end
+    return selects;
   endfunction
 
   // Groups of one step: 8 FP16 or BF16, 4 TF32, 16 FP8 or INT8, 32 FP4.
@@ -462,7 +464,7 @@ module ywm_opc
     always_comb begin
       for (int r = 0; r < BlockRows; r++) begin
         for (int s = 0; s < SlotsPerUnit; s++) begin
-          select_d[r][s] = step_i.sparse ? slot_positions(step_i.meta[r], step_i.a_fmt, s) : '0;
+          select_d[r][s] = slot_selects(step_i.meta[r], step_i.a_fmt, step_i.sparse, s);
         end
       end
     end
@@ -478,7 +480,9 @@ module ywm_opc
     assign err_q = 1'b0;
     assign err_row_q = '0;
     assign err_group_q = '0;
-    assign select_q = '0;
+    for (genvar r = 0; r < BlockRows; r++) begin : g_dense_select
+      assign select_q[r] = {(SlotsPerUnit * SlotSelects) {GroupPositions'(1)}};
+    end
     for (genvar c = 0; c < BlockCols; c++) begin : g_no_candidates
       assign b_other_q[c] = '0;
     end

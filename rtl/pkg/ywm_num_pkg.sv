@@ -80,7 +80,7 @@ package ywm_num_pkg;
 
   // 2:4 SELECT
   // Sparse B comes as four candidates per slot, one per group position, and
-  // each A row gives every slot five positions. Select 0 picks half 0,
+  // each A row gives every slot five one-hot selects. Select 0 picks half 0,
   // quarter 0 and sig[3:0], select 1 sig[7:4], select 2 quarter 2 and
   // sig[11:8], select 3 quarter 3 and sig[15:12], and select 4 the sign,
   // zero, class and exponent fields of half 1 and quarter 1.
@@ -89,7 +89,7 @@ package ywm_num_pkg;
   localparam int unsigned SlotSelects = 5;
   localparam int unsigned HalfOneSelect = 4;
 
-  typedef logic [SlotSelects-1:0][PositionWidth-1:0] slot_select_t;
+  typedef logic [SlotSelects-1:0][GroupPositions-1:0] slot_select_t;
   typedef slot_select_t [SlotsPerUnit-1:0] unit_select_t;
   typedef unit_operand_t [GroupPositions-1:0] unit_choice_t;  // dense B in candidate 0
 
