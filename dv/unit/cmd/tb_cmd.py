@@ -178,6 +178,7 @@ class Env:
         self.accepted = {q: [] for q in range(3)}  # (cycle, beat) per queue
         self.arrivals = []  # (cycle, queue, bar, bytes, err)
         self.phases = {}  # cycle -> phase vector seen in that cycle
+        self.free_seen = {}  # cycle -> free counts seen in that cycle
         self.engines = {
             Q_LOAD: Engine(self, Q_LOAD, "load", LOAD_REQ, in_order=False),
             Q_MMA: Engine(self, Q_MMA, "mma", MMA_REQ, in_order=True),
@@ -210,18 +211,28 @@ class Env:
             assert self.cycle < max_cycles, f"cycle watchdog expired at {self.cycle}"
 
     async def monitor(self):
+        """Record each arrival with the answer the barriers give in the next cycle."""
+        pending = []
         while True:
             await FallingEdge(self.dut.clk_i)
             if not int(self.dut.rst_sync_no.value):
+                pending = []
                 continue
             self.phases[self.cycle] = int(self.dut.bar_phase_o.value)
-            arrive = int(self.dut.bar_arrive_o.value)
+            self.free_seen[self.cycle] = self.free()
             errors = int(self.dut.bar_arrive_err_o.value)
+            answered = set()
+            for cycle, q, bar, nbytes in pending:
+                self.arrivals.append((cycle, q, bar, nbytes, (errors >> (5 * q)) & 0x1F))
+                answered.add(q)
+            for q in set(range(3)) - answered:
+                assert (errors >> (5 * q)) & 0x1F == 0, f"queue {q} answered without an arrival"
+            pending = []
+            arrive = int(self.dut.bar_arrive_o.value)
             for q in range(3):
                 fields = unpack(ARRIVE, (arrive >> (38 * q)) & ((1 << 38) - 1))
                 if fields["valid"]:
-                    self.arrivals.append((self.cycle, q, fields["bar"], fields["bytes"],
-                                          (errors >> (5 * q)) & 0x1F))
+                    pending.append((self.cycle, q, fields["bar"], fields["bytes"]))
 
     async def reset(self, cycles=3):
         self.dut.rst_ni.value = 0
@@ -1026,9 +1037,7 @@ async def same_cycle_arrivals(dut):
     assert [e[:4] for e in await env.log_entries()] == [(Q_STORE, 1, STORE, ERR["BAR_COUNT"])]
 
 
-# Known issue, run on its own by test_cmd.py: the load queue takes an arrival's byte count from
-# the slot's last LOAD completion, so a later NOP in that slot brings the LOAD's bytes.
-@cocotb.test(timeout_time=3000, timeout_unit="us", skip=True)
+@cocotb.test(timeout_time=3000, timeout_unit="us")
 async def reused_slot_arrival_bytes(dut):
     """A load-queue command other than LOAD brings 0 bytes, also in a slot a LOAD used before."""
     env = Env(dut, 16)
@@ -1044,6 +1053,78 @@ async def reused_slot_arrival_bytes(dut):
     assert [a[1:] for a in env.arrivals] == [(Q_LOAD, 20, 0, 0)], env.arrivals
     assert (await env.read(BAR_PHASES) >> 20) & 1 == 1
     assert await env.log_entries() == []
+
+
+def retire_cycles(env, queue, first, last):
+    """Cycles in which the queue retired a command, from its free count (no pushes meanwhile)."""
+    cycles = []
+    for cycle in range(first, last):
+        before, after = env.free_seen[cycle][queue], env.free_seen[cycle + 1][queue]
+        assert after >= before, f"queue {queue} took a command at cycle {cycle}"
+        # a retirement in cycle c shows in the free count from cycle c + 1
+        cycles += [cycle] * (after - before)
+    return cycles
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def arrival_retire_timing(dut):
+    """Arriving commands retire the cycle after their arrival, two cycles apart; others one a cycle."""
+    env = Env(dut, 18)
+    await env.start(60000)
+    mma = env.engines[Q_MMA]
+    await env.send(init_cmd(20, arrivals=5, qsel=Q_STORE))
+    await env.wait_retired(Q_STORE, 1)
+    mma.hold = True
+    await env.send(mma_cmd())
+    for _ in range(5):
+        await env.send(nop_cmd(Q_MMA, arrive=20))
+    for _ in range(3):
+        await env.send(nop_cmd(Q_MMA))
+    await env.wait_until(lambda: len(mma.accepted) == 1, what="MMA request")
+    await env.wait_cycles(20)
+    assert await env.read(RETIRED + 4 * Q_MMA) == 0
+    assert env.arrivals == []
+
+    start = env.cycle
+    mma.hold = False
+    await env.wait_retired(Q_MMA, 9)
+    await env.wait_cycles(2)
+    retired = retire_cycles(env, Q_MMA, start, env.cycle - 1)
+    arrivals = [a[0] for a in env.arrivals]
+    assert [a[1:] for a in env.arrivals] == [(Q_MMA, 20, 0, 0)] * 5, env.arrivals
+    assert len(retired) == 9, retired
+    # the first NOP sends its arrival in the cycle the MMA retires
+    assert arrivals[0] == retired[0] + 1, (retired, arrivals)
+    assert [b - a for a, b in zip(arrivals, arrivals[1:])] == [2] * 4, arrivals
+    assert retired[1:6] == [a + 1 for a in arrivals], (retired, arrivals)
+    assert retired[6:] == [retired[5] + 1, retired[5] + 2, retired[5] + 3], retired
+    await env.write(BAR_SELECT, 20)
+    assert await env.read(BAR_STATUS) == (5 << 16) | 3
+    assert await env.read(ERR_STATUS) == 0
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def failed_arrival_cancels_next(dut):
+    """A failing arrival faults its command, and the next command, ready behind it, never arrives."""
+    env = Env(dut, 19)
+    await env.start(60000)
+    mma = env.engines[Q_MMA]
+    await env.send(init_cmd(22, arrivals=4, qsel=Q_LOAD))
+    await env.wait_retired(Q_LOAD, 1)
+    mma.hold = True
+    await env.send(mma_cmd(arrive=23))  # barrier 23 is never initialized
+    await env.send(nop_cmd(Q_MMA, arrive=22))
+    await env.send(nop_cmd(Q_MMA, arrive=22, irq=1))
+    await env.wait_until(lambda: len(mma.accepted) == 1, what="MMA request")
+    await env.wait_cycles(20)
+    mma.hold = False
+    await env.wait_retired(Q_MMA, 3)
+    assert [a[1:] for a in env.arrivals] == [(Q_MMA, 23, 0, ERR["BAR_UNINIT"])], env.arrivals
+    assert await env.log_entries() == [(Q_MMA, 0, MMA, ERR["BAR_UNINIT"], 23)]
+    assert await env.read(IRQ_STATUS) & (1 << (1 + Q_MMA)) == 0
+    await env.write(BAR_SELECT, 22)
+    assert await env.read(BAR_STATUS) == (4 << 16) | 2
+    assert int(dut.abort_o.value) == 2
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
