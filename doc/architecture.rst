@@ -211,7 +211,7 @@ step per cycle over the 8 × N/8 blocks of the region, column block outer
 and row block inner. The pass's A slice (64 rows, 2 KiB) sits in an operand
 register, and each B block (8 rows of B) serves 8 consecutive steps. While a
 pass issues, the next pass's A slice and B blocks are fetched into the
-second buffer, and the next MMA's first operands are fetched during the
+next buffers, and the next MMA's first operands are fetched during the
 last pass of the current one.
 
 Every format reads 32 bytes of each A row per pass, dense or sparse, so
@@ -265,8 +265,8 @@ A pass at N = 8 lasts 8 cycles, so every case fits except a sparse FP4 MMA
 of one pass, which needs nine reads for its eight steps. Chains of those
 lose about one cycle per MMA, and we list this as a known issue.
 
-Whole metadata and scale chunks are kept, the A ones in bank order beside
-the A slice and the B ones beside the B block. The issue stage picks the
+Whole metadata and scale chunks are kept. Those of A sit in bank order
+beside the A slice, and the B scales beside the B block. The issue stage picks the
 bits of the pass for the eight rows of a step. A build without sparsity
 leaves out the metadata registers and the upper two chunk columns of the B
 buffers, and a build without FP4 the scale registers.

@@ -180,10 +180,8 @@ module ywm_seq
     sparse_detail[15:0] = group;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sparse_detail_q <= '0;
-    end else if (fault) begin
+  always_ff @(posedge clk_i) begin
+    if (fault) begin
       sparse_detail_q <= sparse_detail;
     end
   end

@@ -291,9 +291,10 @@ module ywm_top
   );
 
   ywm_dot_array #(
-      .Rows (Rows),
-      .Cols (Cols),
-      .EnFp4(EnFp4)
+      .Rows    (Rows),
+      .Cols    (Cols),
+      .EnSparse(EnSparse),
+      .EnFp4   (EnFp4)
   ) u_dot_array (
       .clk_i (clk_i),
       .rst_ni(rst_n),
