@@ -114,13 +114,15 @@ the same file. The top-level test files get the shipped builds from
      - FIFO, RAM wrappers and reset synchronizer
    * - ``dv/unit/bar/test_bar.py``
      - Each barrier rule, same-cycle arrival order, random INITs and
-       arrivals against a model
+       arrivals against a model, with the answers registered
    * - ``dv/unit/cmd/test_cmd.py``
      - Reset and first access, register map, routing, full queues and free
        counts, waits, pointers, watchdog, halt and HALT_CLEAR, every
        validation rule (default and reduced builds), engine faults and
        abort, barrier errors, error log overflow, BARRIER_INIT order,
-       same-cycle arrivals, interrupt events, random traffic
+       same-cycle arrivals, arrival and retirement cycles, a failed arrival
+       ahead of a ready one, a reused load slot's arrival bytes, interrupt
+       events, random traffic
    * - ``dv/unit/tmem/test_tmem.py``
      - Random traffic on all four ports against a model with the stall
        bounds of Interface checked, lanes of one port on one bank, a full

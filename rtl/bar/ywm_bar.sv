@@ -133,22 +133,27 @@ module ywm_bar
 
   // The status register takes the selected barrier as this cycle leaves it,
   // so it equals that barrier's state from the next cycle on without a path
-  // from the select input through this unit to the register read data.
+  // from the select input through this unit to the register read data. The
+  // barrier is picked ahead of the arrival chain and replaced by the last
+  // arrival on it, to keep the select mux off the chain's end.
   bar_status_t status_d;
   bar_status_t status_q;
 
   always_comb begin
-    status_d = '0;
+    bar_state_t selected;
+    selected = '0;
     for (int b = 0; b < Barriers; b++) begin
-      if (32'(select_i) == b) begin
-        status_d.phase = state_d[b].phase;
-        status_d.initialized = state_d[b].initialized;
-        status_d.arrivals_left = state_d[b].arrivals_left;
-        status_d.bytes_left = state_d[b].bytes_left;
-        status_d.arrivals_reload = state_d[b].arrivals_reload;
-        status_d.bytes_reload = state_d[b].bytes_reload;
-      end
+      if (32'(select_i) == b) selected = after_init[b];
     end
+    for (int k = 0; k < NumQueues; k++) begin
+      if (arrive_i[k].valid && arrive_i[k].bar == select_i && in_range[k]) selected = next[k];
+    end
+    status_d.phase = selected.phase;
+    status_d.initialized = selected.initialized;
+    status_d.arrivals_left = selected.arrivals_left;
+    status_d.bytes_left = selected.bytes_left;
+    status_d.arrivals_reload = selected.arrivals_reload;
+    status_d.bytes_reload = selected.bytes_reload;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
