@@ -148,10 +148,10 @@ What is built
 Every unit is built at its final microarchitecture, with every operand
 format (FP16, BF16, TF32, E4M3 and E5M2 mixable, INT8, FP4 with E8M0 block
 scales), the whole epilogue and the absolute maximum. 2:4 sparsity is not
-built yet. The dot unit is sized for the sparse FP4 step (four block paths
-per unit), but seq fetches no metadata and opc selects no B rows, so a
-sparse MMA is decoded and validated like any other and then faults with
-ERR_FEATURE.
+built yet. opc and the dot array select B by the metadata, use four block
+paths for sparse FP4 and report duplicate indices, but seq fetches no
+metadata, so a sparse MMA is decoded and validated like any other and then
+faults with ERR_FEATURE.
 
 Pipelines
 ---------
@@ -214,32 +214,80 @@ pass issues, the next pass's A slice and B blocks are fetched into the
 second buffer, and the next MMA's first operands are fetched during the
 last pass of the current one.
 
-Every format reads 32 bytes of each operand row per pass, so only the number
-of passes (K over the K-slice) depends on the format, and the formats travel
-with the step for opc to unpack. Fetching goes by units, one per A slice and
-one per B block:
+Every format reads 32 bytes of each A row per pass, dense or sparse, so
+only the number of passes (K over the K-slice) depends on the format, and
+the formats travel with the step for opc to unpack. A sparse K-slice is
+twice the dense one, and its pass reads 64 bytes of each B row. Fetching
+goes by units, one per A slice and one per B block. A unit of pass *p* is
+made of these reads:
 
-* two reads of one chunk column each (chunks 2p and 2p + 1 of pass p), 64
-  chunks for A and 8 for a B block;
-* for FP4, one more read of the scale chunk ⌊p/8⌋ of the same rows, from
-  which the pass keeps bytes 2p and 2p + 1 as the scales of its two 32-element
-  blocks.
+* the chunk columns of the pass, 64 chunks each for A and 8 for a B block.
+  A takes chunks 2\ *p* and 2\ *p* + 1 of its rows, a dense B block the
+  same, and a sparse B block chunks 4\ *p* to 4\ *p* + 3;
+* for a sparse A, the metadata chunk of the pass. It holds 128 bits of each
+  metadata row, so it serves 128/K-slice passes (four for FP16, one for
+  FP4);
+* for FP4, the scale chunk of the pass, read only when the pass starts a
+  new one (every eighth dense or fourth sparse pass). A B block at N > 8
+  reads its own every pass, because the blocks of a pass take turns.
 
-The operand port takes one read per cycle. At N = 8 a pass lasts 8 cycles
-and needs four reads, or six with FP4 scales. A unit may enter the second
-buffer only once the previous unit of its kind has moved on to the operand
-register, and its data are usable four cycles after the grant of its last
-read, which leaves five cycles for the six reads. To recover the cycle, the
-scale chunk is read last and its two bytes per row go into the operand
-register in the cycle they return. The scale registers are small (two bytes
-per row), so this bypass costs little, and an FP4 pass at N = 8 issues
-without a bubble. A build without FP4 leaves the scale registers out.
+The operand port takes one read per cycle. Two sequencers, one for A units
+and one for B units, share it. The A buffer is double (the operand register
+and one next slice) and the B buffer triple (the operand register and two
+next blocks), so B units can run two blocks ahead. An A unit starts only
+into a free next buffer and then keeps the port until its last read,
+because at N = 8 its data must be usable seven cycles after the buffer
+frees. B units take the cycles that A leaves. The scale chunk is read last
+and goes into the operand register in the cycle it returns, which saves the
+cycle that a four-read A unit at N = 8 has no room for.
 
-The step carries the scales as ywm_pkg::step_t gives them. Byte *i* of
-scale_a[r] is the E8M0 byte of scale block *i* of the step for A row *r* of
-the block, and byte *i* of scale_b[c] that of B column *c*. A dense FP4
-step uses bytes 0 and 1. Other formats set the scale fields to zero, and
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Reads per pass at N = 8
+     - A unit
+     - B unit
+   * - Dense
+     - 2
+     - 2
+   * - Dense FP4
+     - 2, and 1 every eighth pass
+     - 2, and 1 every eighth pass
+   * - Sparse
+     - 3
+     - 4
+   * - Sparse FP4
+     - 3, and 1 every fourth pass
+     - 4, and 1 every fourth pass
+
+A pass at N = 8 lasts 8 cycles, so every case fits except a sparse FP4 MMA
+of one pass, which needs nine reads for its eight steps. Chains of those
+lose about one cycle per MMA, and we list this as a known issue.
+
+Whole metadata and scale chunks are kept, the A ones in bank order beside
+the A slice and the B ones beside the B block. The issue stage picks the
+bits of the pass for the eight rows of a step. A build without sparsity
+leaves out the metadata registers and the upper two chunk columns of the B
+buffers, and a build without FP4 the scale registers.
+
+The step carries the operands as ywm_pkg::step_t gives them. A sparse step
+has 64 bytes of each B row in b[c] and the metadata bits of the pass in
+meta[r], LSB-aligned with the rest zero. A dense step leaves the upper half
+of b[c] and all of meta at zero. Byte *i* of scale_a[r] is the E8M0 byte of
+scale block *i* of the step for A row *r* of the block, and byte *i* of
+scale_b[c] that of B column *c*. A dense FP4 step uses bytes 0 and 1 and a
+sparse one bytes 0 to 3. Other formats set the scale fields to zero, and
 opc ignores them there.
+
+A step whose metadata holds a duplicate index comes back from the array
+with err set, the lowest such row of the block (err_row) and that row's
+lowest duplicate group within the step (err_group). seq drops its result,
+flushes the rest of the MMA and every younger one as for an abort, and
+reports ERR_SPARSE_IDX with the A row tag.row_block·8 + err_row in bits
+21:16 of the detail and the group tag.pass·K-slice/4 + err_group in bits
+15:0. Results of steps issued earlier were written before, because results
+return in issue order.
 
 acc words are opaque to seq. C reads, forwarding and ``c_zero`` (integer 0
 for INT8, the same word as +0.0) treat every word as 32 bits, so INT8 needs
@@ -254,9 +302,10 @@ nothing of its own in seq or acc.
    * - −1
      - seq operand register, step issued
    * - 0
-     - opc unpack, exponent sums, sparse select (``OpcLatency`` = 1), acc read of C accepted
+     - opc unpack, 2:4 candidates, positions and duplicate check (``OpcLatency`` = 1), acc read
+       of C accepted
    * - 1
-     - dot stage 1, significand products beside the product-exponent maximum tree
+     - dot stage 1, 2:4 select, significand products beside the product-exponent maximum tree
    * - 2
      - dot stage 2, compare with C's exponent (C arrives at ``CLatency`` = 2), shift amounts,
        masked FP4 block sums
@@ -285,6 +334,38 @@ across chained MMAs. When the C read of a step would come before the
 producing write has landed, seq forwards the result into the C input, and
 it holds issue only when even forwarding cannot meet the step. Chained
 N = 8 MMAs run with forwarding and without a bubble.
+
+Operand unpack and 2:4 select
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+opc turns every A row and B column of a step into 16 multiplier slots of sign, exponent,
+significand and class bits. A slot holds one FP16, BF16 or TF32 element, two FP8 or INT8
+elements (halves) or four FP4 elements (quarters). In a sparse step the B element of a product
+depends on the A row as well as on the column, so it cannot be unpacked once per column.
+Instead opc unpacks, for every B column and slot, four candidates, one per group position, and
+for every A row and slot five 2-bit selects taken from the metadata. The slot mapping keeps
+the choice local:
+
+* FP16, BF16 and TF32 slot s holds stored value s, so its candidates are the four elements of
+  group s/2;
+* an FP8 or INT8 slot holds one group, and each candidate carries the same element in both
+  halves;
+* an FP4 slot holds two groups, and each candidate carries one element of group 2s in quarters
+  0 and 1 and one of group 2s+1 in quarters 2 and 3.
+
+Each dot unit has a select stage (``ywm_dot_select``) ahead of its multipliers, which takes
+every field of a slot from the candidate that the position of its own element names. Select 0
+covers half 0, quarter 0 and significand bits 3:0, select 1 bits 7:4, select 2 quarter 2 and
+bits 11:8, select 3 quarter 3 and bits 15:12, and select 4 the other fields of half 1 and
+quarter 1. One 4:1 choice per bit thus serves all formats. The candidates are registered once
+per column, and the choice, which is repeated in all 64 units, stays a single 4:1 multiplexer
+per operand bit. A dense step sends its B in candidate 0 with all selects 0.
+
+opc also checks every group of the step in the 8 rows of the block for a duplicate position and
+passes ``err``, the lowest failing row and that row's lowest failing group beside the step. The
+dot array delays them with the tag to ``step_d``. Without ``EnSparse`` the candidates 1 to 3, the
+selects, the duplicate check and the select stages are not built, and each unit takes
+candidate 0.
 
 Epilogue
 ~~~~~~~~
