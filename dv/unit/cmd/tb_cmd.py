@@ -8,11 +8,12 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
-from cmd_fields import (ARRIVE, BARRIER_INIT, DONE, E4M3, E5M2, ERR, FP4, FP16, INT8, LOAD,
+from cmd_fields import (ARRIVE, BARRIER_INIT, BF16, DONE, E4M3, E5M2, ERR, FP4, FP16, INT8, LOAD,
                         LOAD_REQ, MMA, MMA_REQ, NOP, OUT_E4M3, OUT_E5M2, OUT_FP16, OUT_FP32, OUT_RAW, Q_LOAD,
                         Q_MMA, Q_RSVD, Q_STORE, STORE, STORE_ACC, STORE_REQ, SWZ_8, SWZ_64,
                         TENSOR, TF32, command, header, pack, payload, unpack)
-from cmd_spec import empty_tables, expected_request, load_bytes, route, tensor_entry, validate
+from cmd_spec import (AMAX_BUILT, BUILT_FORMATS, EPILOGUE_BUILT, SPARSE_BUILT, empty_tables,
+                      expected_request, load_bytes, route, tensor_entry, validate)
 
 BUILD = {name: int(os.environ.get(f"YWM_{name.upper()}", "1"))
          for name in ("EnSparse", "EnFp4", "EnFp8Out")}
@@ -859,7 +860,11 @@ async def validation_rules(dut):
         seq[queue] += 1
     required = {"OPCODE", "QUEUE", "ALIGN", "TMEM_RANGE", "FORMAT", "SHAPE", "BOX", "BAR_INIT",
                 "NONE"}
-    if not all(BUILD.values()):
+    # ERR_FEATURE is reachable only while some feature is left out or not built yet
+    formats = {FP16, BF16, TF32, E4M3, E5M2, INT8, FP4}
+    all_built = SPARSE_BUILT and EPILOGUE_BUILT and AMAX_BUILT and formats <= set(BUILT_FORMATS) \
+        or BUILD["AllBuilt"]
+    if not all_built or not all(BUILD[k] for k in ("EnSparse", "EnFp4", "EnFp8Out")):
         required.add("FEATURE")
     assert required <= checked, f"rules not reached: {required - checked}"
 
