@@ -800,9 +800,6 @@ A test that fails is kept in the suite with its reason in the
 ``KNOWN_ISSUES`` table of its pytest file, so it does not fail CI, and is
 listed here.
 
-* Every case of ``dv/top/test_sparse.py`` is marked as an expected failure,
-  because sparse MMAs fault with ``ERR_FEATURE`` while sparsity is not
-  built.
 * The four ``sparse_duplicate_*`` tests, ``sparse_meta_past_tile_memory``
   and ``sparse_meta_conflict_free_rule`` are expected to fail while
   ``SPARSE_BUILT`` is false in the model, because the design and the model
