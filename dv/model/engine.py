@@ -477,6 +477,7 @@ class Engine:
         self.barriers = [Barrier() for _ in range(NUM_BARRIERS)]
         self.tables = [[TensorEntry() for _ in range(NUM_TENSOR_ENTRIES)] for _ in range(2)]
         self.halted = [False] * NUM_QUEUES
+        self.halt_errors = [cm.ERR_NONE] * NUM_QUEUES
         self.accepted = [0] * NUM_QUEUES
         self.retirements = [[] for _ in range(NUM_QUEUES)]
         self.error_log = []  # as the block's log holds it, popped by the reader
@@ -497,7 +498,8 @@ class Engine:
         self.accepted[queue] += 1
         self.commands[(queue, seq)] = command
         if self.halted[queue]:
-            self._cancel(queue, seq, command)
+            self._cancel(queue, seq, command,
+                         flushed=self.halt_errors[queue] == cm.ERR_SPARSE_IDX)
         else:
             self.queues[queue].append((seq, command))
         return queue, seq
@@ -598,6 +600,7 @@ class Engine:
         else:
             self.error_overflow += 1
         self.halted[queue] = True
+        self.halt_errors[queue] = err
         # Younger commands may already have started when the fault is found late: up to the
         # first one that waits, a TENSOR among them may have written its entry.
         started = err in LATE_FAULTS

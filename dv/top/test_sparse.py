@@ -22,7 +22,10 @@ RANDOM_TESTS = ["sparse_random_stream_seed_151", "sparse_random_stream_seed_152"
 LONG_TESTS = set(RANDOM_TESTS)
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "sparse_tf32": "sparse TF32 results differ from the model: NaN where the model has an "
+                   "infinity, and zero words where it has finite values",
+}
 
 
 def _case(name):

@@ -3,7 +3,7 @@ import pytest
 
 from model import commands as cm
 from model import stimulus as st
-from model.engine import SPARSE_BUILT, Engine, GlobalMemory, first_duplicate, select_b
+from model.engine import Engine, GlobalMemory, first_duplicate, select_b
 from model.numerics import fused_step, sparse_select
 
 FULL_BUILD = dict(built_formats=set(cm.FMT_NAMES), sparse_built=True, epilogue_raw_only=False)
@@ -371,6 +371,24 @@ def test_younger_commands_after_duplicate():
     assert np.array_equal(stored, before)
 
 
+def test_mma_submitted_after_duplicate_writes_nothing():
+    rng = np.random.default_rng(69)
+    engine = Engine(GlobalMemory(), **FULL_BUILD)
+    job, _, _ = faulting_job(rng, engine, "fp16", 64, 8, [(5, 9)])
+    clean, _, _ = faulting_job(rng, engine, "fp16", 64, 8, [], first_chunk=4096,
+                               first_address=0x100_0000)
+    run(engine, clean.mma(tile=1, col_block=2))
+    engine.submit(job.mma(tile=1, col_block=2, c_zero=False))
+    engine.run()
+    assert engine.error_log[-1].err == cm.ERR_SPARSE_IDX
+    written = engine.acc[1, :, 16:24].copy()
+    engine.submit(clean.mma(tile=1, col_block=2, c_zero=False))
+    engine.run()
+    assert [r.status for r in engine.retirements[cm.Q_MMA]] == ["done", "fault", "cancel"]
+    assert engine.acc_defined[1, :, 16:24].all()
+    assert np.array_equal(engine.acc[1, :, 16:24], written)
+
+
 # VALIDATION
 OPERAND_A = cm.TmemDesc(0, 4, cm.SWZ_4)
 OPERAND_B = cm.TmemDesc(4096, 8, cm.SWZ_8)
@@ -430,7 +448,6 @@ def test_sparse_a_descriptor_uses_half_rows():
 
 
 def test_sparse_faults_with_feature_while_unbuilt():
-    assert SPARSE_BUILT is False
     unbuilt = dict(FULL_BUILD, sparse_built=False)
     assert validate(sparse_mma(), **unbuilt) == cm.ERR_FEATURE
     assert validate(sparse_mma(meta=cm.TmemDesc(16383, 3, 0)), **unbuilt) == cm.ERR_FEATURE
