@@ -668,6 +668,11 @@ Targets
      - 1
      - 1 (1,024 cycles for 1,024 steps)
      - ``make test`` (``step_rate_<format>``)
+   * - Array steps per cycle in a long sparse MMA, FP16 and FP4 with
+       scales, N = 8 and N = 256
+     - 1
+     - 1 (128 cycles for 128 steps at N = 8, 1,024 for 1,024 at N = 256)
+     - ``make test`` (``sparse_step_rate_<format>_n<N>``)
    * - Correctly rounded fused steps, FP16 and BF16
      - ≥ 99.9%, none beyond the bound
      - Passes
@@ -801,6 +806,10 @@ A test that fails is kept in the suite with its reason in the
 ``KNOWN_ISSUES`` table of its pytest file, so it does not fail CI, and is
 listed here.
 
+* ``sparse_tf32`` fails. Sparse TF32 MMAs give NaN where the model has an
+  infinity and other words where it has finite values, as if B elements
+  that the metadata does not select took part. Every other sparse format
+  pair passes.
 * The four ``sparse_duplicate_*`` tests, ``sparse_meta_past_tile_memory``
   and ``sparse_meta_conflict_free_rule`` are expected to fail while
   ``SPARSE_BUILT`` is false in the model, because the design and the model
