@@ -670,6 +670,11 @@ Targets
      - 1
      - 1 (1,024 cycles for 1,024 steps)
      - ``make test`` (``step_rate_<format>``)
+   * - Array steps per cycle in a long sparse MMA, FP16 and FP4 with
+       scales, N = 8 and N = 256
+     - 1
+     - 1 (128 cycles for 128 steps at N = 8, 1,024 for 1,024 at N = 256)
+     - ``make test`` (``sparse_step_rate_<format>_n<N>``)
    * - Correctly rounded fused steps, FP16 and BF16
      - ≥ 99.9%, none beyond the bound
      - Passes
@@ -811,6 +816,10 @@ listed here.
 * ``sparse_fp4_one_pass_chain`` in the seq unit test. A one-pass sparse
   FP4 MMA at N = 8 needs nine operand-port accesses for its eight steps, so
   a chain of them loses about one array cycle per MMA.
+* ``sparse_tf32`` fails. Sparse TF32 MMAs give NaN where the model has an
+  infinity and other words where it has finite values, as if B elements
+  that the metadata does not select took part. Every other sparse format
+  pair passes.
 
 Not covered yet
 ---------------
