@@ -147,11 +147,8 @@ What is built
 
 Every unit is built at its final microarchitecture, with every operand
 format (FP16, BF16, TF32, E4M3 and E5M2 mixable, INT8, FP4 with E8M0 block
-scales), the whole epilogue and the absolute maximum. 2:4 sparsity is not
-built yet. opc and the dot array select B by the metadata, use four block
-paths for sparse FP4 and report duplicate indices, but seq fetches no
-metadata, so a sparse MMA is decoded and validated like any other and then
-faults with ERR_FEATURE.
+scales), 2:4 sparsity on A in each of them, the whole epilogue and the
+absolute maximum.
 
 Pipelines
 ---------

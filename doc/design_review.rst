@@ -62,8 +62,10 @@ Plan review
        had retired, giving a second retirement and leaving younger writes
        unsuppressed. An arrival count below zero was not checked.
      - Duplicate retirement, hang
-     - Arrivals are applied in the retire cycle in fixed queue order and bar
-       answers at once. A count or byte total below zero is an error.
+     - Arrivals are applied in fixed queue order, and the command retires
+       only after bar's answer, which comes from a register in the cycle
+       after the arrival is applied. A count or byte total below zero is an
+       error.
      - ``make formal``: proof of barrier phase and counts in
        ``dv/formal/bar`` (k-induction, smtbmc with bitwuzla).
        ``barrier_overshoot_and_extra_arrival`` (overshooting bytes and an
@@ -119,8 +121,9 @@ Plan review
        below 2\ :sup:`emax−48` before the exact block sum, and there is one
        block path per scale block (four when sparse).
      - ``fp4_block_masking`` (the directed case with these values) and
-       ``random_other_formats`` in the dot unit test, and ``format_fp4`` at
-       the top. The sparse FP4 step is not built yet.
+       ``random_other_formats`` in the dot unit test, ``sparse_fp4_block_masking``
+       (the same case spread over four blocks), and ``format_fp4`` and
+       ``sparse_fp4`` at the top.
    * - R10
      - Plain-layout GEMM with short K-chunks makes 320 small bursts and
        about 1,600 cycles before the first MMA. FP8 reaches about 78%.
@@ -145,9 +148,9 @@ Plan review
      - Lesser
      - Figure corrected. It is still under the 1,024 bytes per cycle of
        tmem.
-     - Not built yet. Sparsity is not built, so the sparse occupancy has
-       not been measured. Dense FP4 with scales at N = 8 issues one step
-       per cycle (FP4 cases of the seq unit test).
+     - ``sparse_operand_rate`` in the seq unit test measures the operand
+       port over a 16-pass MMA at N = 8: 484 bytes per cycle for sparse
+       FP4 with scales and 448 for sparse FP16 (``make test``).
    * - L2
      - "The first cycle after reset release accepts a command" contradicts
        the internal reset synchronizer.
