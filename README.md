@@ -48,14 +48,16 @@ The design is described in `doc/`: `interface.rst` (ports, commands, registers, 
   K any multiple of the format's K-slice, C zero or from either accumulator tile at any column
   offset, double-buffered operand fetch, forwarding between chained MMAs, one array step per
   cycle in every format.
+- 2:4 structured sparsity on A in every format: metadata fetched with the A slice, B selected per
+  A element in opc and the dot units, four FP4 block paths for the sparse FP4 step, and a
+  duplicate index faulting the MMA with ERR_SPARSE_IDX, the failing row and group in the error
+  log and the region left exactly as Interface states.
 - STORE_ACC through the epilogue: raw words, or per-column FP32 scale and bias with one
   rounding, optional ReLU and conversion to FP32, FP16, BF16, E4M3 or E5M2, INT32 words
   converted first, 32 values per cycle, and the absolute maximum of the in-bounds values
   written to its own one-element box.
 - The default build and the builds without sparsity, FP4 or FP8 output pass lint and
   elaboration, and each has its own top-level test.
-
-2:4 sparsity on A is specified but not built yet. A sparse MMA faults with ERR_FEATURE.
 
 ## Build and test
 
@@ -87,6 +89,9 @@ make lint test elab mutants
 | E4M3 GEMM as above, raw FP32 output | 82.2% | reported only | `make test-top-long` |
 | Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test and top level) |
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
+| Long sparse MMA at N = 8 and N = 256, FP16 and FP4 | one array step per cycle | one per cycle | `make test` (top level) |
+| Operand-port bytes per cycle, worst sparse case (FP4 with scales, N = 8, 16 passes) | 484 of 1,024 | no idle array cycle | `make test` (seq unit test) |
+| Operand-port bytes per cycle, sparse FP16, N = 8, 16 passes | 448 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | FP16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | BF16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | TF32 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
@@ -94,17 +99,20 @@ make lint test elab mutants
 | E5M2 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | E4M3 x E5M2 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | FP4 with E8M0 scales fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
-| Cells per dot unit, ASAP7 | 55,318 (48,481 before TF32, FP8, INT8 and FP4) | | `make -C syn synth-unit` |
-| Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 770 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
+| Cells per dot unit, ASAP7 | 57,097 (48,481 for FP16 and BF16 alone, 55,318 before sparsity) | | `make -C syn synth-unit` |
+| Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 656 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
+| cmd and bar worst slack at 3,125 ps, each unit alone | 1,976 ps and 527 ps | 0 ps or more | `make -C syn synth-unit` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
 
 ## Known issues
 
-- 2:4 sparsity on A is not built (metadata fetch, B-row selection, the duplicate-index error and
-  the sparse FP4 step). A sparse MMA faults with ERR_FEATURE. The dot unit already has the four
-  FP4 block paths of the sparse step.
+- A chain of one-pass sparse FP4 MMAs (K = 128) at N = 8 loses array cycles: each MMA needs nine
+  operand-port accesses for its eight steps, and the B chunk columns and B scales of eight rows
+  are not conflict-free together under the descriptor rules. The seq unit test measures 5 idle
+  cycles over 7 chained MMAs (`sparse_fp4_one_pass_chain`, a known failure). Every other sparse
+  case, two-pass sparse FP4 chains included, measures none.
 - `make synth` has no complete run on the current RTL. Its last run synthesized every unit but
   the operand unpack (whose functions the synthesis frontend then rejected, since fixed) in
   about 41 minutes, and timed the rest of the block at 3,125 ps: the path from cmd through bar
@@ -115,13 +123,14 @@ make lint test elab mutants
   were 906, 1,826, 1,482, 265 and 1,836 ps, and the dot unit 380 ps in the block run).
 - The dot unit grew from 48,481 to 55,318 cells. The narrow lanes now align an 8-bit product,
   but the FP4 block paths cost more than that saved.
-- cmd holds about 37,600 flops with asynchronous reset, most of them the queue payloads, which
-  need no reset.
 - `make pnr` is not set up. The 2 x 2 array is beyond what the layout flow can route on the
   available machines.
 - `make coverage` is built but has been run on the barrier unit alone, so no line or branch
   figure is claimed.
-- The burst-accounting proof of tdma is not written.
+- The burst-accounting proofs cover the load and store engines' burst and tag bookkeeping
+  (`make formal`). That a LOAD or STORE reports done only after all its bursts, and the byte
+  count a LOAD brings to its barrier, are not proved (the induction did not close), and the
+  walker and cutter are cut out of the proof.
 - The mutation table holds 30 rows: three tdma rows left it when their reset lines were
   removed from data registers, and three rows were drawn in their place. The tdma share is not
   yet part of `make mutants` in CI.
