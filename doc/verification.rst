@@ -56,8 +56,7 @@ blocks that Interface says were issued before the faulting step, logs
 ``ERR_SPARSE_IDX`` with the row and group of the detail, and leaves the
 regions of the younger MMAs it cancels unchanged.
 
-The model follows the built feature set. Sparse MMAs fault with
-``ERR_FEATURE``, as Interface states. ``BUILT_FORMATS``, ``SPARSE_BUILT``
+The model follows the built feature set. ``BUILT_FORMATS``, ``SPARSE_BUILT``
 and ``EPILOGUE_RAW_ONLY`` at the top of ``engine.py`` (and the matching
 arguments of ``Engine``) hold the built set, and the model tests of the
 ``ERR_FEATURE`` rule pass a smaller set explicitly.
