@@ -147,11 +147,8 @@ What is built
 
 Every unit is built at its final microarchitecture, with every operand
 format (FP16, BF16, TF32, E4M3 and E5M2 mixable, INT8, FP4 with E8M0 block
-scales), the whole epilogue and the absolute maximum. 2:4 sparsity is not
-built yet. opc and the dot array select B by the metadata, use four block
-paths for sparse FP4 and report duplicate indices, but seq fetches no
-metadata, so a sparse MMA is decoded and validated like any other and then
-faults with ERR_FEATURE.
+scales), 2:4 sparsity on A in each of them, the whole epilogue and the
+absolute maximum.
 
 Pipelines
 ---------
@@ -211,7 +208,7 @@ step per cycle over the 8 × N/8 blocks of the region, column block outer
 and row block inner. The pass's A slice (64 rows, 2 KiB) sits in an operand
 register, and each B block (8 rows of B) serves 8 consecutive steps. While a
 pass issues, the next pass's A slice and B blocks are fetched into the
-second buffer, and the next MMA's first operands are fetched during the
+next buffers, and the next MMA's first operands are fetched during the
 last pass of the current one.
 
 Every format reads 32 bytes of each A row per pass, dense or sparse, so
@@ -265,8 +262,8 @@ A pass at N = 8 lasts 8 cycles, so every case fits except a sparse FP4 MMA
 of one pass, which needs nine reads for its eight steps. Chains of those
 lose about one cycle per MMA, and we list this as a known issue.
 
-Whole metadata and scale chunks are kept, the A ones in bank order beside
-the A slice and the B ones beside the B block. The issue stage picks the
+Whole metadata and scale chunks are kept. Those of A sit in bank order
+beside the A slice, and the B scales beside the B block. The issue stage picks the
 bits of the pass for the eight rows of a step. A build without sparsity
 leaves out the metadata registers and the upper two chunk columns of the B
 buffers, and a build without FP4 the scale registers.
@@ -343,7 +340,7 @@ significand and class bits. A slot holds one FP16, BF16 or TF32 element, two FP8
 elements (halves) or four FP4 elements (quarters). In a sparse step the B element of a product
 depends on the A row as well as on the column, so it cannot be unpacked once per column.
 Instead opc unpacks, for every B column and slot, four candidates, one per group position, and
-for every A row and slot five 2-bit selects taken from the metadata. The slot mapping keeps
+for every A row and slot five one-hot selects taken from the metadata. The slot mapping keeps
 the choice local:
 
 * FP16, BF16 and TF32 slot s holds stored value s, so its candidates are the four elements of
@@ -357,9 +354,12 @@ Each dot unit has a select stage (``ywm_dot_select``) ahead of its multipliers, 
 every field of a slot from the candidate that the position of its own element names. Select 0
 covers half 0, quarter 0 and significand bits 3:0, select 1 bits 7:4, select 2 quarter 2 and
 bits 11:8, select 3 quarter 3 and bits 15:12, and select 4 the other fields of half 1 and
-quarter 1. One 4:1 choice per bit thus serves all formats. The candidates are registered once
-per column, and the choice, which is repeated in all 64 units, stays a single 4:1 multiplexer
-per operand bit. A dense step sends its B in candidate 0 with all selects 0.
+quarter 1. One 4:1 AND-OR choice per bit thus serves all formats. The candidates and selects
+are registered once per column or row in opc, and only the choice is repeated in the 64 units.
+With one-hot selects the choice costs about 1,800 cells per unit (57,100 against 55,300 without
+the select stage), against about 6,900 with 2-bit selects, and the unit keeps a worst setup
+slack of +656 ps at 3,125 ps (``make -C syn synth-unit UNIT=ywm_dot_unit``). A dense step sends
+its B in candidate 0 and selects it in every slot.
 
 opc also checks every group of the step in the 8 rows of the block for a duplicate position and
 passes ``err``, the lowest failing row and that row's lowest failing group beside the step. The

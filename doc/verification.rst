@@ -56,8 +56,7 @@ blocks that Interface says were issued before the faulting step, logs
 ``ERR_SPARSE_IDX`` with the row and group of the detail, and leaves the
 regions of the younger MMAs it cancels unchanged.
 
-The model follows the built feature set. Sparse MMAs fault with
-``ERR_FEATURE``, as Interface states. ``BUILT_FORMATS``, ``SPARSE_BUILT``
+The model follows the built feature set. ``BUILT_FORMATS``, ``SPARSE_BUILT``
 and ``EPILOGUE_RAW_ONLY`` at the top of ``engine.py`` (and the matching
 arguments of ``Engine``) hold the built set, and the model tests of the
 ``ERR_FEATURE`` rule pass a smaller set explicitly.
@@ -125,13 +124,15 @@ the same file. The top-level test files get the shipped builds from
      - FIFO, RAM wrappers and reset synchronizer
    * - ``dv/unit/bar/test_bar.py``
      - Each barrier rule, same-cycle arrival order, random INITs and
-       arrivals against a model
+       arrivals against a model, with the answers registered
    * - ``dv/unit/cmd/test_cmd.py``
      - Reset and first access, register map, routing, full queues and free
        counts, waits, pointers, watchdog, halt and HALT_CLEAR, every
        validation rule (default and reduced builds), engine faults and
        abort, barrier errors, error log overflow, BARRIER_INIT order,
-       same-cycle arrivals, interrupt events, random traffic
+       same-cycle arrivals, arrival and retirement cycles, a failed arrival
+       ahead of a ready one, a reused load slot's arrival bytes, interrupt
+       events, random traffic
    * - ``dv/unit/tmem/test_tmem.py``
      - Random traffic on all four ports against a model with the stall
        bounds of Interface checked, lanes of one port on one bank, a full
@@ -355,7 +356,7 @@ to zero are in ``directed_corners`` of the dot unit test and in the model's
 numerics tests. E4M3 against E5M2 specials are in ``format_e4m3_e5m2`` and
 ``format_e5m2_e4m3`` and in the model's numerics tests. Duplicate 2:4
 indices are in the ``sparse_duplicate_*`` tests of Sparsity and Error
-paths, which are known issues until sparsity is built.
+paths.
 
 Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -669,6 +670,11 @@ Targets
      - 1
      - 1 (1,024 cycles for 1,024 steps)
      - ``make test`` (``step_rate_<format>``)
+   * - Array steps per cycle in a long sparse MMA, FP16 and FP4 with
+       scales, N = 8 and N = 256
+     - 1
+     - 1 (128 cycles for 128 steps at N = 8, 1,024 for 1,024 at N = 256)
+     - ``make test`` (``sparse_step_rate_<format>_n<N>``)
    * - Correctly rounded fused steps, FP16 and BF16
      - ≥ 99.9%, none beyond the bound
      - Passes
@@ -747,7 +753,8 @@ summary in the log of that run.
      - Run by
    * - Top-level simulator build, default configuration, from scratch
      - 577 s, of which Verilator's conversion 126 s on one thread
-       (1.3 GB peak)
+       (1.3 GB peak). A later build of the same configuration took 361 s
+       at a load average of 7 to 15.
      - ``make test`` (``ywm_build.top()``)
    * - The same build found up to date by a later test
      - 1.1 s
@@ -772,6 +779,10 @@ summary in the log of that run.
        (514 s of CPU, 6.7 GB peak), a third of it in ``opt_expr`` and
        ``check``, and the four builds 17 minutes.
      - ``make elab``
+   * - Three seq mutants with the baseline of the seq unit test, in two
+       copies
+     - 643 s, of which the baseline 289 s
+     - ``make mutants`` (``scripts/mutants.py run --ids``)
 
 Most of the time goes into the simulator builds (four top-level
 configurations, the dot array and about twenty unit testbenches, each of
@@ -780,9 +791,9 @@ four runs of the whole design fit on the machine only two at a time. The
 simulations themselves are short. We changed two things that save time
 without dropping or weakening a check:
 
-* ``make test`` hands out the longest cases first (the mutant equivalence
-  and barrier proofs, then the accuracy runs), so that none of them starts
-  late and holds up the end of the run.
+* ``make test`` hands out the longest cases first (the mutant equivalence,
+  barrier and burst proofs, then the accuracy runs), so that none of them
+  starts late and holds up the end of the run.
 * ``make mutants`` runs the baseline of each catching test on the
   unchanged tree with the build folder of ``make test``, two at a time,
   instead of on a fresh copy one after another. The baselines reuse the
@@ -802,9 +813,13 @@ A test that fails is kept in the suite with its reason in the
 ``KNOWN_ISSUES`` table of its pytest file, so it does not fail CI, and is
 listed here.
 
-* Every case of ``dv/top/test_sparse.py`` is marked as an expected failure,
-  because sparse MMAs fault with ``ERR_FEATURE`` while sparsity is not
-  built.
+* ``sparse_fp4_one_pass_chain`` in the seq unit test. A one-pass sparse
+  FP4 MMA at N = 8 needs nine operand-port accesses for its eight steps, so
+  a chain of them loses about one array cycle per MMA.
+* ``sparse_tf32`` fails. Sparse TF32 MMAs give NaN where the model has an
+  infinity and other words where it has finite values, as if B elements
+  that the metadata does not select took part. Every other sparse format
+  pair passes.
 
 Not covered yet
 ---------------
