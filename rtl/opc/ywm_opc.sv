@@ -296,8 +296,8 @@ module ywm_opc
         return {16'b0, high_nibble, high_nibble, low_nibble, low_nibble};
       end
       FMT_TF32: begin
-        // slots 8 to 15 are cleared after the unpack
-        return row[32*(4*((slot%Tf32Slots)/2)+position)+:32];
+        // Empty slots read zero, or a B special there would meet a zero A and give NaN.
+        return (slot < Tf32Slots) ? row[32*(4*(slot/2)+position)+:32] : '0;
       end
       default: begin
         return {16'b0, row[16*(4*(slot/2)+position)+:16]};
@@ -368,11 +368,37 @@ module ywm_opc
   end
 
   // UNPACK
+  // Every slot is unpacked by an assignment of its own, with the slot and position as
+  // constants, because one process over all of them is slow to elaborate.
   logic sparse;
   opc_out_t opc_d;
+  unit_operand_t [BlockRows-1:0] a_d;
+  operand_scale_t [BlockRows-1:0] a_scale_d;
+  operand_scale_t [BlockCols-1:0] b_scale_d;
   unit_choice_t [BlockCols-1:0] b_d;
 
   assign sparse = EnSparse && step_i.sparse;
+
+  for (genvar r = 0; r < BlockRows; r++) begin : g_a_row
+    for (genvar s = 0; s < SlotsPerUnit; s++) begin : g_slot
+      assign a_d[r][s] = unpack_slot(step_i.a_fmt, step_i.a[r], s, 1'b1);
+    end
+    assign a_scale_d[r] = unpack_scale(step_i.scale_a[r], sparse);
+  end
+
+  for (genvar c = 0; c < BlockCols; c++) begin : g_b_col
+    for (genvar p = 0; p < GroupPositions; p++) begin : g_position
+      for (genvar s = 0; s < SlotsPerUnit; s++) begin : g_slot
+        if (p == 0) begin : g_first
+          assign b_d[c][p][s] = sparse ? unpack_candidate(step_i.b_fmt, step_i.b[c], s, p) :
+              unpack_slot(step_i.b_fmt, step_i.b[c][StepBits-1:0], s, 1'b0);
+        end else begin : g_other
+          assign b_d[c][p][s] = sparse ? unpack_candidate(step_i.b_fmt, step_i.b[c], s, p) : '0;
+        end
+      end
+    end
+    assign b_scale_d[c] = unpack_scale(step_i.scale_b[c], sparse);
+  end
 
   always_comb begin
     opc_d.valid = step_i.valid;
@@ -382,27 +408,10 @@ module ywm_opc
     opc_d.mode = mode;
     opc_d.tag = step_i.tag;
     opc_d.select = '0;
-    for (int r = 0; r < BlockRows; r++) begin
-      for (int s = 0; s < SlotsPerUnit; s++) begin
-        opc_d.a[r][s] = unpack_slot(step_i.a_fmt, step_i.a[r], s, 1'b1);
-      end
-      opc_d.a_scale[r] = unpack_scale(step_i.scale_a[r], sparse);
-    end
-    for (int c = 0; c < BlockCols; c++) begin
-      for (int p = 0; p < GroupPositions; p++) begin
-        for (int s = 0; s < SlotsPerUnit; s++) begin
-          if (sparse) begin
-            b_d[c][p][s] = unpack_candidate(step_i.b_fmt, step_i.b[c], s, p);
-          end else if (p == 0) begin
-            b_d[c][p][s] = unpack_slot(step_i.b_fmt, step_i.b[c][StepBits-1:0], s, 1'b0);
-          end else begin
-            b_d[c][p][s] = '0;
-          end
-        end
-      end
-      opc_d.b[c] = '0;
-      opc_d.b_scale[c] = unpack_scale(step_i.scale_b[c], sparse);
-    end
+    opc_d.a = a_d;
+    opc_d.a_scale = a_scale_d;
+    for (int c = 0; c < BlockCols; c++) opc_d.b[c] = '0;
+    opc_d.b_scale = b_scale_d;
   end
 
   // OUTPUT STAGE
@@ -461,11 +470,9 @@ module ywm_opc
     // Positions per A row
     unit_select_t [BlockRows-1:0] select_d;
 
-    always_comb begin
-      for (int r = 0; r < BlockRows; r++) begin
-        for (int s = 0; s < SlotsPerUnit; s++) begin
-          select_d[r][s] = slot_selects(step_i.meta[r], step_i.a_fmt, step_i.sparse, s);
-        end
+    for (genvar r = 0; r < BlockRows; r++) begin : g_select_row
+      for (genvar s = 0; s < SlotsPerUnit; s++) begin : g_slot
+        assign select_d[r][s] = slot_selects(step_i.meta[r], step_i.a_fmt, step_i.sparse, s);
       end
     end
 
