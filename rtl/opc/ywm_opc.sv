@@ -296,8 +296,8 @@ module ywm_opc
         return {16'b0, high_nibble, high_nibble, low_nibble, low_nibble};
       end
       FMT_TF32: begin
-        // slots 8 to 15 are cleared after the unpack
-        return row[32*(4*((slot%Tf32Slots)/2)+position)+:32];
+        // Empty slots read zero, or a B special there would meet a zero A and give NaN.
+        return (slot < Tf32Slots) ? row[32*(4*(slot/2)+position)+:32] : '0;
       end
       default: begin
         return {16'b0, row[16*(4*(slot/2)+position)+:16]};

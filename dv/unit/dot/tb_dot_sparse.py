@@ -259,6 +259,44 @@ async def random_sparse_formats(dut):
     await run_sparse(dut, 204, make, bubble_rate=0.2)
 
 
+TF32_SPECIALS = [0x7F800000, 0xFF800000, 0x7FC00000, 0x7F800001]
+
+
+@cocotb.test()
+async def sparse_tf32_unselected_specials(dut):
+    """Sparse TF32 with infinities and NaNs in B at positions no row selects, then at random ones.
+
+    A TF32 step fills slots 0 to 7, and the empty slots 8 to 15 must not pass on a B
+    special from the candidates of their group.
+    """
+
+    def make(rng):
+        steps = []
+        for _ in range(6):
+            positions = [[p for _ in range(groups("tf32")) for p in rng.sample((1, 2, 3), 2)]
+                         for _ in range(ROWS)]
+            step = random_sparse_step(rng, "tf32", positions=positions)
+            for col in step.b_cols:
+                for group in range(groups("tf32")):
+                    col[4 * group] = rng.choice(TF32_SPECIALS)
+            steps.append(step)
+        for _ in range(6):
+            step = random_sparse_step(rng, "tf32")
+            for col in step.b_cols:
+                for group in range(groups("tf32")):
+                    if rng.random() < 0.5:
+                        col[4 * group + rng.randrange(4)] = rng.choice(TF32_SPECIALS)
+            steps.append(step)
+        return steps
+
+    bench, steps = await run_sparse(dut, 207, make)
+    unselected = [step.expected(word) for step in steps[:6] for word in bench.units]
+    selected = [step.expected(word) for step in steps[6:] for word in bench.units]
+    assert all((value & 0x7F800000) != 0x7F800000 for value in unselected)
+    assert any((value & 0x7F800000) == 0x7F800000 for value in selected)
+    assert len(bench.results) == len(steps) * len(bench.units)
+
+
 def e8m0(exp):
     return exp + 127
 

@@ -33,6 +33,7 @@ TESTS = [
     ("tb_dot_sparse", "random_sparse_formats"),
     ("tb_dot_sparse", "sparse_fp4_block_masking"),
     ("tb_dot_sparse", "sparse_err_with_tag"),
+    ("tb_dot_sparse", "sparse_tf32_unselected_specials"),
 ]
 
 # A 2 x 2 array without sparsity keeps the dense results.
