@@ -817,10 +817,6 @@ listed here.
 * ``sparse_fp4_one_pass_chain`` in the seq unit test. A one-pass sparse
   FP4 MMA at N = 8 needs nine operand-port accesses for its eight steps, so
   a chain of them loses about one array cycle per MMA.
-* ``sparse_tf32`` fails. Sparse TF32 MMAs give NaN where the model has an
-  infinity and other words where it has finite values, as if B elements
-  that the metadata does not select took part. Every other sparse format
-  pair passes.
 
 Not covered yet
 ---------------

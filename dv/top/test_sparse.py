@@ -22,10 +22,7 @@ RANDOM_TESTS = ["sparse_random_stream_seed_151", "sparse_random_stream_seed_152"
 LONG_TESTS = set(RANDOM_TESTS)
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-KNOWN_ISSUES = {
-    "sparse_tf32": "sparse TF32 results differ from the model: NaN where the model has an "
-                   "infinity, and zero words where it has finite values",
-}
+KNOWN_ISSUES = {}
 
 
 def _case(name):
