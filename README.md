@@ -113,14 +113,14 @@ make lint test elab mutants
   are not conflict-free together under the descriptor rules. The seq unit test measures 5 idle
   cycles over 7 chained MMAs (`sparse_fp4_one_pass_chain`, a known failure). Every other sparse
   case, two-pass sparse FP4 chains included, measures none.
-- `make synth` has no complete run on the current RTL. Its last run synthesized every unit but
-  the operand unpack (whose functions the synthesis frontend then rejected, since fixed) in
-  about 41 minutes, and timed the rest of the block at 3,125 ps: the path from cmd through bar
-  and back into cmd's error log misses by 538 ps (103 logic levels), and cmd into bar's barrier
-  state by 201 ps. The arrival is applied and answered combinationally in the retire cycle.
-  Registering the arrival request and the answer, with retirement one or two cycles later, is the
-  planned fix. Every other unit had positive slack (the tdma, tmem, seq, acc and epi worst paths
-  were 906, 1,826, 1,482, 265 and 1,836 ps, and the dot unit 380 ps in the block run).
+- `make synth` has no complete run on the current RTL, so the whole-block figures are missing.
+  Runs on this RTL's predecessors stopped in the synthesis of opc, whose unpack of four sparse
+  B candidates per slot is the slowest unit to map (over an hour), and in one run the machine
+  ran out of memory. The worst paths of the last complete block timing, cmd through bar and
+  back (-538 ps) and cmd into bar (-201 ps), are removed by design: arrivals, BARRIER_INIT and
+  bar's answers and status now pass through registers at the cmd/bar boundary, and the units
+  alone have positive slack (cmd 1,976 ps, bar 527 ps, `make -C syn synth-unit`). The block
+  figure that would confirm it is still to be measured.
 - The dot unit grew from 48,481 to 55,318 cells. The narrow lanes now align an 8-bit product,
   but the FP4 block paths cost more than that saved.
 - `make pnr` is not set up. The 2 x 2 array is beyond what the layout flow can route on the
