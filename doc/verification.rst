@@ -156,7 +156,10 @@ the same file. The top-level test files get the shipped builds from
      - Random steps of every format and format pair, directed numeric
        corners of every format, the zero flag of C, 100,000-step accuracy
        runs for every float format, back-to-back and bubbled steps through
-       the array
+       the array, and sparse steps of every format pair: all 16 index pairs
+       of a group, duplicate indices in every row and place with the lowest
+       row and group reported, ignored metadata bits, the R9 case over four
+       FP4 blocks and infinities and NaNs of B in unselected positions
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
