@@ -80,8 +80,10 @@ synth:
 	$(MAKE) -C syn synth
 
 # Units whose share of the mutation table joins CI. A unit joins once every
-# one of its mutants is killed or proved equivalent.
-MUTANT_UNITS ?= seq acc epi opc cmd tdma
+# one of its mutants is killed or proved equivalent. The tdma share qualifies
+# but is left out of CI for its run time (ten testbench builds); run it with
+# MUTANT_UNITS=tdma.
+MUTANT_UNITS ?= seq acc epi opc cmd
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS)

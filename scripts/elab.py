@@ -6,6 +6,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -17,6 +18,13 @@ BUILDS = {
     "no_fp4": {"EnFp4": 0},
     "no_fp8_out": {"EnFp8Out": 0},
 }
+
+# Memory shares: a full-size build peaks at about 11.5 GB in Yosys and the
+# build without sparsity at about 7 GB, so two full-size builds are never
+# run side by side on a 24 GB machine.
+SHARES = {"no_sparse": 1}
+FULL_SHARE = 2
+MEMORY_SHARES = 3
 
 LATCH_CELLS = "t:$dlatch t:$adlatch t:$dlatchsr t:$sr t:$_DLATCH_* t:$_DLATCHSR_* t:$_SR_*"
 
@@ -125,10 +133,23 @@ def main():
         parser.error(f"unknown builds: {' '.join(unknown)}")
     outdir = Path(os.environ.get("YWM_BUILD", REPO / "build")) / "elab"
 
+    free = [MEMORY_SHARES]
+    room = threading.Condition()
+
+    def limited(build):
+        share = min(SHARES.get(build, FULL_SHARE), MEMORY_SHARES)
+        with room:
+            room.wait_for(lambda: free[0] >= share)
+            free[0] -= share
+        try:
+            return run_build(build, BUILDS[build], args.filelist, args.top, outdir, args.timeout)
+        finally:
+            with room:
+                free[0] += share
+                room.notify_all()
+
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(
-            lambda b: run_build(b, BUILDS[b], args.filelist, args.top, outdir, args.timeout),
-            args.builds))
+        results = list(pool.map(limited, args.builds))
 
     failed = 0
     for name, passed, messages in results:
