@@ -805,7 +805,12 @@ without dropping or weakening a check:
   baseline on a fresh copy and 220 s with its builds in place, and the
   build of the dot array alone takes 940 s.
 
-Running the four elaborations at once would need about 27 GB. Sharing
+Since opc unpacks four B candidates per slot and every dot unit has a
+select stage, the default build peaks at about 11.5 GB in Yosys and took
+660 s (``scripts/elab.py --builds default``, with other builds running).
+``scripts/elab.py`` therefore never runs two full-size builds side by
+side, only one of them beside the build without sparsity, and ``make
+elab`` takes about three build times instead of two. Sharing
 the Verilator runtime objects between builds needs a compiler cache,
 which CI does not install.
 
