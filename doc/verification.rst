@@ -43,11 +43,26 @@ accumulator memory that was never written, or that a cancelled or faulted
 command may have left partly written, raises an error in the model instead
 of predicting a value.
 
-A TENSOR that is cancelled behind a fault found after its command started
-(an AXI, barrier or 2:4 index error) may already have written its entry.
-The model keeps both values of such an entry, gives a cancelled LOAD or
-store behind it the union of both footprints, and raises an error if a
-later command uses the entry before a TENSOR writes it again.
+A command cancelled behind a decode error or a watchdog expiry has no
+effect, because its queue dispatched nothing after the faulting command.
+An AXI or barrier error is found after younger commands may have started,
+so the model leaves the destinations of the LOADs, MMAs, STOREs and
+STORE_ACCs cancelled behind it undefined. A TENSOR among them, up to the
+first command that waits, may already have written its entry. The model
+keeps both values of such an entry, gives a cancelled LOAD or store behind
+it the union of both footprints, and raises an error if a later command
+uses the entry before a TENSOR writes it again.
+
+The model runs a fault as soon as its inputs allow, while the engine finds
+an AXI or barrier error later. A command submitted after the model's fault
+may therefore still have been accepted, and even started, before the queue
+halted, and the model treats it as queued behind the fault. A testbench
+that has read the halted bit of QSTATUS can call ``halt_seen``, and from
+then on a command sent to the halted queue has no effect, as Interface
+states. ``clear_halt`` ends the halt in the model. Note that whether a
+younger command waits is judged on the barriers as the model holds them at
+its fault, and for a late fault the engine may have seen more arrivals by
+then, so a TENSOR behind a waiting command can be missed.
 
 A sparse MMA reads K/2 stored values per A row, the metadata rows and B at
 64 bytes per row and pass, and forms each pass from the B elements that the
@@ -89,8 +104,9 @@ the same file. The top-level test files get the shipped builds from
      - Encoding round trips, swizzle, box walker and zero fill, barriers,
        waits and watchdog, every decode error and its rule order, the
        ``ERR_FEATURE`` rule for features not built yet, AXI error handling,
-       MMA results against float64 matmul and against the scalar fused
-       step
+       what commands cancelled behind early and late faults and after a
+       seen halt leave behind, MMA results against float64 matmul and
+       against the scalar fused step
    * - ``dv/model/tests/test_numerics.py``
      - Format decoding of every code, FP32 and TF32 rounding, product
        exponents, window truncation, specials and zero signs, INT8 wrap,

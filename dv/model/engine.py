@@ -33,9 +33,11 @@ ELEMENT_BITS = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 32, cm.FMT_E4M3: 
                 cm.FMT_E5M2: 8, cm.FMT_INT8: 8, cm.FMT_FP4: 4}
 OUT_BYTES = {cm.OUT_RAW: 4, cm.OUT_FP32: 4, cm.OUT_FP16: 2, cm.OUT_BF16: 2,
              cm.OUT_E4M3: 1, cm.OUT_E5M2: 1}
-# Faults found after the command started, while younger commands may have started too
-LATE_FAULTS = frozenset({cm.ERR_AXI_SLVERR, cm.ERR_AXI_DECERR, cm.ERR_SPARSE_IDX,
-                         cm.ERR_BAR_UNINIT, cm.ERR_BAR_COUNT, cm.ERR_BAR_BYTES})
+# Faults found while younger commands may have started and written part of their results.
+# A decode error or watchdog expiry is seen at the dispatch pointer, before any younger
+# command starts, and after a 2:4 index error no younger MMA writes.
+LATE_FAULTS = frozenset({cm.ERR_AXI_SLVERR, cm.ERR_AXI_DECERR, cm.ERR_BAR_UNINIT,
+                         cm.ERR_BAR_COUNT, cm.ERR_BAR_BYTES})
 OUT_NAMES = {cm.OUT_FP32: "fp32", cm.OUT_FP16: "fp16", cm.OUT_BF16: "bf16",
              cm.OUT_E4M3: "e4m3", cm.OUT_E5M2: "e5m2"}
 
@@ -477,7 +479,8 @@ class Engine:
         self.barriers = [Barrier() for _ in range(NUM_BARRIERS)]
         self.tables = [[TensorEntry() for _ in range(NUM_TENSOR_ENTRIES)] for _ in range(2)]
         self.halted = [False] * NUM_QUEUES
-        self.halt_errors = [cm.ERR_NONE] * NUM_QUEUES
+        self.halt_unplaced = [False] * NUM_QUEUES  # late fault, halt not yet reported
+        self.younger_may_start = [False] * NUM_QUEUES  # no younger command has waited yet
         self.accepted = [0] * NUM_QUEUES
         self.retirements = [[] for _ in range(NUM_QUEUES)]
         self.error_log = []  # as the block's log holds it, popped by the reader
@@ -498,8 +501,7 @@ class Engine:
         self.accepted[queue] += 1
         self.commands[(queue, seq)] = command
         if self.halted[queue]:
-            self._cancel(queue, seq, command,
-                         flushed=self.halt_errors[queue] == cm.ERR_SPARSE_IDX)
+            self._cancel_younger(queue, seq, command)
         else:
             self.queues[queue].append((seq, command))
         return queue, seq
@@ -534,8 +536,14 @@ class Engine:
             self.expire_watchdogs()
             self.run()
 
+    def halt_seen(self, queue):
+        """The queue has been seen halted, so every command taken from now on is accepted
+        after the halt and is cancelled without effect."""
+        self.halt_unplaced[queue] = False
+
     def clear_halt(self, queue):
         self.halted[queue] = False
+        self.halt_unplaced[queue] = False
 
     # INTERRUPT STATUS
     def _irq_retired(self, queue, command):
@@ -600,27 +608,32 @@ class Engine:
         else:
             self.error_overflow += 1
         self.halted[queue] = True
-        self.halt_errors[queue] = err
-        # Younger commands may already have started when the fault is found late: up to the
-        # first one that waits, a TENSOR among them may have written its entry.
-        started = err in LATE_FAULTS
+        # The model runs a fault as soon as it can, but the engine finds a late one long after
+        # the command started. A command submitted before halt_seen or clear_halt may have been
+        # accepted and started before the engine halted, so it counts as queued behind the fault.
+        self.halt_unplaced[queue] = err in LATE_FAULTS
+        self.younger_may_start[queue] = err in LATE_FAULTS
         while self.queues[queue]:
             later_seq, later = self.queues[queue].popleft()
-            if later.opcode == cm.OP_BARRIER_INIT or not self.wait_met(later) or (
-                    self._validate(queue, later)[0] != cm.ERR_NONE):
-                started = False
-            if started and later.opcode == cm.OP_TENSOR:
-                key = (0 if queue == cm.Q_LOAD else 1, later.index)
-                old = self.entry_choices.get(key, [self.tables[key[0]][key[1]]])
-                self.entry_choices[key] = old + [self._tensor_entry(later)]
-            self._cancel(queue, later_seq, later, flushed=err == cm.ERR_SPARSE_IDX)
+            self._cancel_younger(queue, later_seq, later)
 
-    def _cancel(self, queue, seq, command, flushed=False):
-        """Retire a command cancelled. MMAs flushed behind a 2:4 index fault write nothing."""
+    def _cancel_younger(self, queue, seq, command):
+        """Retire a command younger than its queue's fault as cancelled, with no effect unless
+        the fault was late."""
+        started = self.halt_unplaced[queue]
+        if started:
+            # up to the first command that waits, a TENSOR may have written its entry
+            if command.opcode == cm.OP_BARRIER_INIT or not self.wait_met(command) or (
+                    self._validate(queue, command)[0] != cm.ERR_NONE):
+                self.younger_may_start[queue] = False
+            if self.younger_may_start[queue] and command.opcode == cm.OP_TENSOR:
+                key = (0 if queue == cm.Q_LOAD else 1, command.index)
+                old = self.entry_choices.get(key, [self.tables[key[0]][key[1]]])
+                self.entry_choices[key] = old + [self._tensor_entry(command)]
         self.retirements[queue].append(Retirement(queue, seq, command.opcode, "cancel",
                                                   cm.ERR_CANCELLED))
         self._irq_retired(queue, None)
-        if not (flushed and command.opcode == cm.OP_MMA):
+        if started:
             self._undefine_effects(queue, seq, command)
 
     def _undefine_effects(self, queue, seq, command):

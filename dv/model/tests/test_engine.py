@@ -1,9 +1,11 @@
+import copy
+
 import ml_dtypes
 import numpy as np
 import pytest
 
 from model import commands as cm
-from model.engine import (BUILT_FORMATS, AxiFaults, Engine, GlobalMemory, ModelError, TileMemory, box_rows,
+from model.engine import (BUILT_FORMATS, PAGE_BYTES, AxiFaults, Engine, GlobalMemory, ModelError, TileMemory, box_rows,
                           conflict_free, fused_block, physical_chunk, swizzle_bank)
 from model.numerics import fused_step
 
@@ -495,6 +497,213 @@ def test_load_axi_error_faults_and_undefines():
     assert [r.status for r in engine.retirements[0]] == ["done", "fault", "cancel", "cancel"]
     with pytest.raises(ModelError):
         engine.tmem.read(512, 4, cm.SWZ_4)
+
+
+# HALTED QUEUES
+HALT_OPERAND = fp16(np.arange(64 * 16).reshape(64, 16) % 7)
+FAULT_TMEM = cm.TmemDesc(1024, 2, cm.SWZ_2)
+
+
+def store_entry(index, esize, base, n_bytes=32):
+    return cm.Tensor(index=index, esize=esize, base=base,
+                     extent=[n_bytes // cm.ESIZE_BYTES[esize], 64, 1, 1],
+                     stride=[n_bytes, 2048, 2048], qsel=cm.Q_STORE)
+
+
+def halt_scene():
+    """Tile memory rows, an accumulator region, three store entries and their boxes, all
+    defined; the fault source is load entry 1 and store entry 1."""
+    memory = GlobalMemory()
+    engine = Engine(memory)
+    desc = stage(engine, memory, HALT_OPERAND, 0x1000, 0, 0)
+    stage(engine, memory, HALT_OPERAND, 0x2000, 512, 1)
+    engine.submit(cm.Mma(k=16, n=8, tile=1, col_block=2, a=desc, b=desc))
+    for index, base in ((0, 0x8000), (1, 0xB000)):
+        memory.write(base, np.full(2048, 0x5A, np.uint8))
+        engine.submit(store_entry(index, cm.ESZ_2, base))
+    engine.submit(store_entry(2, cm.ESZ_4, 0xD000))
+    engine.run()
+    assert engine.error_log == []
+    return engine, desc
+
+
+def faulting_command(kind, queue, desc):
+    if kind == "decode":
+        return {cm.Q_LOAD: cm.Load(tensor=1, size=[16, 0, 1, 1], tmem=FAULT_TMEM),
+                cm.Q_MMA: cm.Mma(k=24, a=desc, b=desc),
+                cm.Q_STORE: cm.Store(tensor=1, size=[16, 0, 1, 1], tmem=desc)}[queue]
+    if kind == "watchdog":
+        return cm.Nop(qsel=queue).wait(9, 0)
+    if kind == "barrier":
+        return cm.Nop(qsel=queue).arrive(9)
+    if queue == cm.Q_LOAD:
+        return cm.Load(tensor=1, size=[16, 64, 1, 1], tmem=FAULT_TMEM)
+    return cm.Store(tensor=1, size=[16, 64, 1, 1], tmem=desc)
+
+
+def younger_commands(queue, desc):
+    """A TENSOR that moves entry 0, commands that write every destination, a BARRIER_INIT."""
+    if queue == cm.Q_LOAD:
+        return [cm.Tensor(index=0, esize=cm.ESZ_1, base=0x9000, extent=[16, 64, 1, 1],
+                          stride=[16, 1024, 1024]),
+                cm.Load(tensor=0, size=[16, 64, 1, 1], tmem=desc),
+                cm.BarrierInit(bar=7, arrivals=1)]
+    if queue == cm.Q_MMA:
+        return [cm.Mma(k=16, n=8, tile=1, col_block=2, c_zero=False, a=desc, b=desc),
+                cm.BarrierInit(bar=8, arrivals=1, qsel=cm.Q_MMA)]
+    return [store_entry(0, cm.ESZ_2, 0xA000),
+            cm.Store(tensor=0, size=[16, 64, 1, 1], tmem=desc),
+            cm.StoreAcc(tensor=2, tile=1, col_block=2, n=8),
+            cm.BarrierInit(bar=10, arrivals=1, qsel=cm.Q_STORE)]
+
+
+def fault(engine, kind, queue, desc, behind=()):
+    """Submit the faulting command and the commands queued behind it, and run them; returns
+    the sequence numbers of the commands behind."""
+    if kind == "axi" and queue == cm.Q_LOAD:
+        engine.faults.reads.append((0x2400, 0x2410, 2))
+    if kind == "axi" and queue == cm.Q_STORE:
+        engine.faults.writes.append((0xB400, 0xB410, 3))
+    _, seq = engine.submit(faulting_command(kind, queue, desc))
+    for command in behind:
+        engine.submit(command)
+    engine.run()
+    if kind == "watchdog":
+        engine.expire_watchdogs()
+    record = engine.error_history[-1]
+    assert (record.queue, record.seq) == (queue, seq) and engine.halted[queue], record
+    return range(seq + 1, seq + 1 + len(behind))
+
+
+def submit_run(engine, commands):
+    seqs = [engine.submit(command)[1] for command in commands]
+    engine.run()
+    return seqs
+
+
+def effects(engine):
+    """Everything a command can write, comparable with ==."""
+    memory = engine.memory
+    return dict(
+        tmem=(engine.tmem.data.tobytes(), engine.tmem.defined.tobytes()),
+        acc=(engine.acc.tobytes(), engine.acc_defined.tobytes()),
+        memory=({n: page.tobytes() for n, page in memory.pages.items()},
+                {n: mask.tobytes() for n, mask in memory.unknown.items()},
+                {n: (v.tobytes(), m.tobytes()) for n, (v, m) in memory.alternate.items()}),
+        tables=copy.deepcopy(engine.tables), choices=copy.deepcopy(engine.entry_choices),
+        barriers=copy.deepcopy(engine.barriers), footprints=dict(engine.footprints))
+
+
+def changed(before, engine):
+    after = effects(engine)
+    return [name for name in before if before[name] != after[name]]
+
+
+def assert_partly_written(engine, queue, seqs, desc):
+    """The younger commands count as started: every destination is left uncertain."""
+    commands = {seq: engine.commands[(queue, seq)] for seq in seqs}
+    for seq, command in commands.items():
+        if command.opcode in (cm.OP_LOAD, cm.OP_STORE, cm.OP_STORE_ACC):
+            assert (queue, seq) in engine.footprints, f"{command.name()} has no footprint"
+    if queue == cm.Q_LOAD:
+        assert len(engine.entry_choices[(0, 0)]) == 2
+        with pytest.raises(ModelError):
+            engine.tmem.read(desc.base, 2, desc.swizzle)
+        # either entry's box may have been read
+        [load] = [seq for seq, command in commands.items() if command.opcode == cm.OP_LOAD]
+        assert engine.footprints[(queue, load)] == [(0x1000, 0x1800), (0x9000, 0x9400)]
+    elif queue == cm.Q_MMA:
+        assert not engine.acc_defined[1, :, 16:24].any()
+    else:
+        assert len(engine.entry_choices[(1, 0)]) == 2
+        assert engine.memory.unknown[0xA000 // PAGE_BYTES][:2048].all()
+        assert engine.memory.unknown[0xD000 // PAGE_BYTES][:2048].all()
+    assert not any(barrier.initialized for barrier in engine.barriers)
+
+
+EARLY = [("decode", queue) for queue in range(3)] + [("watchdog", queue) for queue in range(3)]
+LATE = [("axi", cm.Q_LOAD), ("axi", cm.Q_STORE)] + [("barrier", queue) for queue in range(3)]
+
+
+def statuses(engine, queue, seqs):
+    status = {r.seq: r.status for r in engine.retirements[queue]}
+    return {status.get(seq) for seq in seqs}
+
+
+def runs_after_halt_clear(engine, queue, desc):
+    engine.clear_halt(queue)
+    seqs = submit_run(engine, younger_commands(queue, desc))
+    return statuses(engine, queue, seqs) == {"done"}
+
+
+@pytest.mark.parametrize("kind,queue", EARLY)
+@pytest.mark.parametrize("queued", [True, False], ids=["queued", "after"])
+def test_commands_behind_an_early_fault_have_no_effect(kind, queue, queued):
+    """A decode error or watchdog expiry stops dispatch before any younger command starts."""
+    engine, desc = halt_scene()
+    before = effects(engine)
+    younger = younger_commands(queue, desc)
+    if queued:
+        seqs = fault(engine, kind, queue, desc, behind=younger)
+    else:
+        fault(engine, kind, queue, desc)
+        seqs = submit_run(engine, younger)
+    assert statuses(engine, queue, seqs) == {"cancel"}
+    assert changed(before, engine) == []
+    assert runs_after_halt_clear(engine, queue, desc)
+
+
+@pytest.mark.parametrize("kind,queue", LATE)
+@pytest.mark.parametrize("queued", [True, False], ids=["queued", "before_seen"])
+def test_commands_behind_a_late_fault_are_partly_written(kind, queue, queued):
+    """Queued behind a late fault, or submitted before its halt is seen, a command may have
+    started before the engine halted."""
+    engine, desc = halt_scene()
+    younger = younger_commands(queue, desc)
+    if queued:
+        seqs = fault(engine, kind, queue, desc, behind=younger)
+    else:
+        fault(engine, kind, queue, desc)
+        seqs = submit_run(engine, younger)
+    assert statuses(engine, queue, seqs) == {"cancel"}
+    assert_partly_written(engine, queue, seqs, desc)
+
+
+@pytest.mark.parametrize("kind,queue", LATE)
+def test_commands_after_a_seen_halt_have_no_effect(kind, queue):
+    engine, desc = halt_scene()
+    fault(engine, kind, queue, desc)
+    engine.halt_seen(queue)
+    before = effects(engine)
+    seqs = submit_run(engine, younger_commands(queue, desc))
+    assert statuses(engine, queue, seqs) == {"cancel"}
+    assert changed(before, engine) == []
+    assert runs_after_halt_clear(engine, queue, desc)
+
+
+def test_store_acc_after_halt_clear_reads_the_region_before_the_fault():
+    engine, desc = halt_scene()
+    region = engine.acc[1, :, 16:24].copy()
+    fault(engine, "barrier", cm.Q_MMA, desc)
+    engine.halt_seen(cm.Q_MMA)
+    submit_run(engine, younger_commands(cm.Q_MMA, desc)[:1])
+    engine.clear_halt(cm.Q_MMA)
+    engine.clear_halt(cm.Q_STORE)
+    store_acc(engine, 0xE000, 1, 2, 8, table_index=3)
+    engine.run()
+    assert engine.retirements[cm.Q_STORE][-1].status == "done"
+    assert np.array_equal(engine.memory.read(0xE000, 64 * 32).view("<u4").reshape(64, 8),
+                          region)
+
+
+def test_halt_clear_ends_the_uncertain_window():
+    engine, desc = halt_scene()
+    fault(engine, "axi", cm.Q_LOAD, desc)
+    engine.clear_halt(cm.Q_LOAD)
+    engine.faults.reads.clear()
+    seqs = submit_run(engine, younger_commands(cm.Q_LOAD, desc))
+    assert statuses(engine, cm.Q_LOAD, seqs) == {"done"}
+    assert (0, 0) not in engine.entry_choices
 
 
 # MMA
