@@ -6,88 +6,16 @@ from model import stimulus as st
 from model.engine import Engine, GlobalMemory, fused_block
 from model.numerics import fused_step
 
-FULL_BUILD = dict(built_formats=set(cm.FMT_NAMES), sparse_built=True, epilogue_raw_only=False)
-FORMAT_CODES = {name: code for code, name in cm.FMT_NAMES.items()}
+from mma_jobs import FULL_BUILD, Job, region, run, special_codes
+
 PAIRS = [("tf32", "tf32"), ("e4m3", "e4m3"), ("e5m2", "e5m2"), ("e4m3", "e5m2"),
          ("e5m2", "e4m3"), ("int8", "int8"), ("fp4", "fp4")]
 SLICES = {"tf32": 8, "e4m3": 32, "e5m2": 32, "int8": 32, "fp4": 64}
 
 
-# STAGING
-class Job:
-    """Operands placed in global memory and loaded to tile memory by the engine's own LOADs."""
-
-    def __init__(self, engine, a_fmt, b_fmt, a_codes, b_codes, a_scales=None, b_scales=None):
-        self.engine = engine
-        self.a_fmt, self.b_fmt = a_fmt, b_fmt
-        self.k = a_codes.shape[1]
-        self.n = b_codes.shape[0]
-        self.next_chunk = 0
-        self.next_address = 0x10_0000
-        self.table = 0
-        self.a = self.stage(st.operand_bytes(a_fmt, a_codes))
-        self.b = self.stage(st.operand_bytes(b_fmt, b_codes))
-        self.scale_a = self.scale_b = cm.TmemDesc()
-        if a_scales is not None:
-            self.scale_a = self.stage(st.scale_bytes(a_scales), scales=True)
-            self.scale_b = self.stage(st.scale_bytes(b_scales), scales=True)
-
-    def stage(self, rows, scales=False):
-        count, row_bytes = rows.shape
-        address = self.next_address
-        self.next_address += 0x10_0000
-        for row in range(count):
-            self.engine.memory.write(address + row * row_bytes, rows[row])
-        row_chunks = row_bytes // 16
-        if scales and row_chunks == 1:
-            stride, swizzle = 1, cm.SWZ_NONE
-        else:
-            stride, swizzle = st_operand_stride(row_chunks)
-        desc = cm.TmemDesc(self.next_chunk, stride, swizzle)
-        self.next_chunk += -(-count * stride // 64) * 64
-        self.engine.submit(cm.Tensor(index=self.table, esize=cm.ESZ_1, base=address,
-                                     extent=[row_bytes, count, 1, 1],
-                                     stride=[row_bytes, row_bytes * count, row_bytes * count]))
-        self.engine.submit(cm.Load(tensor=self.table, size=[row_bytes, count, 1, 1], tmem=desc))
-        self.table = (self.table + 1) % 8
-        return desc
-
-    def mma(self, tile=0, col_block=0, c_zero=True):
-        return cm.Mma(a_fmt=FORMAT_CODES[self.a_fmt], b_fmt=FORMAT_CODES[self.b_fmt], k=self.k,
-                      n=self.n, col_block=col_block, tile=tile, c_zero=c_zero, a=self.a,
-                      b=self.b, scale_a=self.scale_a, scale_b=self.scale_b)
-
-
-def st_operand_stride(row_chunks):
-    stride = max(2, 1 << (row_chunks - 1).bit_length())
-    if stride <= 64:
-        return stride, stride.bit_length() - 1
-    stride = -(-row_chunks // 64) * 64
-    return stride + (64 if (stride // 64) % 2 == 0 else 0), cm.SWZ_64
-
-
-def run(engine, *commands):
-    for command in commands:
-        engine.submit(command)
-    engine.run()
-    assert engine.error_log == [], engine.error_log
-
-
-def region(engine, tile, col_block, n):
-    return engine.acc[tile, :, col_block * 8:col_block * 8 + n]
-
-
+# HELPERS
 def random_scales(rng, rows, k, low=117, high=137):
     return rng.integers(low, high, size=(rows, k // 32))
-
-
-def special_codes(rng, fmt, shape):
-    if fmt == "tf32":
-        exponent = rng.integers(100, 156, shape)
-        exponent = np.where(rng.random(shape) < 0.05, rng.choice([0, 255], shape), exponent)
-        return ((rng.integers(0, 2, shape) << 31) | (exponent << 23)
-                | rng.integers(0, 1 << 23, shape)).astype(np.int64)
-    return rng.integers(0, 16 if fmt == "fp4" else 256, shape).astype(np.int64)
 
 
 # MMA RESULTS

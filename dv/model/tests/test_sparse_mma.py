@@ -6,8 +6,8 @@ from model import stimulus as st
 from model.engine import Engine, GlobalMemory, first_duplicate, select_b
 from model.numerics import fused_step, sparse_select
 
-FULL_BUILD = dict(built_formats=set(cm.FMT_NAMES), sparse_built=True, epilogue_raw_only=False)
-FORMAT_CODES = {name: code for code, name in cm.FMT_NAMES.items()}
+from mma_jobs import FULL_BUILD, Job, region, run, special_codes
+
 PAIRS = [("fp16", "fp16"), ("bf16", "bf16"), ("tf32", "tf32"), ("e4m3", "e4m3"),
          ("e5m2", "e5m2"), ("e4m3", "e5m2"), ("e5m2", "e4m3"), ("int8", "int8"), ("fp4", "fp4")]
 SPARSE_SLICES = {"fp16": 32, "bf16": 32, "tf32": 16, "e4m3": 64, "e5m2": 64, "int8": 64,
@@ -16,81 +16,12 @@ ONE = {"fp16": 0x3C00, "bf16": 0x3F80, "tf32": 0x3F800000, "e4m3": 0x38, "e5m2":
        "int8": 1, "fp4": 0x2}
 
 
-# STAGING
-class SparseJob:
-    """A sparse A, its metadata, B and FP4 scales loaded to tile memory by the engine's LOADs."""
-
-    def __init__(self, engine, a_fmt, b_fmt, a_codes, positions, b_codes, a_scales=None,
-                 b_scales=None, first_chunk=0, first_address=0x10_0000):
-        self.engine = engine
-        self.a_fmt, self.b_fmt = a_fmt, b_fmt
-        self.k = b_codes.shape[1]
-        self.n = b_codes.shape[0]
-        self.next_chunk = first_chunk
-        self.next_address = first_address
-        self.table = 0
-        self.a = self.stage(st.operand_bytes(a_fmt, a_codes))
-        self.b = self.stage(st.operand_bytes(b_fmt, b_codes))
-        self.meta = self.stage(st.meta_bytes(positions), small=True)
-        self.scale_a = self.scale_b = cm.TmemDesc()
-        if a_scales is not None:
-            self.scale_a = self.stage(st.scale_bytes(a_scales), small=True)
-            self.scale_b = self.stage(st.scale_bytes(b_scales), small=True)
-
-    def stage(self, rows, small=False):
-        count, row_bytes = rows.shape
-        address = self.next_address
-        self.next_address += 0x10_0000
-        for row in range(count):
-            self.engine.memory.write(address + row * row_bytes, rows[row])
-        row_chunks = row_bytes // 16
-        if small and row_chunks == 1:
-            stride, swizzle = 1, cm.SWZ_NONE
-        else:
-            stride = max(2, 1 << (row_chunks - 1).bit_length())
-            swizzle = stride.bit_length() - 1
-        desc = cm.TmemDesc(self.next_chunk, stride, swizzle)
-        self.next_chunk += -(-count * stride // 64) * 64
-        self.engine.submit(cm.Tensor(index=self.table, esize=cm.ESZ_1, base=address,
-                                     extent=[row_bytes, count, 1, 1],
-                                     stride=[row_bytes, row_bytes * count, row_bytes * count]))
-        self.engine.submit(cm.Load(tensor=self.table, size=[row_bytes, count, 1, 1], tmem=desc))
-        self.table = (self.table + 1) % 8
-        return desc
-
-    def mma(self, tile=0, col_block=0, c_zero=True):
-        return cm.Mma(a_fmt=FORMAT_CODES[self.a_fmt], b_fmt=FORMAT_CODES[self.b_fmt], k=self.k,
-                      n=self.n, col_block=col_block, tile=tile, c_zero=c_zero, sparse=True,
-                      a=self.a, b=self.b, meta=self.meta, scale_a=self.scale_a,
-                      scale_b=self.scale_b)
-
-
-def run(engine, *commands):
-    for command in commands:
-        engine.submit(command)
-    engine.run()
-    assert engine.error_log == [], engine.error_log
-
-
-def region(engine, tile, col_block, n):
-    return engine.acc[tile, :, col_block * 8:col_block * 8 + n]
-
-
+# HELPERS
 def scaled_values(fmt, codes, scales):
     values = st.codes_to_values(fmt, codes)
     if scales is None:
         return values
     return values * np.exp2(np.repeat(scales, 32, axis=1) - 127.0)
-
-
-def special_codes(rng, fmt, shape):
-    if fmt == "tf32":
-        exponent = rng.integers(100, 156, shape)
-        exponent = np.where(rng.random(shape) < 0.05, rng.choice([0, 255], shape), exponent)
-        return ((rng.integers(0, 2, shape) << 31) | (exponent << 23)
-                | rng.integers(0, 1 << 23, shape)).astype(np.int64)
-    width = {"fp16": 16, "bf16": 16, "fp4": 4}.get(fmt, 8)
-    return rng.integers(0, 1 << width, shape).astype(np.int64)
 
 
 def with_duplicate(positions, row, group):
@@ -113,7 +44,7 @@ def test_metadata_bits_pick_b_elements():
     b_codes = np.zeros((8, 32), np.int64)
     b_codes[3, 0:8] = st.values_to_codes("fp16", [2.0 ** i for i in range(8)])
     engine = Engine(GlobalMemory(), **FULL_BUILD)
-    job = SparseJob(engine, "fp16", "fp16", a_codes, positions, b_codes)
+    job = Job(engine, "fp16", "fp16", a_codes, b_codes, positions=positions)
     run(engine, job.mma())
     # 1 * 2^1 + 2 * 2^3 + 4 * 2^6 + 8 * 2^4
     assert engine.acc[0, 5, 3] == np.float32(2 + 16 + 256 + 128).view(np.uint32)
@@ -127,7 +58,7 @@ def test_sparse_a_row_holds_half_of_k():
     positions = st.sparse_positions(rng, 64, 64)
     b_codes = st.exact_codes(rng, "fp16", (8, 64))
     engine = Engine(GlobalMemory(), **FULL_BUILD)
-    job = SparseJob(engine, "fp16", "fp16", a_codes, positions, b_codes)
+    job = Job(engine, "fp16", "fp16", a_codes, b_codes, positions=positions)
     assert (job.a.stride, job.b.stride, job.meta.stride) == (4, 8, 1)
     run(engine, job.mma())
     assert engine.acc_defined[0, :, :8].all()
@@ -142,7 +73,7 @@ def test_every_index_pattern(first, second):
     a_codes = st.exact_codes(rng, "fp16", (64, k // 2))
     b_codes = st.exact_codes(rng, "fp16", (8, k))
     engine = Engine(GlobalMemory(), **FULL_BUILD)
-    job = SparseJob(engine, "fp16", "fp16", a_codes, positions, b_codes)
+    job = Job(engine, "fp16", "fp16", a_codes, b_codes, positions=positions)
     engine.submit(job.mma())
     engine.run()
     if first == second:
@@ -180,7 +111,7 @@ def test_sparse_mma_against_float64_matmul(a_fmt, b_fmt):
         a_scales = rng.integers(124, 130, (64, k // 32))
         b_scales = rng.integers(124, 130, (n, k // 32))
     engine = Engine(GlobalMemory(), **FULL_BUILD)
-    job = SparseJob(engine, a_fmt, b_fmt, a_codes, positions, b_codes, a_scales, b_scales)
+    job = Job(engine, a_fmt, b_fmt, a_codes, b_codes, a_scales, b_scales, positions=positions)
     run(engine, job.mma(tile=1, col_block=3), job.mma(tile=1, col_block=3, c_zero=False))
 
     a_dense = st.dense_from_sparse(a_codes, positions)
@@ -209,7 +140,7 @@ def test_sparse_mma_matches_scalar_steps(a_fmt, b_fmt):
         b_scales = rng.integers(100, 150, (n, k // 32))
         a_scales[9, 6] = 0xFF
     engine = Engine(GlobalMemory(), **FULL_BUILD)
-    job = SparseJob(engine, a_fmt, b_fmt, a_codes, positions, b_codes, a_scales, b_scales)
+    job = Job(engine, a_fmt, b_fmt, a_codes, b_codes, a_scales, b_scales, positions=positions)
     engine.acc[0, :, 16:24] = rng.integers(0, 1 << 32, (64, n), dtype=np.uint32)
     engine.acc_defined[0, :, 16:24] = True
     acc = engine.acc[0, :, 16:24].copy()
@@ -247,7 +178,7 @@ def test_sparse_fp4_scale_of_logical_position():
     a_scales[0] = [120, 121, 122, 130]
     b_scales = np.full((8, 4), 127)
     engine = Engine(GlobalMemory(), **FULL_BUILD)
-    job = SparseJob(engine, "fp4", "fp4", a_codes, positions, b_codes, a_scales, b_scales)
+    job = Job(engine, "fp4", "fp4", a_codes, b_codes, a_scales, b_scales, positions=positions)
     run(engine, job.mma())
     assert engine.acc[0, 0, 0] == 0x41000000  # 2^(130 - 127)
 
@@ -277,8 +208,8 @@ def faulting_job(rng, engine, a_fmt, k, n, duplicates, scales=False, **place):
     if scales:
         a_scales = rng.integers(124, 130, (64, k // 32))
         b_scales = rng.integers(124, 130, (n, k // 32))
-    job = SparseJob(engine, a_fmt, a_fmt, a_codes, positions, b_codes, a_scales, b_scales,
-                    **place)
+    job = Job(engine, a_fmt, a_fmt, a_codes, b_codes, a_scales, b_scales,
+              positions=positions, **place)
     a = scaled_values(a_fmt, st.dense_from_sparse(a_codes, positions), a_scales)
     b = scaled_values(a_fmt, b_codes, b_scales)
     return job, a, b
