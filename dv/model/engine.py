@@ -537,8 +537,8 @@ class Engine:
             self.run()
 
     def halt_seen(self, queue):
-        """The queue has been seen halted, so every command taken from now on is accepted
-        after the halt and is cancelled without effect."""
+        """The halted bit of the queue has been read, so commands submitted from now on reach
+        it after the halt and are cancelled without effect."""
         self.halt_unplaced[queue] = False
 
     def clear_halt(self, queue):
@@ -620,8 +620,8 @@ class Engine:
     def _cancel_younger(self, queue, seq, command):
         """Retire a command younger than its queue's fault as cancelled, with no effect unless
         the fault was late."""
-        started = self.halt_unplaced[queue]
-        if started:
+        may_have_started = self.halt_unplaced[queue]
+        if may_have_started:
             # up to the first command that waits, a TENSOR may have written its entry
             if command.opcode == cm.OP_BARRIER_INIT or not self.wait_met(command) or (
                     self._validate(queue, command)[0] != cm.ERR_NONE):
@@ -633,7 +633,7 @@ class Engine:
         self.retirements[queue].append(Retirement(queue, seq, command.opcode, "cancel",
                                                   cm.ERR_CANCELLED))
         self._irq_retired(queue, None)
-        if started:
+        if may_have_started:
             self._undefine_effects(queue, seq, command)
 
     def _undefine_effects(self, queue, seq, command):
