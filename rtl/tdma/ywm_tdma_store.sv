@@ -641,4 +641,53 @@ module ywm_tdma_store
   end
   `YWM_ASSERT(ctx_count_max, ctx_count_q <= (CtxWidth + 1)'(NumCtx))
 
+  // W BEATS AGAINST AW
+  // The burst queue is pushed on the AW handshake and its head loads the W register a cycle
+  // later, so a W beat is presented only for a burst whose AW was accepted in an earlier cycle.
+  // A burst whose last beat waits in the W register has already left the queue, which allows
+  // one open burst more than the queue holds.
+`ifdef YWM_ASSERTS_ON
+  localparam int unsigned OpenBurstsMax = BurstQueueDepth + 1;
+  localparam int unsigned OpenDepth = OpenBurstsMax + 1;  // room to see the bound broken
+  localparam int unsigned OpenPtrWidth = $clog2(OpenDepth);
+  localparam int unsigned OpenCountWidth = $clog2(OpenDepth + 1);
+
+  logic [OpenDepth-1:0][7:0] open_len_q;
+  logic [OpenPtrWidth-1:0] open_rd_q, open_wr_q;
+  logic [OpenCountWidth-1:0] open_count_q;
+  logic [7:0] open_beat_q;
+  logic open_push, open_pop, open_any, w_fire;
+
+  assign w_fire = w_valid_o && w_ready_i;
+  assign open_any = (open_count_q != '0);
+  assign open_push = aw_fire && (open_count_q != OpenCountWidth'(OpenDepth));
+  assign open_pop = w_fire && w_o.last && open_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_len_q <= '0;
+      open_rd_q <= '0;
+      open_wr_q <= '0;
+      open_count_q <= '0;
+      open_beat_q <= '0;
+    end else begin
+      if (open_push) begin
+        open_len_q[open_wr_q] <= aw_o.len;
+        open_wr_q <= (open_wr_q == OpenPtrWidth'(OpenDepth - 1)) ? '0 : open_wr_q + 1'b1;
+      end
+      if (open_pop) begin
+        open_rd_q <= (open_rd_q == OpenPtrWidth'(OpenDepth - 1)) ? '0 : open_rd_q + 1'b1;
+      end
+      if (w_fire) open_beat_q <= w_o.last ? '0 : open_beat_q + 1'b1;
+      open_count_q <= open_count_q + OpenCountWidth'(open_push) - OpenCountWidth'(open_pop);
+    end
+  end
+
+  `YWM_ASSERT(w_after_aw, w_valid_o |-> open_any)
+  `YWM_ASSERT(w_last_on_len,
+              (w_valid_o && open_any) |-> (w_o.last == (open_beat_q == open_len_q[open_rd_q])))
+  `YWM_ASSERT(no_open_burst_idle, (ctx_count_q == '0) |-> !open_any)
+  `YWM_ASSERT(open_bursts_max, open_count_q <= OpenCountWidth'(OpenBurstsMax))
+`endif
+
 endmodule
