@@ -632,9 +632,28 @@ early, WLAST one beat early, and a write tag kept after an error response.
 Each fault made its proof fail. The RTL carries the
 tag rules as concurrent assertions that run in every Verilator test
 (``tag_alloc_free`` and ``r_last_matches_len`` in the load engine,
-``tag_alloc_free`` and ``b_tag_known`` in the store engine). The W beat
-count and WLAST have no assertion in the RTL and are checked in simulation
-by the AXI checkers of the tdma unit test and of the top-level tests.
+``tag_alloc_free`` and ``b_tag_known`` in the store engine).
+
+The store engine also checks the W rule with concurrent assertions. They
+keep the AWLEN of every accepted AW in a small queue that exists only for
+the checks and is left out of synthesis. The AXI checkers of the tdma unit
+test and of the top-level tests check the same rule at the ports.
+
+* ``w_after_aw`` holds that a W beat is presented only while a burst is
+  open, which means its AW was accepted in an earlier cycle and its WLAST
+  beat has not been taken. W never runs ahead of AW in this design,
+  because the burst queue is written on the AW handshake.
+* ``w_last_on_len`` holds that WLAST is asserted on beat AWLEN of the
+  oldest open burst and on no other beat, so every burst gets AWLEN + 1
+  beats in AW order.
+* ``open_bursts_max`` allows at most five open bursts, the four of the
+  burst queue and one whose WLAST beat waits in the W register.
+
+We ran the tdma unit test on copies of the RTL with one fault each, and
+each fault failed the test on its own assertion: WLAST dropped on 16-beat
+bursts (``w_last_on_len``), W beats sent for a burst whose AW was dropped
+after a kill (``w_after_aw``) and a burst queue two entries deeper
+(``open_bursts_max``).
 
 Targets
 -------

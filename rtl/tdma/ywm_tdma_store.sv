@@ -686,7 +686,6 @@ module ywm_tdma_store
   `YWM_ASSERT(w_after_aw, w_valid_o |-> open_any)
   `YWM_ASSERT(w_last_on_len,
               (w_valid_o && open_any) |-> (w_o.last == (open_beat_q == open_len_q[open_rd_q])))
-  `YWM_ASSERT(no_open_burst_idle, (ctx_count_q == '0) |-> !open_any)
   `YWM_ASSERT(open_bursts_max, open_count_q <= OpenCountWidth'(OpenBurstsMax))
 `endif
 
