@@ -201,6 +201,10 @@ class Env:
             self.check()
             for _ in range(poll):
                 await RisingEdge(self.dut.clk)
+        # The model takes each stream before the port does, so a command offered before this
+        # read is already in the model and keeps its uncertain outcome.
+        if self.model is not None:
+            self.model.halt_seen(queue)
 
     # SCOREBOARD
     async def read_error_log(self):

@@ -128,7 +128,11 @@ async def check_irq(env, expected, enable=IRQ_ALL):
 
 # HALT
 async def halted(env, queue):
-    return bool((await read(env, REG_QSTATUS) >> (8 * queue)) & 1)
+    if not (await read(env, REG_QSTATUS) >> (8 * queue)) & 1:
+        return False
+    if env.model is not None:
+        env.model.halt_seen(queue)
+    return True
 
 
 async def clear_halt(env, queue, polls=100):

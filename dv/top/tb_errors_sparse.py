@@ -103,7 +103,6 @@ class Scene:
                                 + META_ROW_BYTES * 64)
         self.mma_done = builder.barrier(1, qsel=cm.Q_MMA)
         self.extra_done = builder.barrier(3, sum(item.box_bytes for item in self.extras))
-        self.go = builder.barrier(1)
         builder.sync(idle=True)
         for index, item in enumerate(inputs):
             st.load_operand(builder, item, index, arrive=ready)
@@ -120,8 +119,7 @@ class Scene:
         self.ready = ready
 
     def faulting_mma(self, c_zero):
-        return sparse_mma(self.a, self.b, self.n, K, 0, c_zero, wait=(self.go, 0),
-                          arrive=self.mma_done)
+        return sparse_mma(self.a, self.b, self.n, K, 0, c_zero, arrive=self.mma_done)
 
 
 def reference_region(env, scene, passes, c_zero):
@@ -178,19 +176,10 @@ async def duplicate_under_traffic(dut, seed, n, duplicates, c_zero):
     acc_address = 0x1900_0000
     model = begin(env)
 
-    # MMA queue: the faulting MMA and two younger ones on tile 1
+    # the other queues are sent first, so that their bursts are out when the MMA faults
     traffic = st.Builder(next_bar=setup.next_bar)
-    faulting = scene.faulting_mma(c_zero)
-    traffic.add(faulting)
-    younger = [st.mma(scene.fill_a, scene.fill_b, FP16, n, 64, tile=1),
-               sparse_mma(scene.a, scene.b, n, K, 1, True)]
-    for command in younger:
-        command.irq = True
-        traffic.add(command)
 
-    # The MMA waits for a NOP at the head of the load queue, so the younger MMAs are queued
-    # behind it before it starts and the LOADs behind the NOP are out when it faults.
-    traffic.add(cm.Nop(qsel=cm.Q_LOAD).arrive(scene.go))
+    # load queue: three LOADs beside the MMA
     for index, item in enumerate(scene.extras):
         rows, k = item.codes.shape
         traffic.add(cm.Load(tensor=5 + index, size=[k, rows, 1, 1], tmem=item.desc)
@@ -202,6 +191,15 @@ async def duplicate_under_traffic(dut, seed, n, duplicates, c_zero):
         copy_out(traffic, 1 + index, item, 0x1810_0000 + 0x10_0000 * index,
                  wait=(scene.extra_done, 0) if index == 0 else None)
     acc_out(traffic, 4, acc_address, 0, 0, n, wait=(scene.mma_done, 0))
+
+    # MMA queue: the faulting MMA and two younger ones on tile 1
+    faulting = scene.faulting_mma(c_zero)
+    traffic.add(faulting)
+    younger = [st.mma(scene.fill_a, scene.fill_b, FP16, n, 64, tile=1),
+               sparse_mma(scene.a, scene.b, n, K, 1, True)]
+    for command in younger:
+        command.irq = True
+        traffic.add(command)
 
     at_fault = []
 
@@ -224,10 +222,9 @@ async def duplicate_under_traffic(dut, seed, n, duplicates, c_zero):
         status = await read(env, REG_IRQ_STATUS)
         await check_irq(env, model.irq_status, enable=1)
         seen = await check_log(env)
-        barriers = (scene.ready, scene.mma_done, scene.extra_done, scene.go)
-        for bar in barriers:
+        for bar in (scene.ready, scene.mma_done, scene.extra_done):
             await check_barrier(env, bar)
-        await env.scoreboard(barriers)
+        await env.scoreboard((scene.ready, scene.mma_done, scene.extra_done))
         halts = [await halted(env, queue) for queue in range(3)]
         untouched = stored_region(env, acc_address, n)
 
