@@ -17,7 +17,7 @@ FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(WO
 
 # Each unit is synthesized once, slowest first, and the top level is
 # synthesized around them with every unit left as a black box.
-UNITS := ywm_dot_unit ywm_seq ywm_tmem ywm_cmd ywm_tdma ywm_acc ywm_epi ywm_opc ywm_bar
+UNITS := ywm_opc ywm_seq ywm_dot_unit ywm_tmem ywm_cmd ywm_tdma ywm_acc ywm_epi ywm_bar
 GLUE_NETLIST := $(RESULTS)/ywm_top/hier/1_2_yosys.v
 BLOCK_NETLIST := $(RESULTS)/ywm_top/hier/ywm_top_block.v
 REPORT := $(REPORTS)/block_timing.rpt
@@ -34,6 +34,11 @@ MODEL_STAMPS := $(foreach unit,$(MODEL_UNITS),$(MODELS)/$(unit).cells)
 # took over 12 GB on one of them.
 AREA_UNITS := ywm_cmd ywm_tdma ywm_acc ywm_bar
 abc_area = $(if $(filter $(1),$(AREA_UNITS)),1,0)
+
+# opc is mapped without Yosys's SAT-based resource sharing, which ran for over
+# half an hour on its operand multiplexers, where there is nothing to share.
+NOSHARE_UNITS := ywm_opc
+synth_args = -noabc$(if $(filter $(1),$(NOSHARE_UNITS)), -noshare)
 
 # Library lists as the flow builds them
 LIB_LIST = $(shell $(FLOW) -s DESIGN_NAME=ywm_top FLOW_VARIANT=hier print-$(1) | sed -n 's/^$(1): //p')
@@ -61,7 +66,8 @@ netlists: $(MODEL_STAMPS) $(BLOCK_NETLIST)
 $(RESULTS)/%/base/1_2_yosys.v: FORCE
 	@mkdir -p $(LOGS)
 	@echo "synthesizing $*"
-	@$(FLOW) DESIGN_NAME=$* FLOW_VARIANT=base NUM_CORES=1 ABC_AREA=$(call abc_area,$*) $@ > \
+	@$(FLOW) DESIGN_NAME=$* FLOW_VARIANT=base NUM_CORES=1 ABC_AREA=$(call abc_area,$*) \
+		SYNTH_ARGS="$(call synth_args,$*)" $@ > \
 		$(LOGS)/$*.log 2>&1 || \
 		{ tail -20 $(LOGS)/$*.log; exit 1; }
 
