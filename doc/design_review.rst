@@ -108,9 +108,10 @@ Plan review
      - The product-exponent tree runs beside the multipliers, and stage 2
        keeps only the compare with C and the subtractions. FP4 block sums
        have their own place before alignment.
-     - Outstanding. ``make synth`` of the full array has not been
-       completed. One dot unit (``make -C syn synth-unit``) has a worst
-       slack of 918 ps at 3,125 ps, and a 2 × 2 array 672 ps.
+     - ``make synth`` times the whole block after synthesis with a worst
+       setup slack of 265 ps at 3,125 ps at the slow corner. One dot unit
+       alone (``make -C syn synth-unit``) has 656 ps, in stage 2. No layout
+       has been run.
    * - R9
      - FP4 with C = 2\ :sup:`20`, one product of 2\ :sup:`−4` in one block and
        32 products of 2\ :sup:`−29` in another. Exact block sums give

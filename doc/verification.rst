@@ -894,6 +894,8 @@ Not covered yet
 * softfloatpy has no FP8 formats. The model's E4M3 and E5M2 conversions are
   checked by rounding each value through a softfloat FP32 addition at the
   FP8 quantum of its binade, and against ml-dtypes.
-* ``make synth`` synthesizes every unit and times the whole block, but no
-  run has completed on the current RTL (see the README). No layout has been
-  run and the synthesized netlist has not been simulated.
+* ``make synth`` times the block after synthesis only. Wires, placement
+  and the buffering of resets and of the operand fan-out to the 64 dot
+  units are not in its figures, and the dot units enter as a timing model
+  of one unit. No layout has been run and the synthesized netlist has not
+  been simulated.

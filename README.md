@@ -101,7 +101,8 @@ make lint test elab mutants
 | FP4 with E8M0 scales fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | Cells per dot unit, ASAP7 | 57,097 (48,481 for FP16 and BF16 alone, 55,318 before sparsity) | | `make -C syn synth-unit` |
 | Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 656 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
-| cmd and bar worst slack at 3,125 ps, each unit alone | 1,976 ps and 527 ps | 0 ps or more | `make -C syn synth-unit` |
+| Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 265 ps at the slow corner (dot array output into the acc banks), worst hold slack 20 ps at the fast corner | 0 ps or more | `make synth` |
+| Cells of the whole block after synthesis, ASAP7 | 6,461,797 and 192 RAM macros: 64 dot units 3,654,208, seq 1,228,290, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473 | | `make synth` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
@@ -113,14 +114,14 @@ make lint test elab mutants
   are not conflict-free together under the descriptor rules. The seq unit test measures 5 idle
   cycles over 7 chained MMAs (`sparse_fp4_one_pass_chain`, a known failure). Every other sparse
   case, two-pass sparse FP4 chains included, measures none.
-- `make synth` has no complete run on the current RTL, so the whole-block figures are missing.
-  Runs on this RTL's predecessors stopped in the synthesis of opc, whose unpack of four sparse
-  B candidates per slot is the slowest unit to map (over an hour), and in one run the machine
-  ran out of memory. The worst paths of the last complete block timing, cmd through bar and
-  back (-538 ps) and cmd into bar (-201 ps), are removed by design: arrivals, BARRIER_INIT and
-  bar's answers and status now pass through registers at the cmd/bar boundary, and the units
-  alone have positive slack (cmd 1,976 ps, bar 527 ps, `make -C syn synth-unit`). The block
-  figure that would confirm it is still to be measured.
+- `make synth` times the block after synthesis only, so wires, placement and the buffering of
+  resets and of the operand fan-out from seq and opc to the 64 dot units are not in its slack.
+  Its unit synthesis takes about 50 minutes at four jobs (opc 48 minutes, seq 44, epi 30), and
+  its timer peaks at 13.6 GB. The units were synthesized in one run and opc, with Yosys's
+  resource sharing turned off, in a second. The assembly and timing of the block then took
+  337 s. A run from an empty work folder has not been timed as one.
+- seq is 1,228,290 cells after synthesis, a fifth of the block, and 84,559 of its flops are in
+  its operand buffer. Its area has not been reduced yet.
 - The dot unit grew from 48,481 to 55,318 cells. The narrow lanes now align an 8-bit product,
   but the FP4 block paths cost more than that saved.
 - `make pnr` is not set up. The 2 x 2 array is beyond what the layout flow can route on the
