@@ -671,6 +671,41 @@ bursts (``w_last_on_len``), W beats sent for a burst whose AW was dropped
 after a kill (``w_after_aw``) and a burst queue two entries deeper
 (``open_bursts_max``).
 
+Elaboration check
+~~~~~~~~~~~~~~~~~
+
+``make elab`` reads every shipped build in Yosys (``read_slang``, ``proc``
+and ``flatten``) and fails on any latch, on any problem that ``check``
+reports and on any named net that is undriven or driven only by x. The
+problems of ``check`` are combinational loops, nets with more than one
+driver and nets used without a driver.
+
+The 64 dot units (``ywm_dot_unit``) and opc (``ywm_opc``) are most of the
+netlist, and the frontend elaborates every dot unit instance again. Each
+build therefore reads them as black boxes. Every parameter set of the two
+modules that the builds instantiate is then read once on its own, with the
+parameters taken from the black-box instances, and gets the same checks.
+The four builds use three sets of each module, because both take
+``EnSparse`` and ``EnFp4``.
+
+A black box hides any loop that passes through it. Such a loop enters the
+unit at an input port and leaves at an output port, so it needs a
+combinational path from an input to an output inside the unit. The unit run
+proves that there is none. It follows the input cone of the output ports
+through combinational cells and stops at flip-flops (``select o:* %cie*``),
+and the cone must hold no input port. The search cannot see through a
+memory or an unresolved instance, so the unit run also fails if the unit
+holds one. If an output comes to depend on an input without a register
+between them, the unit run fails and names both ports. That module must
+then come off the black-box list in ``scripts/elab.py``.
+
+At the top level ``check`` knows the port directions of the black boxes, so
+a second driver on a unit output is still found. A black-box input that is
+left unconnected or tied to x fails the build, as the flattened unit would
+have carried it as an undriven net. Note that a net feeding only a unit
+input that the unit does not use is now reported as undriven, where the
+flattened read removed it first.
+
 Targets
 -------
 
@@ -742,8 +777,10 @@ Make targets
        each part the longest cases first. The long random streams are left
        out (see ``make test-top-long``).
    * - ``make elab``
-     - Yosys reads the whole design and finds no unintended latch,
-       combinational loop, undriven or multiply driven net
+     - Yosys reads each shipped build with the dot units and opc as black
+       boxes, and each of their parameter sets alone, and finds no
+       unintended latch, combinational loop, undriven or multiply driven
+       net (see Elaboration check)
    * - ``make formal``
      - The proofs in ``dv/formal``: barrier phase and counts
        (k-induction, depth 2, smtbmc with bitwuzla) and the mutant
@@ -811,12 +848,12 @@ summary in the log of that run.
    * - Barrier proof
      - 223 s (k-induction, one solver)
      - ``make test`` (``test_formal_bar``)
-   * - Yosys elaboration, default build
-     - No result within the 900 s limit of ``scripts/elab.py`` (349 s of
-       CPU and 6.9 GB when it was stopped). The earlier run took 616 s
-       (514 s of CPU, 6.7 GB peak), a third of it in ``opt_expr`` and
-       ``check``, and the four builds 17 minutes.
-     - ``make elab``
+   * - Yosys elaboration of the four builds and their black boxes
+     - Each build 147 to 174 s (1.9 GB peak), each opc run 275 to 283 s
+       (3.9 GB), each dot unit run 7 s (0.12 GB). The whole target took
+       14.9 minutes with two jobs. Read whole, the default build had taken
+       616 to 660 s and up to 11.5 GB.
+     - ``make elab`` (``ELAB_JOBS=2``)
    * - Three seq mutants with the baseline of the seq unit test, in two
        copies
      - 643 s, of which the baseline 289 s
@@ -840,14 +877,15 @@ without dropping or weakening a check:
   baseline on a fresh copy and 220 s with its builds in place, and the
   build of the dot array alone takes 940 s.
 
-Since opc unpacks four B candidates per slot and every dot unit has a
-select stage, the default build peaks at about 11.5 GB in Yosys and took
-660 s (``scripts/elab.py --builds default``, with other builds running).
-``scripts/elab.py`` therefore never runs two full-size builds side by
-side, only one of them beside the build without sparsity, and ``make
-elab`` takes about three build times instead of two. Sharing
-the Verilator runtime objects between builds needs a compiler cache,
-which CI does not install.
+Read whole, a full-size build peaked at about 11.5 GB in Yosys, so
+``make elab`` ran them one after another and took about half an hour. With
+opc and the dot units read as black boxes (see Elaboration check), a build
+peaks at 1.9 GB and an opc run at 3.9 GB. ``make elab`` now runs six Yosys
+jobs side by side (``ELAB_JOBS``), the four builds first and the unit runs
+once the builds have named their parameter sets. The figure above was
+taken with two jobs, because other builds were running on the machine.
+Sharing the Verilator runtime objects between builds needs a compiler
+cache, which CI does not install.
 
 Known issues
 ------------
