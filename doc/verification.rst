@@ -678,7 +678,11 @@ Elaboration check
 and ``flatten``) and fails on any latch, on any problem that ``check``
 reports and on any named net that is undriven or driven only by x. The
 problems of ``check`` are combinational loops, nets with more than one
-driver and nets used without a driver.
+driver and nets used without a driver. Note that the frontend turns a
+variable that an ``always_comb`` block leaves unassigned on some path into
+a loop through its own multiplexer, not into a latch. Such a latch fails
+the check as a loop. A wide one can produce thousands of loop reports and
+take longer than the 900 s limit of a job, which fails the check as well.
 
 The 64 dot units (``ywm_dot_unit``) and opc (``ywm_opc``) are most of the
 netlist, and the frontend elaborates every dot unit instance again. Each
@@ -689,22 +693,22 @@ The four builds use three sets of each module, because both take
 ``EnSparse`` and ``EnFp4``.
 
 A black box hides any loop that passes through it. Such a loop enters the
-unit at an input port and leaves at an output port, so it needs a
-combinational path from an input to an output inside the unit. The unit run
-proves that there is none. It follows the input cone of the output ports
-through combinational cells and stops at flip-flops (``select o:* %cie*``),
-and the cone must hold no input port. The search cannot see through a
-memory or an unresolved instance, so the unit run also fails if the unit
-holds one. If an output comes to depend on an input without a register
+unit at an input port and leaves it at an output port, which takes a
+combinational path from that input to that output inside the unit. The
+unit run proves that there is none. It follows the input cone of the output
+ports through combinational cells and stops at flip-flops
+(``select o:* %cie*``), and the cone must hold no input port. The unit run also fails if
+the unit holds a memory or an unresolved instance, because the search
+cannot see through either. If an output comes to depend on an input without a register
 between them, the unit run fails and names both ports. That module must
 then come off the black-box list in ``scripts/elab.py``.
 
-At the top level ``check`` knows the port directions of the black boxes, so
-a second driver on a unit output is still found. A black-box input that is
-left unconnected or tied to x fails the build, as the flattened unit would
-have carried it as an undriven net. Note that a net feeding only a unit
-input that the unit does not use is now reported as undriven, where the
-flattened read removed it first.
+A second driver on a unit output is still found at the top level, because
+``check`` knows the port directions of the black boxes. A black-box input
+that is left unconnected or tied to x fails the build, as the flattened
+unit would have carried it as an undriven net. A net that feeds only a unit
+input which the unit leaves unused is reported as undriven, although a
+flattened read would have removed it.
 
 Targets
 -------
@@ -880,7 +884,7 @@ without dropping or weakening a check:
 Read whole, a full-size build peaked at about 11.5 GB in Yosys, so
 ``make elab`` ran them one after another and took about half an hour. With
 opc and the dot units read as black boxes (see Elaboration check), a build
-peaks at 1.9 GB and an opc run at 3.9 GB. ``make elab`` now runs six Yosys
+peaks at 1.9 GB and an opc run at 3.9 GB. ``make elab`` runs six Yosys
 jobs side by side (``ELAB_JOBS``), the four builds first and the unit runs
 once the builds have named their parameter sets. The figure above was
 taken with two jobs, because other builds were running on the machine.
