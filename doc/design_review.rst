@@ -6,11 +6,11 @@ it and were given only the requirements and the plan. They worked concrete
 cases through it (operations meeting on the same state, full queues,
 errors and resets in mid-operation) and recomputed its budgets. Every
 finding below was fixed in the plan before RTL was written, and each one
-names the test or run that covers it, or says what is not built yet.
+names the test or run that covers it.
 
-Top-level tests are cocotb tests in ``dv/top/tb_top.py``, run by
-``dv/top/test_top.py``. The GEMM utilization test is ``gemm_fp16_256`` in
-``dv/top/tb_gemm.py``, run by ``make test-gemm``. Unit tests are
+Top-level tests are cocotb tests in ``dv/top/tb_*.py``, each run by the
+``test_*.py`` file beside it. The GEMM utilization test is ``gemm_fp16_256``
+in ``dv/top/tb_gemm.py``, run by ``make test`` and alone by ``make test-gemm``. Unit tests are
 ``dv/unit/<unit>/test_<unit>.py``. Every top test runs the AXI protocol and
 box checker of the top-level environment on every AR, AW and W beat.
 
@@ -100,7 +100,7 @@ Plan review
        (``dv/unit/acc``). ``store_acc_bandwidth`` in the tdma unit test
        reports STORE_ACC cycles per tile (64 × 256 raw in 1,206 cycles).
        ``beat_rate`` in the epilogue unit test (a 16-bit beat per cycle) and
-       ``gemm_fp8_256`` at the top (83.1% with FP16 output).
+       ``gemm_fp8_256`` at the top (83.1% with FP16 output, ``make test``).
    * - R8
      - Dot stage 2 with a 33-input exponent maximum tree and the shift
        subtractions takes about 5 to 6 ns against 3.125 ns.
@@ -166,7 +166,7 @@ Second review
 
 A second review worked cases through the plan and the requirements, with
 nothing run. Each case that held is settled in Interface, or in Numerics for
-S3, and has a directed test where the part is built.
+S3, and has a directed test.
 
 .. list-table::
    :header-rows: 1
@@ -303,6 +303,6 @@ review by outside reviewers was held for them.
        longer bursts, as LOAD and STORE do, while the epilogue delivers the
        region one row at a time.
      - Lesser
-     - Interface now states that a STORE_ACC writes every box row in bursts
+     - Interface states that a STORE_ACC writes every box row in bursts
        of its own. The FP16 and FP8 GEMM targets are met with it.
      - ``store_acc_one_burst_per_row``, ``gemm_fp8_256``

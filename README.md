@@ -30,11 +30,11 @@ results through an epilogue. Software sees it through an APB4 register port and 
   +------------------------------------------------------------+
 ```
 
-The design is described in `doc/`: `interface.rst` (ports, commands, registers, ordering),
-`numerics.rst` (the fused step and epilogue arithmetic to the bit), `architecture.rst`,
-`design_review.rst` and `verification.rst`. Software uses `sw/ywm_regs.h`.
+The design is described in five documents under `doc/`. Interface covers the ports, commands,
+registers and ordering, and Numerics gives the fused step and the epilogue arithmetic to the bit.
+Architecture, Design review and Verification complete the set. Software uses `sw/ywm_regs.h`.
 
-## Features that work today
+## Features
 
 - Command port with three 32-entry queues and per-queue free counts, validation of every command
   at dispatch, dispatch and retire pointers, in-order retirement, 32 transaction barriers with
@@ -71,7 +71,7 @@ make lint test elab mutants
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
-| `make test` | model tests, unit tests, the barrier proof and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them |
+| `make test` | model tests, unit tests, the formal proofs (barrier, burst accounting, mutant equivalence) and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them |
 | `make elab` | Yosys elaboration of every build, failing on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of barrier phase and counts and of the tile DMA's burst accounting, and the equivalence proofs of mutants |
 | `make mutants` | the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent), each fault applied to a copy of the tree. CI runs the rows of seq, acc, epi, opc and cmd |
@@ -116,14 +116,12 @@ make lint test elab mutants
   case, two-pass sparse FP4 chains included, measures none.
 - `make synth` times the block after synthesis only, so wires, placement and the buffering of
   resets and of the operand fan-out from seq and opc to the 64 dot units are not in its slack.
-  Its unit synthesis takes about 50 minutes at four jobs (opc 48 minutes, seq 44, epi 30), and
+  Its unit synthesis took about 50 minutes of wall time (opc 48 minutes, seq 44, epi 30), and
   its timer peaks at 13.6 GB. The units were synthesized in one run and opc, with Yosys's
   resource sharing turned off, in a second. The assembly and timing of the block then took
   337 s. A run from an empty work folder has not been timed as one.
 - seq is 1,228,290 cells after synthesis, a fifth of the block, and 84,559 of its flops are in
   its operand buffer. Its area has not been reduced yet.
-- The dot unit grew from 48,481 to 55,318 cells. The narrow lanes now align an 8-bit product,
-  but the FP4 block paths cost more than that saved.
 - `make pnr` is not set up. The 2 x 2 array is beyond what the layout flow can route on the
   available machines.
 - `make coverage` is built but has been run on the barrier unit alone, so no line or branch
