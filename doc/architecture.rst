@@ -456,8 +456,9 @@ The top parameters ``EnSparse``, ``EnFp4`` and ``EnFp8Out`` remove sparsity,
 FP4 with block scales and FP8 epilogue output. The default build and each
 reduced build are shipped, linted and tested. ``Rows`` and ``Cols`` size the
 dot array. The top supports 8 × 8 only, while ``ywm_dot_array`` itself also
-builds the 2 × 2 array that make pnr lays out. make synth synthesizes and
-times the full size.
+builds smaller arrays, and the dot unit test runs a 2 × 2 array without
+sparsity. ``make synth`` synthesizes and times the full size. No layout flow
+is set up, so the 2 × 2 array has not been placed or routed.
 
 Budgets
 -------
