@@ -88,7 +88,7 @@ fails it.
 A simulator build is named after its configuration (toplevel, sources,
 parameters and options), so every test file that asks for the same
 configuration uses one build. A file lock around the build lets pytest
-workers share it: the first one compiles and the others find it up to
+workers share it, so the first one compiles and the others find it up to
 date. Each test module and case runs in a directory of its own under
 ``run/`` in the build folder, so cases running side by side never write
 the same file. The top-level test files get the shipped builds from
@@ -103,7 +103,7 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/model/tests/test_engine.py``
      - Encoding round trips, swizzle, box walker and zero fill, barriers,
        waits and watchdog, every decode error and its rule order, the
-       ``ERR_FEATURE`` rule for features not built yet, AXI error handling,
+       ``ERR_FEATURE`` rule for features left out of a build, AXI error handling,
        what commands cancelled behind early and late faults and after a
        seen halt leave behind, MMA results against float64 matmul and
        against the scalar fused step
@@ -161,13 +161,23 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/unit/tdma/test_tdma.py``
      - LOAD edges and zero fill for every element size, merged rows,
        overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
-       walks, STORE from tmem, raw STORE_ACC, AXI errors with the tags full
-       and with older LOADs in flight, aborts, reset in mid-traffic, and
-       load, store and STORE_ACC bandwidth
+       walks, STORE from tmem, raw STORE_ACC and its absolute-maximum
+       write, AXI errors with the tags full and with older LOADs in flight,
+       aborts, reset in mid-traffic, and load, store and STORE_ACC
+       bandwidth. Five of the cases run again on the tile memory of the
+       design.
    * - ``dv/unit/seq/test_seq.py``
      - Single and chained MMAs with forwarding, two tiles, backpressure,
-       abort, the ``ERR_FEATURE`` path, reset in mid-traffic, and seq with
-       the real accumulator and epilogue
+       abort, reset in mid-traffic, the K walk of every format, FP4 scale
+       descriptors, sparse MMAs of every format with duplicate indices and
+       the partial update, the idle-cycle and operand-port cases of MMA
+       issue in Interface, the ``ERR_FEATURE`` path of the builds without
+       FP4 and without sparsity, and seq with the real accumulator and
+       epilogue
+   * - ``dv/unit/epi/test_epi.py``
+     - The epilogue alone, described under Verification in Numerics, and
+       its beat rate (see Store from the accumulator in Interface). The
+       build without FP8 output repeats the format and random-tile cases.
    * - ``dv/unit/dot/test_dot.py``
      - Random steps of every format and format pair, directed numeric
        corners of every format, the zero flag of C, 100,000-step accuracy
@@ -194,6 +204,9 @@ the same file. The top-level test files get the shipped builds from
        streams (see Sparsity)
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
+   * - ``dv/formal/test_formal_burst.py``
+     - SymbiYosys proofs of read and write burst accounting in the load
+       and store engines of the tile DMA (see Formal proofs)
    * - ``dv/formal/mutants``
      - Equivalence proofs of mutants that no simulation can kill
 
@@ -713,10 +726,11 @@ Targets
      - 1
      - 1 (128 cycles for 128 steps at N = 8, 1,024 for 1,024 at N = 256)
      - ``make test`` (``sparse_step_rate_<format>_n<N>``)
-   * - Correctly rounded fused steps, FP16 and BF16
+   * - Correctly rounded fused steps, every float format and E4M3 with
+       E5M2
      - ≥ 99.9%, none beyond the bound
-     - Passes
-     - ``make test`` (``accuracy_fp16``, ``accuracy_bf16``)
+     - Passes (counts under Verification in Numerics)
+     - ``make test`` (``accuracy_<format>`` in the dot unit test)
 
 STORE_ACC of a 64 × 256 raw tile takes 1,206 cycles in the tdma unit test
 (``store_acc_bandwidth``, ``make test``).
@@ -745,9 +759,9 @@ Make targets
      - Yosys reads the whole design and finds no unintended latch,
        combinational loop, undriven or multiply driven net
    * - ``make formal``
-     - The proofs in ``dv/formal``: barrier phase and counts
-       (k-induction, depth 2, smtbmc with bitwuzla) and the mutant
-       equivalence proofs
+     - The proofs in ``dv/formal``, which are barrier phase and counts,
+       the burst accounting of the load and store engines (see Formal
+       proofs) and the mutant equivalence proofs
    * - ``make mutants``
      - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each applied
        to a copy of the tree and run against the test named in its row.
@@ -759,6 +773,9 @@ Make targets
        ``random_stream_seed_12``, which take over 100 s of simulation each
    * - ``make test-gemm``
      - The GEMM utilization runs alone, with their figures printed
+   * - ``make test-model``, ``make test-unit``, ``make test-top``
+     - The model tests, the unit tests or the top-level tests of
+       ``make test`` alone
    * - ``make coverage``
      - The unit and top-level tests of the default build again, built with
        Verilator line and branch coverage of ``rtl/`` (testbench files are
@@ -769,6 +786,9 @@ Make targets
    * - ``make synth``
      - Synthesis of every unit once on ASAP7 and timing of the whole block
        in OpenSTA, the 64 dot units as one unit's timing model
+   * - ``make -C syn synth-unit``
+     - Synthesis and timing of one unit alone (``UNIT``, by default
+       ``ywm_dot_unit``)
 
 CI runs ``make lint test elab mutants``.
 
@@ -804,9 +824,10 @@ summary in the log of that run.
      - 211 s with two workers, the six accuracy checks 31 to 92 s each
      - ``make test`` (``dv/model``, two workers)
    * - Dot array unit build and tests
-     - Build 940 s, more than the top level. The 16 cases then take 1 to
-       80 s each, the seven accuracy runs 42 to 80 s, and the whole file
-       1,204 s.
+     - Build 940 s, more than the top level. The 16 dense cases then took
+       1 to 80 s each, the seven accuracy runs 42 to 80 s, and the 16
+       together 1,204 s. The sparse cases and the 2 × 2 array were not
+       timed.
      - ``make test`` (``dv/unit/dot``, two workers)
    * - Barrier proof
      - 223 s (k-induction, one solver)
