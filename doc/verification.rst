@@ -310,9 +310,10 @@ completion. Every test runs these checks:
   accepted LOAD (for AR) or store (for AW) whose box holds the burst's
   bytes and has not had them yet. Commands that the model completes are
   taken before faulted and cancelled ones, so a retry of a faulted
-  command's box after HALT_CLEAR keeps its own bursts. A burst outside that box, a byte read
-  or written twice by one command, a strobe outside the command's bytes
-  and, for a command that completes, a strobe missing from them all fail.
+  command's box after HALT_CLEAR keeps its own bursts. A burst outside
+  that box, a byte read or written twice by one command, a strobe outside
+  the command's bytes and, for a command that completes, a strobe missing
+  from them all fail.
   Every completed command must have moved each in-bounds byte of its box.
   The one exception is the absolute-maximum word of a STORE_ACC, which
   may land on an element of its own tile and is then written a second
@@ -394,10 +395,10 @@ Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests run on the same build and environment as the others. They give
-the model every feature, whatever the built set says, so a
-command that the design faults with ``ERR_FEATURE`` fails the comparison. A fault that the model does not
-expect ends the test at once and writes the stream and the log entry to a
-case file.
+the model every feature, whatever the built set says, so a command that the
+design faults with ``ERR_FEATURE`` fails the comparison. A fault that the
+model does not expect ends the test at once and writes the stream and the
+log entry to a case file.
 
 .. list-table::
    :header-rows: 1
@@ -552,7 +553,8 @@ retirements imply.
    * - One test per row of Validation in ``tb_errors_decode.py``
      - Each broken rule alone, with a legal neighbour where the rule has a
        boundary, the rule order of MMA and STORE_ACC, and the rows of the
-       FP4 scale descriptors, the largest box and the epilogue vectors
+       FP4 scale descriptors, the sparse K and metadata descriptor, the
+       largest box and the epilogue vectors
    * - ``sparse_duplicate_middle_pass``
      - A sparse FP16 MMA (K = 256, N = 64, eight passes) with a duplicate
        index in pass 4, while three LOADs and four STOREs run. The MMA
@@ -887,9 +889,10 @@ Not covered yet
 * ``make coverage`` has been run on the barrier unit test alone, to try
   the flow, and not on the whole suite, so no line or branch figure is
   claimed for the design. The top-level cover points (opcodes, wait and
-  arrive flags, MMA format, N, K, tile and offset, AXI burst sizes and
-  lengths, fault codes, register accesses) are written by each test that
-  reaches the scoreboard, so a test that ends before it adds nothing.
+  arrive flags, MMA format, N, K, tile and offset, sparse MMAs and their
+  index patterns, AXI burst sizes and lengths, fault codes, register
+  accesses) are written by each test that reaches the scoreboard, so a
+  test that ends before it adds nothing.
 * The port does not say which command a burst belongs to, so the box
   checker gives it to the oldest command whose untouched bytes hold it,
   completed commands first. Where the boxes of two commands in flight
