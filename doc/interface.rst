@@ -1200,9 +1200,10 @@ Arrivals
 
 A command with ``arrive_en`` set arrives on ``arrive_bar`` after all its
 writes have landed, at the time given under Execution and retirement. It
-brings a byte count, which is the whole box in bytes for a LOAD (box_size[0]·box_size[1]·box_size[2]·
-box_size[3]·e, zero fill included) and 0 for every other command. The
-arrival is checked in this order, and the first rule that applies decides.
+brings a byte count, which is the whole box in bytes for a LOAD
+(box_size[0]·box_size[1]·box_size[2]·box_size[3]·e, zero fill included)
+and 0 for every other command. The arrival is checked in this order, and
+the first rule that applies decides.
 
 .. list-table::
    :header-rows: 1

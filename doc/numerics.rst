@@ -152,8 +152,8 @@ at least 1, and 2^-149 for zero and subnormal results.
 
 The accuracy target applies to each float format. Of 100,000 random fused steps whose term
 exponents are spread over 40 binades, at least 99.9% must equal the exact sum rounded once to
-FP32, and none may lie outside the bound. The exact sum is taken over the operands as the unit sees them, that is after
-the FP32-to-TF32 rounding and with the FP4 block scales applied.
+FP32, and none may lie outside the bound. The exact sum is taken over the operands as the unit
+sees them, that is after the FP32-to-TF32 rounding and with the FP4 block scales applied.
 
 Special values
 --------------
