@@ -733,9 +733,10 @@ Targets
      - ≥ 99.9%, none beyond the bound
      - Passes (counts under Verification in Numerics)
      - ``make test`` (``accuracy_<format>`` in the dot unit test)
-
-STORE_ACC of a 64 × 256 raw tile takes 1,206 cycles in the tdma unit test
-(``store_acc_bandwidth``, ``make test``).
+   * - Cycles of a raw 64 × 256 STORE_ACC
+     - Reported only
+     - 1,206
+     - ``make test`` (``store_acc_bandwidth`` in the tdma unit test)
 
 Make targets
 ------------
@@ -797,7 +798,8 @@ CI runs ``make lint test elab mutants``.
 Run time
 ~~~~~~~~
 
-The last CI run took 51 minutes, against the ten-minute aim. We did not
+The last CI run (``make lint test elab mutants``) took 51 minutes, against
+the ten-minute aim. We did not
 run the whole of CI again. Instead we timed single stages on the shared
 8-core, 24 GB machine while other builds ran, at a load average of 15 to
 22, with ``YWM_BUILD_JOBS=2``. Wall times on an idle machine are roughly
