@@ -11,8 +11,8 @@ out. Three in-order command queues (load, MMA, store) drive the engines,
 and 32 transaction barriers are the only link between them.
 
 The data path follows the fused multi-term dot product of "NVIDIA Tensor
-Core" (section "dot4 unit"): products and C are aligned to the largest
-exponent in fixed point and summed. We keep a 48-bit window with guard and
+Core" (section "dot4 unit"), in which products and C are aligned to the
+largest exponent in fixed point and summed. We keep a 48-bit window with guard and
 sticky bits and round once to nearest even per step, where the reference
 truncates and rounds toward zero. The swizzled staging and double-buffered
 tile copies follow the Tensor Core overview (sections 4 and 6). Numerics

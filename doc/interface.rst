@@ -323,8 +323,8 @@ Command port
 A command is accepted on a rising edge where ``cmd_valid_i`` and
 ``cmd_ready_o`` are both high. Once the producer raises ``cmd_valid_i`` it
 holds it, with ``cmd_data_i`` stable, until the command is accepted.
-``cmd_ready_o`` is a combinational function of ``cmd_data_i``: it is low
-exactly while the queue that the command names is full. The producer must
+``cmd_ready_o`` is a combinational function of ``cmd_data_i``, and it is
+low exactly while the queue that the command names is full. The producer must
 not make ``cmd_valid_i`` depend on ``cmd_ready_o``.
 
 Each queue holds 32 commands. ``cmd_free_*_o`` gives the number of entries
@@ -1510,9 +1510,9 @@ Bursts
 
 Every burst is INCR with 64-byte beats (size 6) or 16-byte beats (size 4),
 at most 16 beats, and never crosses a 4 KiB boundary. The bytes a burst
-addresses are those AXI assigns to it: from AxADDR to the end of the
-(len + 1)·2\ :sup:`size`-byte range that starts at AxADDR rounded down to
-the beat size. The other address channel fields are constant.
+addresses are those AXI assigns to it, which run from AxADDR to the end of
+the (len + 1)·2\ :sup:`size`-byte range that starts at AxADDR rounded down
+to the beat size. The other address channel fields are constant.
 
 .. list-table::
    :header-rows: 1
