@@ -260,7 +260,7 @@ cycle that a four-read A unit at N = 8 has no room for.
 
 A pass at N = 8 lasts 8 cycles, so every case fits except a sparse FP4 MMA
 of one pass, which needs nine reads for its eight steps. Chains of those
-lose about one cycle per MMA, and we list this as a known issue.
+lose about one cycle per MMA (Verification, Known issues).
 
 Whole metadata and scale chunks are kept. Those of A sit in bank order
 beside the A slice, and the B scales beside the B block. The issue stage picks the
