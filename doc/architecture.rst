@@ -15,7 +15,8 @@ Core" (section "dot4 unit"), in which products and C are aligned to the
 largest exponent in fixed point and summed. We keep a 48-bit window with guard and
 sticky bits and round once to nearest even per step, where the reference
 truncates and rounds toward zero. The swizzled staging and double-buffered
-tile copies follow the Tensor Core overview (sections 4 and 6). Numerics
+tile copies follow "Tensor Core: the GPU unit that does a block matrix
+multiply-add in one instruction" (sections 4 and 6). Numerics
 gives the arithmetic to the bit, and Interface gives everything seen at the
 ports.
 

@@ -9,7 +9,7 @@ is defined to the bit for every input, and the Python reference model in ``dv/mo
 computes exactly this result.
 
 The algorithm follows the fused multi-term dot product of "NVIDIA Tensor Core" (the dot4 unit
-section) and of the "Tensor Core overview". We keep its alignment of all terms to the largest
+section). We keep its alignment of all terms to the largest
 exponent, but the window is 48 fraction bits wide and the sum is rounded once to nearest even.
 The reference describes a narrower window with truncation and round toward zero instead.
 
