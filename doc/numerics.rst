@@ -9,7 +9,7 @@ is defined to the bit for every input, and the Python reference model in ``dv/mo
 computes exactly this result.
 
 The algorithm follows the fused multi-term dot product of "NVIDIA Tensor Core" (the dot4 unit
-section) and of the "Tensor Core overview". We keep its alignment of all terms to the largest
+section). We keep its alignment of all terms to the largest
 exponent, but the window is 48 fraction bits wide and the sum is rounded once to nearest even.
 The reference describes a narrower window with truncation and round toward zero instead.
 
@@ -152,8 +152,8 @@ at least 1, and 2^-149 for zero and subnormal results.
 
 The accuracy target applies to each float format. Of 100,000 random fused steps whose term
 exponents are spread over 40 binades, at least 99.9% must equal the exact sum rounded once to
-FP32, and none may lie outside the bound. The exact sum is taken over the operands as the unit sees them, that is after
-the FP32-to-TF32 rounding and with the FP4 block scales applied.
+FP32, and none may lie outside the bound. The exact sum is taken over the operands as the unit
+sees them, that is after the FP32-to-TF32 rounding and with the FP4 block scales applied.
 
 Special values
 --------------
