@@ -878,10 +878,10 @@ summary in the log of that run.
      - 223 s (k-induction, one solver)
      - ``make test`` (``test_formal_bar``)
    * - Yosys elaboration of the four builds and their black boxes
-     - Each build 147 to 174 s (1.9 GB peak), each opc run 275 to 283 s
-       (3.9 GB), each dot unit run 7 s (0.12 GB). The whole target took
-       14.9 minutes with two jobs. Read whole, the default build had taken
-       616 to 660 s and up to 11.5 GB.
+     - 691 s from an empty build folder with two jobs, at most 7.6 GB for
+       both together. Each build took 122 to 163 s (1.9 GB peak), each opc
+       run 201 to 207 s (3.9 GB) and each dot unit run 5 s (0.12 GB). Read
+       whole, the default build had taken 616 to 660 s and up to 11.5 GB.
      - ``make elab`` (``ELAB_JOBS=2``)
    * - Three seq mutants with the baseline of the seq unit test, in two
        copies
