@@ -81,12 +81,13 @@ synth:
 
 # Units whose share of the mutation table joins CI. A unit joins once every
 # one of its mutants is killed or proved equivalent. The tdma share qualifies
-# but is left out of CI for its run time (ten testbench builds); run it with
-# MUTANT_UNITS=tdma.
+# but is left out of CI for its run time; run it with MUTANT_UNITS=tdma.
 MUTANT_UNITS ?= seq acc epi opc cmd
+# copies of the tree built and run side by side
+MUTANT_JOBS ?= 4
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS)
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

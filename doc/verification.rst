@@ -750,10 +750,12 @@ Make targets
        equivalence proofs
    * - ``make mutants``
      - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each applied
-       to a copy of the tree and run against the test named in its row.
-       Each named test first runs on the unchanged tree, with the build
-       folder of ``make test``, and must pass. The table records the result
-       of each mutant.
+       to a copy of the tree and run against the test cases named in its
+       row. Each named case first runs on the unchanged tree, with the
+       build folder of ``make test``, and must pass. A mutant is killed
+       when a named case fails a testbench check or its cycle watchdog. A
+       build error, a simulator crash without results or a time-out is not
+       a kill. The table records the result of each mutant.
    * - ``make test-top-long``
      - Every top-level test, including ``random_stream_seed_11`` and
        ``random_stream_seed_12``, which take over 100 s of simulation each

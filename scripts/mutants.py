@@ -6,12 +6,14 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+from xml.etree import ElementTree
 
 REPO = Path(__file__).resolve().parents[1]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
@@ -21,10 +23,11 @@ HEADER = (
     "# Deliberate test bugs: one-line faults planted on purpose to check that the tests catch\n"
     "# them. scripts/mutants.py applies each one to a copy of the repository, never to this\n"
     "# tree, so no RTL file holds one. Rows are only added; a row leaves only when its mutant\n"
-    "# does not build or its line is gone.\n"
+    "# does not build or its line is gone. The test column names the pytest cases that catch\n"
+    "# the mutant, or the proof that it is equivalent.\n"
 )
 BUILD = Path(os.environ.get("YWM_BUILD", REPO / "build"))
-MUTANT_TIMEOUT_FLOOR = 900.0
+MUTANT_TIMEOUT_FLOOR = 1200.0
 KILLED = "killed"
 EQUIVALENT = "equivalent"
 
@@ -238,54 +241,177 @@ def lint_unit(copy, unit, env):
     return subprocess.run(command, cwd=copy, env=env, capture_output=True, text=True).returncode == 0
 
 
-def run_test(copy, test, env, timeout):
+def test_ids(row):
+    """The pytest node ids (or a file) named in the row's test column."""
+    return row["test"].split()
+
+
+def test_file(row):
+    return test_ids(row)[0].split("::")[0]
+
+
+def compiler_cache():
+    """Environment that sends every C++ compile of a Verilator build through ccache.
+
+    ccache keys an object on the source file, every header it includes and the compiler
+    options, so a generated file that a mutant changes is always compiled again.
+    """
+    if shutil.which("ccache") is None:
+        raise SystemExit("ccache is not on PATH; make mutants needs it (apt package ccache)")
+    cache = os.environ.get("CCACHE_DIR", str(BUILD / "ccache"))
+    return {"OBJCACHE": "ccache", "CCACHE_DIR": cache, "CCACHE_NOHASHDIR": "1",
+            "CCACHE_MAXSIZE": "20G"}
+
+
+def pytest_outcomes(junit):
+    """Map each node id in a pytest JUnit file to (outcome, seconds)."""
+    outcomes = {}
+    if not junit.exists():
+        return outcomes
+    for case in ElementTree.parse(junit).getroot().iter("testcase"):
+        node = case.get("classname", "").replace(".", "/") + ".py::" + case.get("name", "")
+        outcome = "passed"
+        for child in case:
+            if child.tag in ("failure", "error"):
+                outcome = "failed" if child.tag == "failure" else "error"
+            elif child.tag == "skipped":
+                outcome = "xfail" if "xfail" in (child.get("type") or "") else "skipped"
+        outcomes[node] = (outcome, float(case.get("time", 0.0)))
+    return outcomes
+
+
+def cocotb_failures(run_folder):
+    """Names of the cocotb test cases that failed, from the results files under run_folder."""
+    failed = []
+    for results in sorted(run_folder.rglob("results.xml")):
+        for case in ElementTree.parse(results).getroot().iter("testcase"):
+            if any(child.tag in ("failure", "error") for child in case):
+                failed.append(case.get("name"))
+    return failed
+
+
+def run_pytest(root, tests, env, timeout, junit, jobs=1, exitfirst=False):
     """Return ('pass' | 'fail' | 'timeout' | 'error', seconds)."""
     start = time.monotonic()
-    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", test]
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+               f"--junitxml={junit}", "-o", "junit_family=xunit2"]
+    command += ["-x"] if exitfirst else []
+    command += ["-n", str(jobs), "--dist", "load"] if jobs > 1 else []
+    command += tests
+    # The run gets a session of its own, so that a time-out also stops its builds and
+    # simulators.
+    process = subprocess.Popen(command, cwd=root, env=env, stdout=subprocess.DEVNULL,
+                               stderr=subprocess.DEVNULL, start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=copy, env=env, capture_output=True, text=True,
-                                timeout=timeout)
+        returncode = process.wait(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
         return "timeout", time.monotonic() - start
-    outcome = {0: "pass", 1: "fail"}.get(result.returncode, "error")
+    outcome = {0: "pass", 1: "fail"}.get(returncode, "error")
     return outcome, time.monotonic() - start
 
 
-def run_worker(worker, jobs, timeout):
-    copy = worker["copy"]
-    env = dict(os.environ, YWM_BUILD=str(copy / "build"), TMPDIR="/tmp")
+def apply_mutant(path, row):
+    """Write the row's new text over its line and return the original file, or None if gone."""
+    if not path.exists():
+        return None
+    original = path.read_text()
+    lines = original.splitlines()
+    index = locate(lines, row)
+    if index is None:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines) + "\n")
+    return original
+
+
+def run_mutant(worker, row, tests, timeout, exitfirst=True, jobs=1):
+    """Apply one row to the worker's copy, run tests there and return (status, failed nodes).
+
+    A mutant counts as killed only when a cocotb test case of the run failed, which is a
+    testbench check or its cycle watchdog. A build error, a crash without results or a
+    time-out is not a kill.
+    """
+    copy, build = worker["copy"], worker["build"]
+    env = dict(os.environ, YWM_BUILD=str(build), TMPDIR="/tmp", **compiler_cache())
+    path = copy / row["file"]
+    original = apply_mutant(path, row)
+    if original is None:
+        return "gone", []
+
+    # Every testbench is built again in the copy. The compiler cache serves the
+    # generated C++ files that the mutant leaves unchanged.
+    shutil.rmtree(build, ignore_errors=True)
+    build.mkdir(parents=True)
+    junit = build / "junit.xml"
+    try:
+        if not lint_unit(copy, row["unit"], env):
+            return "no-build", []
+        outcome, _ = run_pytest(copy, tests, env, timeout, junit, jobs=jobs,
+                                exitfirst=exitfirst)
+    finally:
+        path.write_text(original)
+    failed = [f"{node} ({seconds:.0f} s)" for node, (result, seconds)
+              in pytest_outcomes(junit).items() if result == "failed"]
+    if outcome == "fail" and cocotb_failures(build / "run"):
+        return KILLED, failed
+    return {"pass": "survived", "fail": "error"}.get(outcome, outcome), failed
+
+
+def make_workers(count, purpose):
+    work = BUILD / "mutants" / purpose
+    workers = [{"copy": work / f"copy{i}", "build": work / f"build{i}", "last": None}
+               for i in range(count)]
+    for worker in workers:
+        copy_tree(worker["copy"])
+    return workers
+
+
+def share_out(workers, rows, task):
+    """Run task(worker, row) for every row, one row at a time per worker.
+
+    A worker takes the next row of the test file it ran last, if any, so that its copy
+    builds the same testbenches again and the compiler cache hits the most.
+    """
+    pending = list(rows)
+    lock = threading.Lock()
     results = []
-    for row in jobs:
-        path = copy / row["file"]
-        if not path.exists():
-            results.append((row, "gone"))
-            continue
-        original = path.read_text()
-        lines = original.splitlines()
-        index = locate(lines, row)
-        if index is None:
-            results.append((row, "gone"))
-            continue
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"]
-        path.write_text("\n".join(lines) + "\n")
-        try:
-            if not lint_unit(copy, row["unit"], env):
-                status = "no-build"
-            else:
-                outcome, _ = run_test(copy, row["test"], env, timeout[row["test"]])
-                status = {"fail": KILLED, "pass": "survived"}.get(outcome, outcome)
-        finally:
-            path.write_text(original)
-        print(f"mutant {row['id']} ({row['file']}:{row['line']}): {status}", flush=True)
-        results.append((row, status))
+
+    def next_row(worker):
+        with lock:
+            if not pending:
+                return None
+            same = [row for row in pending if test_file(row) == worker["last"]]
+            row = (same or pending)[0]
+            pending.remove(row)
+            worker["last"] = test_file(row)
+            return row
+
+    def loop(worker):
+        while (row := next_row(worker)) is not None:
+            result = task(worker, row)
+            with lock:
+                results.append((row, result))
+
+    threads = [threading.Thread(target=loop, args=(worker,)) for worker in workers]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
     return results
 
 
-def run(args):
+def select(args):
     rows = read_table(args.table)
     chosen = [r for r in rows if (not args.units or r["unit"] in args.units)
               and (not args.ids or int(r["id"]) in args.ids)]
+    return rows, chosen
+
+
+def run(args):
+    rows, chosen = select(args)
     # A row proved equivalent names its proof as its test; the proof runs with
     # the other tests, so it is not applied to a copy here.
     proved = [r for r in chosen if r["status"] == EQUIVALENT]
@@ -297,47 +423,74 @@ def run(args):
     if not selected:
         print("no mutants selected")
         return 1
-    work = BUILD / "mutants"
-    workers = [{"copy": work / f"copy{i}"} for i in range(max(1, min(args.jobs, len(selected))))]
-    for worker in workers:
-        copy_tree(worker["copy"])
+    compiler_cache()
+    started = time.monotonic()
 
-    # Every catching test must pass on the unchanged tree before a failure can count as a
+    # BASELINE
+    # Every named test must pass on the unchanged tree before a failure can count as a
     # kill. The baselines run in this tree with its own build folder, so they reuse the
-    # simulator builds that make test left there instead of building each testbench again.
-    timeout, broken = {}, set()
+    # simulator builds that make test left there.
+    tests = sorted({test for row in selected for test in test_ids(row)})
+    junit = BUILD / "mutants" / "baseline.xml"
+    junit.parent.mkdir(parents=True, exist_ok=True)
+    junit.unlink(missing_ok=True)
     env = dict(os.environ, YWM_BUILD=str(BUILD), TMPDIR="/tmp")
-
-    def baseline(test):
-        if not (REPO / test).exists():
-            return test, "missing", 0.0
-        return (test, *run_test(REPO, test, env, args.timeout))
-
-    with ThreadPoolExecutor(max_workers=len(workers)) as pool:
-        for test, outcome, seconds in pool.map(baseline, sorted({r["test"] for r in selected})):
-            print(f"baseline {test}: {outcome} in {seconds:.0f} s", flush=True)
-            if outcome != "pass":
-                broken.add(test)
-            # A mutant also builds its testbench from scratch in its copy.
-            timeout[test] = min(args.timeout, max(MUTANT_TIMEOUT_FLOOR, 5 * seconds))
-
-    runnable = [r for r in selected if r["test"] not in broken]
+    outcome, seconds = run_pytest(REPO, tests, env, args.timeout, junit,
+                                  jobs=min(args.jobs, len(tests)))
+    baseline = pytest_outcomes(junit)
+    print(f"baseline of {len(tests)} tests: {outcome} in {seconds:.0f} s", flush=True)
+    timeout = {}
     for row in selected:
-        if row["test"] in broken:
+        results = [baseline.get(test, ("missing", 0.0)) for test in test_ids(row)]
+        if any(result != "passed" for result, _ in results):
             row["status"] = "error"
-    shares = [runnable[i::len(workers)] for i in range(len(workers))]
-    with ThreadPoolExecutor(max_workers=len(workers)) as pool:
-        for results in pool.map(lambda pair: run_worker(pair[0], pair[1], timeout),
-                                zip(workers, shares)):
-            for row, status in results:
-                row["status"] = status
+            print(f"mutant {row['id']}: baseline of {row['test']} did not pass", flush=True)
+            continue
+        # The mutant also builds its testbench in its copy.
+        timeout[row["id"]] = min(args.timeout,
+                                 max(MUTANT_TIMEOUT_FLOOR, 5 * sum(t for _, t in results)))
+
+    # MUTANTS
+    runnable = [r for r in selected if r["id"] in timeout]
+    runnable.sort(key=lambda r: (-timeout[r["id"]], test_file(r)))
+    workers = make_workers(max(1, min(args.jobs, len(runnable))), "run")
+
+    def task(worker, row):
+        status, _ = run_mutant(worker, row, test_ids(row), timeout[row["id"]])
+        print(f"mutant {row['id']} ({row['file']}:{row['line']}): {status}", flush=True)
+        return status
+
+    for row, status in share_out(workers, runnable, task):
+        row["status"] = status
     write_table(args.table, rows)
 
     counts = {}
     for row in selected:
         counts[row["status"]] = counts.get(row["status"], 0) + 1
     print(", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    print(f"{len(selected)} mutants in {time.monotonic() - started:.0f} s "
+          f"with {len(workers)} copies")
     return 0 if counts.get(KILLED, 0) == len(selected) else 1
+
+
+def find(args):
+    """Run each row against its whole test file and list the test cases that fail."""
+    _, chosen = select(args)
+    selected = [r for r in chosen if r["status"] != EQUIVALENT]
+    if not selected:
+        print("no mutants selected")
+        return 1
+    workers = make_workers(max(1, min(args.jobs, len(selected))), "find")
+
+    def task(worker, row):
+        status, failed = run_mutant(worker, row, [test_file(row)], args.timeout,
+                                    exitfirst=False, jobs=args.test_jobs)
+        print(f"mutant {row['id']} ({row['file']}:{row['line']}): {status} by "
+              f"{' '.join(failed) or 'nothing'}", flush=True)
+        return status
+
+    share_out(workers, selected, task)
+    return 0
 
 
 def prune(args):
@@ -365,9 +518,17 @@ def main():
     run_parser.add_argument("--ids", type=int, nargs="*")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=float, default=1800.0)
+    find_parser = commands.add_parser("find", help="run mutants against their whole test file "
+                                      "and list the test cases that fail")
+    find_parser.add_argument("--units", nargs="*")
+    find_parser.add_argument("--ids", type=int, nargs="*")
+    find_parser.add_argument("--jobs", type=int, default=2)
+    find_parser.add_argument("--timeout", type=float, default=3600.0)
+    find_parser.add_argument("--test-jobs", type=int, default=1,
+                             help="pytest workers in each copy")
     commands.add_parser("prune", help="remove rows that do not build or whose line is gone")
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "prune": prune}[args.command](args)
+    return {"draw": draw, "run": run, "find": find, "prune": prune}[args.command](args)
 
 
 if __name__ == "__main__":
