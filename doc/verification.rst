@@ -819,28 +819,41 @@ summary in the log of that run.
        (514 s of CPU, 6.7 GB peak), a third of it in ``opt_expr`` and
        ``check``, and the four builds 17 minutes.
      - ``make elab``
-   * - Three seq mutants with the baseline of the seq unit test, in two
-       copies
-     - 643 s, of which the baseline 289 s
-     - ``make mutants`` (``scripts/mutants.py run --ids``)
+   * - The seq, acc, epi and cmd rows of CI's mutant selection (13
+       mutants) in one copy, with a compiler cache filled by the unit
+       builds of the unchanged tree
+     - 212 s, of which the baselines of the four named cases 12 s
+     - ``make mutants MUTANT_UNITS="seq acc epi cmd" MUTANT_JOBS=1``
 
 Most of the time goes into the simulator builds (four top-level
 configurations, the dot array and about twenty unit testbenches, each of
 which also compiles the Verilator runtime again) and into Yosys, whose
 four runs of the whole design fit on the machine only two at a time. The
-simulations themselves are short. We changed two things that save time
+simulations themselves are short. We changed these things, which save time
 without dropping or weakening a check:
 
 * ``make test`` hands out the longest cases first (the mutant equivalence,
   barrier and burst proofs, then the accuracy runs), so that none of them
   starts late and holds up the end of the run.
-* ``make mutants`` runs the baseline of each catching test on the
-  unchanged tree with the build folder of ``make test``, two at a time,
-  instead of on a fresh copy one after another. The baselines reuse the
-  testbench builds of ``make test`` instead of building every unit
-  testbench once more. The seq unit test, for example, took 289 s as a
-  baseline on a fresh copy and 220 s with its builds in place, and the
-  build of the dot array alone takes 940 s.
+* Each row of the mutation table names the test cases that catch its
+  mutant, so ``make mutants`` runs those cases instead of the whole test
+  file. We found them by running each mutant once against its whole file
+  and named the shortest failing case, in the default build where one
+  failed. The named cases first run side by side on the unchanged tree
+  with the builds of ``make test``, and must pass.
+* A mutant's testbench is verilated again from its copy every time, and
+  its C++ is compiled through ccache, which the CI script installs.
+  ccache keys each object on the generated file, its headers and the
+  compiler options, so a file that the mutant changes is always compiled
+  again. A kill shows that the mutated model ran. The files that hold no
+  change are hits, except those whose assertion messages carry the
+  copy's path. An acc mutant took 4 s to build this way against 31 s
+  cold. An opc mutant still changes 385 of the 928 generated C++ files of
+  the dot array, because Verilator inlines opc's unpack functions into
+  the code of every slot.
+* ``make mutants`` runs four copies at once (``MUTANT_JOBS``). A unit
+  testbench build with its simulation peaked at 0.6 GB of memory, and the
+  dot array with four of its simulations at 4.8 GB.
 
 Since opc unpacks four B candidates per slot and every dot unit has a
 select stage, the default build peaks at about 11.5 GB in Yosys and took
