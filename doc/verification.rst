@@ -88,7 +88,7 @@ fails it.
 A simulator build is named after its configuration (toplevel, sources,
 parameters and options), so every test file that asks for the same
 configuration uses one build. A file lock around the build lets pytest
-workers share it: the first one compiles and the others find it up to
+workers share it, so the first one compiles and the others find it up to
 date. Each test module and case runs in a directory of its own under
 ``run/`` in the build folder, so cases running side by side never write
 the same file. The top-level test files get the shipped builds from
@@ -103,7 +103,7 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/model/tests/test_engine.py``
      - Encoding round trips, swizzle, box walker and zero fill, barriers,
        waits and watchdog, every decode error and its rule order, the
-       ``ERR_FEATURE`` rule for features not built yet, AXI error handling,
+       ``ERR_FEATURE`` rule for features left out of a build, AXI error handling,
        what commands cancelled behind early and late faults and after a
        seen halt leave behind, MMA results against float64 matmul and
        against the scalar fused step
@@ -161,13 +161,23 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/unit/tdma/test_tdma.py``
      - LOAD edges and zero fill for every element size, merged rows,
        overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
-       walks, STORE from tmem, raw STORE_ACC, AXI errors with the tags full
-       and with older LOADs in flight, aborts, reset in mid-traffic, and
-       load, store and STORE_ACC bandwidth
+       walks, STORE from tmem, raw STORE_ACC and its absolute-maximum
+       write, AXI errors with the tags full and with older LOADs in flight,
+       aborts, reset in mid-traffic, and load, store and STORE_ACC
+       bandwidth. Five of the cases run again on the tile memory of the
+       design.
    * - ``dv/unit/seq/test_seq.py``
      - Single and chained MMAs with forwarding, two tiles, backpressure,
-       abort, the ``ERR_FEATURE`` path, reset in mid-traffic, and seq with
-       the real accumulator and epilogue
+       abort, reset in mid-traffic, the K walk of every format, FP4 scale
+       descriptors, sparse MMAs of every format with duplicate indices and
+       the partial update, the idle-cycle and operand-port cases of MMA
+       issue in Interface, the ``ERR_FEATURE`` path of the builds without
+       FP4 and without sparsity, and seq with the real accumulator and
+       epilogue
+   * - ``dv/unit/epi/test_epi.py``
+     - The epilogue alone, described under Verification in Numerics, and
+       its beat rate (see Store from the accumulator in Interface). The
+       build without FP8 output repeats the format and random-tile cases.
    * - ``dv/unit/dot/test_dot.py``
      - Random steps of every format and format pair, directed numeric
        corners of every format, the zero flag of C, 100,000-step accuracy
@@ -194,6 +204,9 @@ the same file. The top-level test files get the shipped builds from
        streams (see Sparsity)
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
+   * - ``dv/formal/test_formal_burst.py``
+     - SymbiYosys proofs of read and write burst accounting in the load
+       and store engines of the tile DMA (see Formal proofs)
    * - ``dv/formal/mutants``
      - Equivalence proofs of mutants that no simulation can kill
 
@@ -297,9 +310,10 @@ completion. Every test runs these checks:
   accepted LOAD (for AR) or store (for AW) whose box holds the burst's
   bytes and has not had them yet. Commands that the model completes are
   taken before faulted and cancelled ones, so a retry of a faulted
-  command's box after HALT_CLEAR keeps its own bursts. A burst outside that box, a byte read
-  or written twice by one command, a strobe outside the command's bytes
-  and, for a command that completes, a strobe missing from them all fail.
+  command's box after HALT_CLEAR keeps its own bursts. A burst outside
+  that box, a byte read or written twice by one command, a strobe outside
+  the command's bytes and, for a command that completes, a strobe missing
+  from them all fail.
   Every completed command must have moved each in-bounds byte of its box.
   The one exception is the absolute-maximum word of a STORE_ACC, which
   may land on an element of its own tile and is then written a second
@@ -381,10 +395,10 @@ Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 These tests run on the same build and environment as the others. They give
-the model every feature, whatever the built set says, so a
-command that the design faults with ``ERR_FEATURE`` fails the comparison. A fault that the model does not
-expect ends the test at once and writes the stream and the log entry to a
-case file.
+the model every feature, whatever the built set says, so a command that the
+design faults with ``ERR_FEATURE`` fails the comparison. A fault that the
+model does not expect ends the test at once and writes the stream and the
+log entry to a case file.
 
 .. list-table::
    :header-rows: 1
@@ -539,7 +553,8 @@ retirements imply.
    * - One test per row of Validation in ``tb_errors_decode.py``
      - Each broken rule alone, with a legal neighbour where the rule has a
        boundary, the rule order of MMA and STORE_ACC, and the rows of the
-       FP4 scale descriptors, the largest box and the epilogue vectors
+       FP4 scale descriptors, the sparse K and metadata descriptor, the
+       largest box and the epilogue vectors
    * - ``sparse_duplicate_middle_pass``
      - A sparse FP16 MMA (K = 256, N = 64, eight passes) with a duplicate
        index in pass 4, while three LOADs and four STOREs run. The MMA
@@ -713,13 +728,15 @@ Targets
      - 1
      - 1 (128 cycles for 128 steps at N = 8, 1,024 for 1,024 at N = 256)
      - ``make test`` (``sparse_step_rate_<format>_n<N>``)
-   * - Correctly rounded fused steps, FP16 and BF16
+   * - Correctly rounded fused steps, every float format and E4M3 with
+       E5M2
      - ≥ 99.9%, none beyond the bound
-     - Passes
-     - ``make test`` (``accuracy_fp16``, ``accuracy_bf16``)
-
-STORE_ACC of a 64 × 256 raw tile takes 1,206 cycles in the tdma unit test
-(``store_acc_bandwidth``, ``make test``).
+     - Passes (counts under Verification in Numerics)
+     - ``make test`` (``accuracy_<format>`` in the dot unit test)
+   * - Cycles of a raw 64 × 256 STORE_ACC
+     - Reported only
+     - 1,206
+     - ``make test`` (``store_acc_bandwidth`` in the tdma unit test)
 
 Make targets
 ------------
@@ -745,9 +762,9 @@ Make targets
      - Yosys reads the whole design and finds no unintended latch,
        combinational loop, undriven or multiply driven net
    * - ``make formal``
-     - The proofs in ``dv/formal``: barrier phase and counts
-       (k-induction, depth 2, smtbmc with bitwuzla) and the mutant
-       equivalence proofs
+     - The proofs in ``dv/formal``, which are barrier phase and counts,
+       the burst accounting of the load and store engines (see Formal
+       proofs) and the mutant equivalence proofs
    * - ``make mutants``
      - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each applied
        to a copy of the tree and run against the test cases named in its
@@ -761,6 +778,9 @@ Make targets
        ``random_stream_seed_12``, which take over 100 s of simulation each
    * - ``make test-gemm``
      - The GEMM utilization runs alone, with their figures printed
+   * - ``make test-model``, ``make test-unit``, ``make test-top``
+     - The model tests, the unit tests or the top-level tests of
+       ``make test`` alone
    * - ``make coverage``
      - The unit and top-level tests of the default build again, built with
        Verilator line and branch coverage of ``rtl/`` (testbench files are
@@ -771,13 +791,17 @@ Make targets
    * - ``make synth``
      - Synthesis of every unit once on ASAP7 and timing of the whole block
        in OpenSTA, the 64 dot units as one unit's timing model
+   * - ``make -C syn synth-unit``
+     - Synthesis and timing of one unit alone (``UNIT``, by default
+       ``ywm_dot_unit``)
 
 CI runs ``make lint test elab mutants``.
 
 Run time
 ~~~~~~~~
 
-The last CI run took 51 minutes, against the ten-minute aim. We did not
+The last CI run (``make lint test elab mutants``) took 51 minutes, against
+the ten-minute aim. We did not
 run the whole of CI again. Instead we timed single stages on the shared
 8-core, 24 GB machine while other builds ran, at a load average of 15 to
 22, with ``YWM_BUILD_JOBS=2``. Wall times on an idle machine are roughly
@@ -806,9 +830,10 @@ summary in the log of that run.
      - 211 s with two workers, the six accuracy checks 31 to 92 s each
      - ``make test`` (``dv/model``, two workers)
    * - Dot array unit build and tests
-     - Build 940 s, more than the top level. The 16 cases then take 1 to
-       80 s each, the seven accuracy runs 42 to 80 s, and the whole file
-       1,204 s.
+     - Build 940 s, more than the top level. The 16 dense cases then took
+       1 to 80 s each, the seven accuracy runs 42 to 80 s, and the 16
+       together 1,204 s. The sparse cases and the 2 × 2 array were not
+       timed.
      - ``make test`` (``dv/unit/dot``, two workers)
    * - Barrier proof
      - 223 s (k-induction, one solver)
@@ -881,9 +906,10 @@ Not covered yet
 * ``make coverage`` has been run on the barrier unit test alone, to try
   the flow, and not on the whole suite, so no line or branch figure is
   claimed for the design. The top-level cover points (opcodes, wait and
-  arrive flags, MMA format, N, K, tile and offset, AXI burst sizes and
-  lengths, fault codes, register accesses) are written by each test that
-  reaches the scoreboard, so a test that ends before it adds nothing.
+  arrive flags, MMA format, N, K, tile and offset, sparse MMAs and their
+  index patterns, AXI burst sizes and lengths, fault codes, register
+  accesses) are written by each test that reaches the scoreboard, so a
+  test that ends before it adds nothing.
 * The port does not say which command a burst belongs to, so the box
   checker gives it to the oldest command whose untouched bytes hold it,
   completed commands first. Where the boxes of two commands in flight
