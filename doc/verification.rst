@@ -863,9 +863,11 @@ without dropping or weakening a check:
 * Each row of the mutation table names the test cases that catch its
   mutant, so ``make mutants`` runs those cases instead of the whole test
   file. We found them by running each mutant once against its whole file
-  and named the shortest failing case, in the default build where one
-  failed. The named cases first run side by side on the unchanged tree
-  with the builds of ``make test``, and must pass.
+  and named the failing case with the smallest testbench build and, among
+  those, the shortest run. The named cases first run side by side on the unchanged tree
+  with the builds of ``make test``, and must pass. Two opc rows (33 and
+  38) and eight tdma rows still name their whole test file, which then
+  runs until its first failure.
 * A mutant's testbench is verilated again from its copy every time, and
   its C++ is compiled through ccache, which the CI script installs.
   ccache keys each object on the generated file, its headers and the

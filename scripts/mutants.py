@@ -2,6 +2,8 @@
 """Mutation testing: draw one-line RTL faults into a table, then run each on a copy of the tree."""
 
 import argparse
+import contextlib
+import fcntl
 import os
 import random
 import re
@@ -290,6 +292,18 @@ def cocotb_failures(run_folder):
     return failed
 
 
+# process groups of the pytest runs in progress, and the locks of the copies in use
+RUNNING = set()
+HELD = []
+
+
+def stop_runs(signum, frame):
+    for group in list(RUNNING):
+        with contextlib.suppress(ProcessLookupError):
+            os.killpg(group, signal.SIGKILL)
+    raise SystemExit(128 + signum)
+
+
 def run_pytest(root, tests, env, timeout, junit, jobs=1, exitfirst=False):
     """Return ('pass' | 'fail' | 'timeout' | 'error', seconds)."""
     start = time.monotonic()
@@ -302,12 +316,15 @@ def run_pytest(root, tests, env, timeout, junit, jobs=1, exitfirst=False):
     # simulators.
     process = subprocess.Popen(command, cwd=root, env=env, stdout=subprocess.DEVNULL,
                                stderr=subprocess.DEVNULL, start_new_session=True)
+    RUNNING.add(process.pid)
     try:
         returncode = process.wait(timeout=timeout)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         return "timeout", time.monotonic() - start
+    finally:
+        RUNNING.discard(process.pid)
     outcome = {0: "pass", 1: "fail"}.get(returncode, "error")
     return outcome, time.monotonic() - start
 
@@ -362,6 +379,14 @@ def run_mutant(worker, row, tests, timeout, exitfirst=True, jobs=1):
 
 def make_workers(count, purpose):
     work = BUILD / "mutants" / purpose
+    # A second run in the same build folder would overwrite these copies under the first.
+    work.mkdir(parents=True, exist_ok=True)
+    lock = open(work.with_suffix(".lock"), "a")
+    try:
+        fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+    except BlockingIOError:
+        raise SystemExit(f"another mutant run is using {work}") from None
+    HELD.append(lock)
     workers = [{"copy": work / f"copy{i}", "build": work / f"build{i}", "last": None}
                for i in range(count)]
     for worker in workers:
@@ -395,7 +420,7 @@ def share_out(workers, rows, task):
             with lock:
                 results.append((row, result))
 
-    threads = [threading.Thread(target=loop, args=(worker,)) for worker in workers]
+    threads = [threading.Thread(target=loop, args=(worker,), daemon=True) for worker in workers]
     for thread in threads:
         thread.start()
     for thread in threads:
@@ -528,6 +553,8 @@ def main():
                              help="pytest workers in each copy")
     commands.add_parser("prune", help="remove rows that do not build or whose line is gone")
     args = parser.parse_args()
+    signal.signal(signal.SIGINT, stop_runs)
+    signal.signal(signal.SIGTERM, stop_runs)
     return {"draw": draw, "run": run, "find": find, "prune": prune}[args.command](args)
 
 
