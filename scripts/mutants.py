@@ -353,16 +353,16 @@ def run_mutant(worker, row, tests, timeout, exitfirst=True, jobs=1):
     """
     copy, build = worker["copy"], worker["build"]
     env = dict(os.environ, YWM_BUILD=str(build), TMPDIR="/tmp", **compiler_cache())
-    path = copy / row["file"]
-    original = apply_mutant(path, row)
-    if original is None:
-        return "gone", []
-
     # Every testbench is built again in the copy. The compiler cache serves the
     # generated C++ files that the mutant leaves unchanged.
     shutil.rmtree(build, ignore_errors=True)
     build.mkdir(parents=True)
     junit = build / "junit.xml"
+
+    path = copy / row["file"]
+    original = apply_mutant(path, row)
+    if original is None:
+        return "gone", []
     try:
         if not lint_unit(copy, row["unit"], env):
             return "no-build", []
@@ -370,9 +370,15 @@ def run_mutant(worker, row, tests, timeout, exitfirst=True, jobs=1):
                                 exitfirst=exitfirst)
     finally:
         path.write_text(original)
-    failed = [f"{node} ({seconds:.0f} s)" for node, (result, seconds)
-              in pytest_outcomes(junit).items() if result == "failed"]
-    if outcome == "fail" and cocotb_failures(build / "run"):
+    outcomes = pytest_outcomes(junit)
+    failed = [f"{node} ({seconds:.0f} s)" for node, (result, seconds) in outcomes.items()
+              if result == "failed"]
+
+    # A known failure (xfail) of a whole file fails in its cocotb results too, so its
+    # cases do not count.
+    known = {node.partition("[")[2].rstrip("]") for node, (result, _) in outcomes.items()
+             if result == "xfail"}
+    if outcome == "fail" and set(cocotb_failures(build / "run")) - known:
         return KILLED, failed
     return {"pass": "survived", "fail": "error"}.get(outcome, outcome), failed
 
