@@ -849,6 +849,14 @@ summary in the log of that run.
        builds of the unchanged tree
      - 212 s, of which the baselines of the four named cases 12 s
      - ``make mutants MUTANT_UNITS="seq acc epi cmd" MUTANT_JOBS=1``
+   * - opc mutant 30, caught on the 2 × 2 dot array without sparsity,
+       in one copy
+     - 294 s, nearly all of it the testbench build
+     - ``make mutants`` (``scripts/mutants.py run --ids 30 --jobs 1``)
+   * - An opc mutant on the full dot array (mutant 39), build in its copy
+     - About 20 minutes, of which Verilator's conversion about 10, with
+       385 files compiled again
+     - ``scripts/mutants.py find --ids 39``
 
 Most of the time goes into the simulator builds (four top-level
 configurations, the dot array and about twenty unit testbenches, each of
@@ -864,10 +872,10 @@ without dropping or weakening a check:
   mutant, so ``make mutants`` runs those cases instead of the whole test
   file. We found them by running each mutant once against its whole file
   and named the failing case with the smallest testbench build and, among
-  those, the shortest run. The named cases first run side by side on the unchanged tree
-  with the builds of ``make test``, and must pass. Two opc rows (33 and
-  38) and eight tdma rows still name their whole test file, which then
-  runs until its first failure.
+  those, the shortest run. The named cases first run side by side on the
+  unchanged tree with the builds of ``make test``, and must pass. Two opc
+  rows (33 and 38) and eight tdma rows still name their whole test file,
+  which then runs until its first failure.
 * A mutant's testbench is verilated again from its copy every time, and
   its C++ is compiled through ccache, which the CI script installs.
   ccache keys each object on the generated file, its headers and the
@@ -877,10 +885,18 @@ without dropping or weakening a check:
   copy's path. An acc mutant took 4 s to build this way against 31 s
   cold. An opc mutant still changes 385 of the 928 generated C++ files of
   the dot array, because Verilator inlines opc's unpack functions into
-  the code of every slot.
+  the code of every slot. The figures above assume a cache filled by the
+  unit builds of the unchanged tree. While ``make test`` does not compile
+  through ccache, the cache starts empty in CI and the first build of
+  each testbench in a copy is compiled in full.
 * ``make mutants`` runs four copies at once (``MUTANT_JOBS``). A unit
   testbench build with its simulation peaked at 0.6 GB of memory, and the
   dot array with four of its simulations at 4.8 GB.
+
+CI's selection of mutants has not been timed as a whole. Its longest path
+is the three opc mutants that need the full dot array (33, 38 and 39),
+about 20 minutes each to build on this machine under load, so the
+ten-minute aim is not shown.
 
 Since opc unpacks four B candidates per slot and every dot unit has a
 select stage, the default build peaks at about 11.5 GB in Yosys and took
