@@ -6,6 +6,12 @@ BUILD ?= build
 export YWM_BUILD := $(abspath $(BUILD))
 export TMPDIR ?= /tmp
 
+# Every C++ compile of a Verilator build goes through ccache where it is
+# installed, so that make mutants finds the objects of make test's builds.
+export OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR := $(YWM_BUILD)/ccache
+export CCACHE_NOHASHDIR := 1
+
 TOP_F := rtl/ywm_top.f
 VLT := rtl/lint/ywm_waivers.vlt
 
