@@ -40,7 +40,7 @@ def read_filelist(flist):
 
 
 class ProjectVerilator(Verilator):
-    """Verilator runner whose C++ compile obeys YWM_BUILD_JOBS.
+    """Verilator runner whose C++ compile obeys YWM_BUILD_JOBS and make_args.
 
     The job count stays off Verilator's own command line, which Verilator compares to
     decide whether a build is up to date, so builders with different counts share it.
@@ -50,9 +50,10 @@ class ProjectVerilator(Verilator):
     memory and build time.
     """
 
-    def __init__(self, ports_only=False):
+    def __init__(self, ports_only=False, make_args=()):
         super().__init__()
         self.ports_only = ports_only
+        self.make_args = list(make_args)
 
     def _build_command(self):
         commands = super()._build_command()
@@ -60,6 +61,7 @@ class ProjectVerilator(Verilator):
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
         make = commands[1]
         make[make.index("-j") + 1] = build_jobs()
+        make += self.make_args
         return commands
 
 
@@ -76,13 +78,16 @@ def locked(path):
 
 
 def build(name, toplevel, filelists, extra_sources=(), parameters=None,
-          defines=None, extra_args=(), ports_only=False, log_file=None):
+          defines=None, extra_args=(), ports_only=False, log_file=None, fast_opt="-O1"):
     """Build toplevel with Verilator and return the runner.
 
     The build directory is named after the configuration (toplevel, sources, parameters
     and options), not after name, so that every test file asking for the same
     configuration shares one build. A file lock serializes builders: the first one
     compiles and the others find the build up to date.
+
+    fast_opt is the compiler optimization of the model's evaluation code. The code that
+    runs once (constructors, initial and settle) is always compiled without optimization.
     """
     sources, incdirs = [], []
     for flist in filelists:
@@ -101,19 +106,20 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
         "-Wno-style",
         "--x-assign", "unique",
         "--x-initial", "unique",
-        "-CFLAGS", "-O1",
         # Small generated functions keep each compiler run within a few GB.
         "--output-split", "20000",
         "--output-split-cfuncs", "2000",
         *(["--coverage-line", "--coverage-user"] if COVERAGE else []),
         *extra_args,
     ]
+    # overrides the -Os defaults of Verilator's makefile
+    make_args = [f"OPT_FAST={fast_opt}", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
     config = json.dumps([toplevel, [str(s) for s in sources], [str(i) for i in incdirs],
                          sorted(parameters.items()), sorted(defines.items()), build_args,
-                         ports_only], default=str)
+                         ports_only, make_args], default=str)
     directory = BUILD / "sim" / f"{toplevel}_{hashlib.sha1(config.encode()).hexdigest()[:10]}"
 
-    runner = ProjectVerilator(ports_only)
+    runner = ProjectVerilator(ports_only, make_args)
     with locked(directory.with_suffix(".lock")):
         directory.mkdir(parents=True, exist_ok=True)
         (directory / "config.json").write_text(config + "\n")
@@ -150,9 +156,12 @@ TOP_BUILDS = {
 
 def top(configuration="default", log_file=None):
     """The top-level testbench in one of the shipped builds, shared by every top-level test."""
+    # Each reduced build serves one test of a few seconds, so its model is compiled
+    # at -O0, which takes about a third off its compile time.
+    fast_opt = "-O1" if configuration == "default" else "-O0"
     return build(f"top_{configuration}", TOP_TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
                  extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"],
-                 parameters=TOP_BUILDS[configuration], log_file=log_file)
+                 parameters=TOP_BUILDS[configuration], log_file=log_file, fast_opt=fast_opt)
 
 
 def run_directory(name, test_module, testcase=None):

@@ -26,6 +26,12 @@ LONGEST_FIRST = (
     "chained",
 )
 
+# TOP-LEVEL BUILD THREADS
+# Verilator peaks at about 4.3 GB on each build with sparsity and 1.9 GB without it.
+# The build without sparsity is the shortest, so the last build waits for it rather
+# than adding a fourth conversion to the memory peak.
+TOP_BUILD_THREADS = (["default"], ["no_fp4"], ["no_sparse", "no_fp8_out"])
+
 _builders = []
 
 
@@ -53,9 +59,7 @@ def pytest_sessionstart(session):
         return
     # Each build holds a lock that the top-level test files wait on, so they start the
     # moment it is ready. A build that fails here fails again, reported, in those tests.
-    # The default build goes first, and the reduced ones follow in a second thread.
-    reduced = [name for name in ywm_build.TOP_BUILDS if name != "default"]
-    for names in (["default"], reduced):
+    for names in TOP_BUILD_THREADS:
         builder = threading.Thread(target=_build_top, args=(names,), daemon=True)
         builder.start()
         _builders.append(builder)
