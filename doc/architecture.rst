@@ -11,11 +11,12 @@ out. Three in-order command queues (load, MMA, store) drive the engines,
 and 32 transaction barriers are the only link between them.
 
 The data path follows the fused multi-term dot product of "NVIDIA Tensor
-Core" (section "dot4 unit"): products and C are aligned to the largest
-exponent in fixed point and summed. We keep a 48-bit window with guard and
+Core" (section "dot4 unit"), in which products and C are aligned to the
+largest exponent in fixed point and summed. We keep a 48-bit window with guard and
 sticky bits and round once to nearest even per step, where the reference
 truncates and rounds toward zero. The swizzled staging and double-buffered
-tile copies follow the Tensor Core overview (sections 4 and 6). Numerics
+tile copies follow "Tensor Core: the GPU unit that does a block matrix
+multiply-add in one instruction" (sections 4 and 6). Numerics
 gives the arithmetic to the bit, and Interface gives everything seen at the
 ports.
 
@@ -260,7 +261,7 @@ cycle that a four-read A unit at N = 8 has no room for.
 
 A pass at N = 8 lasts 8 cycles, so every case fits except a sparse FP4 MMA
 of one pass, which needs nine reads for its eight steps. Chains of those
-lose about one cycle per MMA, and we list this as a known issue.
+lose about one cycle per MMA (Verification, Known issues).
 
 Whole metadata and scale chunks are kept. Those of A sit in bank order
 beside the A slice, and the B scales beside the B block. The issue stage picks the
@@ -456,8 +457,9 @@ The top parameters ``EnSparse``, ``EnFp4`` and ``EnFp8Out`` remove sparsity,
 FP4 with block scales and FP8 epilogue output. The default build and each
 reduced build are shipped, linted and tested. ``Rows`` and ``Cols`` size the
 dot array. The top supports 8 × 8 only, while ``ywm_dot_array`` itself also
-builds the 2 × 2 array that make pnr lays out. make synth synthesizes and
-times the full size.
+builds smaller arrays, and the dot unit test runs a 2 × 2 array without
+sparsity. ``make synth`` synthesizes and times the full size. No layout flow
+is set up, so the 2 × 2 array has not been placed or routed.
 
 Budgets
 -------

@@ -323,8 +323,8 @@ Command port
 A command is accepted on a rising edge where ``cmd_valid_i`` and
 ``cmd_ready_o`` are both high. Once the producer raises ``cmd_valid_i`` it
 holds it, with ``cmd_data_i`` stable, until the command is accepted.
-``cmd_ready_o`` is a combinational function of ``cmd_data_i``: it is low
-exactly while the queue that the command names is full. The producer must
+``cmd_ready_o`` is a combinational function of ``cmd_data_i``, and it is
+low exactly while the queue that the command names is full. The producer must
 not make ``cmd_valid_i`` depend on ``cmd_ready_o``.
 
 Each queue holds 32 commands. ``cmd_free_*_o`` gives the number of entries
@@ -1200,9 +1200,10 @@ Arrivals
 
 A command with ``arrive_en`` set arrives on ``arrive_bar`` after all its
 writes have landed, at the time given under Execution and retirement. It
-brings a byte count, which is the whole box in bytes for a LOAD (box_size[0]·box_size[1]·box_size[2]·
-box_size[3]·e, zero fill included) and 0 for every other command. The
-arrival is checked in this order, and the first rule that applies decides.
+brings a byte count, which is the whole box in bytes for a LOAD
+(box_size[0]·box_size[1]·box_size[2]·box_size[3]·e, zero fill included)
+and 0 for every other command. The arrival is checked in this order, and
+the first rule that applies decides.
 
 .. list-table::
    :header-rows: 1
@@ -1509,9 +1510,9 @@ Bursts
 
 Every burst is INCR with 64-byte beats (size 6) or 16-byte beats (size 4),
 at most 16 beats, and never crosses a 4 KiB boundary. The bytes a burst
-addresses are those AXI assigns to it: from AxADDR to the end of the
-(len + 1)·2\ :sup:`size`-byte range that starts at AxADDR rounded down to
-the beat size. The other address channel fields are constant.
+addresses are those AXI assigns to it, which run from AxADDR to the end of
+the (len + 1)·2\ :sup:`size`-byte range that starts at AxADDR rounded down
+to the beat size. The other address channel fields are constant.
 
 .. list-table::
    :header-rows: 1
