@@ -814,9 +814,7 @@ summary in the log of that run.
      - Measured
      - Run by
    * - Top-level simulator build, default configuration, from scratch
-     - 577 s, of which Verilator's conversion 126 s on one thread
-       (1.3 GB peak). A later build of the same configuration took 361 s
-       at a load average of 7 to 15.
+     - See the top-level build table below
      - ``make test`` (``ywm_build.top()``)
    * - The same build found up to date by a later test
      - 1.1 s
@@ -873,6 +871,66 @@ side, only one of them beside the build without sparsity, and ``make
 elab`` takes about three build times instead of two. Sharing
 the Verilator runtime objects between builds needs a compiler cache,
 which CI does not install.
+
+The four top-level builds decide when the top-level cases can start.
+Verilator converts each of them on one thread, in 300 to 340 s of CPU and
+4.3 GB for a build with sparsity (696 MB of C++ in 851 files) and in 190 s
+and 1.9 GB for the build without it (295 MB in 401 files). The files are
+then compiled with ``YWM_BUILD_JOBS`` jobs (four by default). The earlier
+schedule ran the default build in one thread and the three reduced builds
+one after another in a second, every file at ``-O1``, and the reduced
+builds were the longer chain. We changed two things, with the same RTL,
+parameters, assertions, random initial state and X settings:
+
+* The code that runs once (Verilator's ``__Slow`` files with the
+  constructors, initial blocks and settle) is compiled at ``-O0`` in every
+  build. The whole model of a reduced build is compiled at ``-O0`` as
+  well, because each of them serves one test of a few seconds. Sample
+  files of the build without sparsity, compiled one at a time, took 30%
+  less CPU at ``-O0`` than at ``-O1`` for the run-once code (11 of 206
+  files, 11.0 s against 15.8 s) and 44% less for the model code (10 of
+  195 files, 12.9 s against 22.9 s).
+* The reduced builds run in two threads beside the default build, the
+  build without FP4 in one and the builds without sparsity and without
+  FP8 output, in that order, in the other. At most three conversions meet
+  in memory (about 10.5 GB), where four would need about 15 GB.
+
+Verilator's ``--verilate-jobs 4`` gave nothing on this design (196 s
+against 201 s for the build without sparsity, both run at once at the
+same load), so it is not used.
+
+The first column below comes from a timed ``make test`` run of the earlier
+tree, which ran its eight workers beside the builds. The second comes from
+the builds of this tree run alone, at most two at a time, while other work
+kept the load average at 8 to 29. The two columns therefore do not
+compare like with like, and the CPU figures above are the fair
+comparison. Every figure is wall time with four compile jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Build
+     - Earlier tree, in ``make test``
+     - This tree, ``ywm_build.top()`` alone
+   * - Default
+     - 2,877 s (conversion 718 s, compile 2,159 s)
+     - 1,668 s (conversion 569 s, compile 1,099 s)
+   * - Without sparsity
+     - 1,056 s (conversion 399 s, compile 657 s)
+     - 592 s (conversion 234 s, compile 358 s)
+   * - Without FP4
+     - Conversion 1,303 s, started after 1,056 s. The compile had done
+       445 of 843 files 33 minutes later.
+     - 1,730 s (conversion 720 s, compile 1,011 s)
+   * - Without FP8 output
+     - Not started 72 minutes into the run
+     - 942 s (conversion 606 s, compile 336 s)
+
+We did not time the new threads together inside ``make test``. The three
+reduced-build cases took 11 to 16 s each on the ``-O0`` models, against
+2.2 to 3.4 s on ``-O1`` models in an earlier run at a lower load, which is
+small beside the minutes the compile saves.
 
 Known issues
 ------------
