@@ -6,6 +6,12 @@ BUILD ?= build
 export YWM_BUILD := $(abspath $(BUILD))
 export TMPDIR ?= /tmp
 
+# Every C++ compile of a Verilator build goes through ccache where it is
+# installed, so that make mutants finds the objects of make test's builds.
+export OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR := $(YWM_BUILD)/ccache
+export CCACHE_NOHASHDIR := 1
+
 TOP_F := rtl/ywm_top.f
 VLT := rtl/lint/ywm_waivers.vlt
 
@@ -85,12 +91,13 @@ synth:
 
 # Units whose share of the mutation table joins CI. A unit joins once every
 # one of its mutants is killed or proved equivalent. The tdma share qualifies
-# but is left out of CI for its run time (ten testbench builds); run it with
-# MUTANT_UNITS=tdma.
+# but is left out of CI for its run time; run it with MUTANT_UNITS=tdma.
 MUTANT_UNITS ?= seq acc epi opc cmd
+# copies of the tree built and run side by side
+MUTANT_JOBS ?= 4
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS)
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -808,10 +808,12 @@ Make targets
        proofs) and the mutant equivalence proofs
    * - ``make mutants``
      - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each applied
-       to a copy of the tree and run against the test named in its row.
-       Each named test first runs on the unchanged tree, with the build
-       folder of ``make test``, and must pass. The table records the result
-       of each mutant.
+       to a copy of the tree and run against the test cases named in its
+       row. Each named case first runs on the unchanged tree, with the
+       build folder of ``make test``, and must pass. A mutant is killed
+       when a named case fails a testbench check or its cycle watchdog. A
+       build error, a simulator crash without results or a time-out is not
+       a kill. The table records the result of each mutant.
    * - ``make test-top-long``
      - Every top-level test, including ``random_stream_seed_11`` and
        ``random_stream_seed_12``, which take over 100 s of simulation each
@@ -855,9 +857,7 @@ summary in the log of that run.
      - Measured
      - Run by
    * - Top-level simulator build, default configuration, from scratch
-     - 577 s, of which Verilator's conversion 126 s on one thread
-       (1.3 GB peak). A later build of the same configuration took 361 s
-       at a load average of 7 to 15.
+     - See the top-level build table below
      - ``make test`` (``ywm_build.top()``)
    * - The same build found up to date by a later test
      - 1.1 s
@@ -883,28 +883,58 @@ summary in the log of that run.
        run 201 to 207 s (3.9 GB) and each dot unit run 5 s (0.12 GB). Read
        whole, the default build had taken 616 to 660 s and up to 11.5 GB.
      - ``make elab`` (``ELAB_JOBS=2``)
-   * - Three seq mutants with the baseline of the seq unit test, in two
-       copies
-     - 643 s, of which the baseline 289 s
-     - ``make mutants`` (``scripts/mutants.py run --ids``)
+   * - The seq, acc, epi and cmd rows of CI's mutant selection (13
+       mutants) in one copy, with a compiler cache filled by the unit
+       builds of the unchanged tree
+     - 212 s, of which the baselines of the four named cases 12 s
+     - ``make mutants MUTANT_UNITS="seq acc epi cmd" MUTANT_JOBS=1``
+   * - opc mutant 30, caught on the 2 × 2 dot array without sparsity,
+       in one copy
+     - 294 s, nearly all of it the testbench build
+     - ``make mutants`` (``scripts/mutants.py run --ids 30 --jobs 1``)
+   * - An opc mutant on the full dot array (mutant 39), build in its copy
+     - About 20 minutes, of which Verilator's conversion about 10, with
+       385 files compiled again
+     - ``scripts/mutants.py find --ids 39``
 
 Most of the time goes into the simulator builds (four top-level
 configurations, the dot array and about twenty unit testbenches, each of
-which also compiles the Verilator runtime again) and into Yosys, whose
-four runs of the whole design fit on the machine only two at a time. The
-simulations themselves are short. We changed two things that save time
+which also compiles the Verilator runtime again) and into Yosys. The
+simulations themselves are short. We changed these things, which save time
 without dropping or weakening a check:
 
 * ``make test`` hands out the longest cases first (the mutant equivalence,
   barrier and burst proofs, then the accuracy runs), so that none of them
   starts late and holds up the end of the run.
-* ``make mutants`` runs the baseline of each catching test on the
-  unchanged tree with the build folder of ``make test``, two at a time,
-  instead of on a fresh copy one after another. The baselines reuse the
-  testbench builds of ``make test`` instead of building every unit
-  testbench once more. The seq unit test, for example, took 289 s as a
-  baseline on a fresh copy and 220 s with its builds in place, and the
-  build of the dot array alone takes 940 s.
+* Each row of the mutation table names the test cases that catch its
+  mutant, so ``make mutants`` runs those cases instead of the whole test
+  file. We found them by running each mutant once against its whole file
+  and named the failing case with the smallest testbench build and, among
+  those, the shortest run. The named cases first run side by side on the
+  unchanged tree with the builds of ``make test``, and must pass. Two opc
+  rows (33 and 38) and eight tdma rows still name their whole test file,
+  which then runs until its first failure.
+* A mutant's testbench is verilated again from its copy every time, and
+  its C++ is compiled through ccache, which the CI script installs.
+  ccache keys each object on the generated file, its headers and the
+  compiler options, so a file that the mutant changes is always compiled
+  again. A kill shows that the mutated model ran. The files that hold no
+  change are hits, except those whose assertion messages carry the
+  copy's path. An acc mutant took 4 s to build this way against 31 s
+  cold. An opc mutant still changes 385 of the 928 generated C++ files of
+  the dot array, because Verilator inlines opc's unpack functions into
+  the code of every slot. The figures above assume a cache filled by the
+  unit builds of the unchanged tree. While ``make test`` does not compile
+  through ccache, the cache starts empty in CI and the first build of
+  each testbench in a copy is compiled in full.
+* ``make mutants`` runs four copies at once (``MUTANT_JOBS``). A unit
+  testbench build with its simulation peaked at 0.6 GB of memory, and the
+  dot array with four of its simulations at 4.8 GB.
+
+CI's selection of mutants has not been timed as a whole. Its longest path
+is the three opc mutants that need the full dot array (33, 38 and 39),
+about 20 minutes each to build on this machine under load, so the
+ten-minute aim is not shown.
 
 Read whole, a full-size build peaked at about 11.5 GB in Yosys, so
 ``make elab`` ran them one after another and took about half an hour. With
@@ -915,6 +945,66 @@ once the builds have named their parameter sets. The figure above was
 taken with two jobs, because other builds were running on the machine.
 Sharing the Verilator runtime objects between builds needs a compiler
 cache, which CI does not install.
+
+The four top-level builds decide when the top-level cases can start.
+Verilator converts each of them on one thread, in 300 to 340 s of CPU and
+4.3 GB for a build with sparsity (696 MB of C++ in 851 files) and in 190 s
+and 1.9 GB for the build without it (295 MB in 401 files). The files are
+then compiled with ``YWM_BUILD_JOBS`` jobs (four by default). The earlier
+schedule ran the default build in one thread and the three reduced builds
+one after another in a second, every file at ``-O1``, and the reduced
+builds were the longer chain. We changed two things, with the same RTL,
+parameters, assertions, random initial state and X settings:
+
+* The code that runs once (Verilator's ``__Slow`` files with the
+  constructors, initial blocks and settle) is compiled at ``-O0`` in every
+  build. The whole model of a reduced build is compiled at ``-O0`` as
+  well, because each of them serves one test of a few seconds. Sample
+  files of the build without sparsity, compiled one at a time, took 30%
+  less CPU at ``-O0`` than at ``-O1`` for the run-once code (11 of 206
+  files, 11.0 s against 15.8 s) and 44% less for the model code (10 of
+  195 files, 12.9 s against 22.9 s).
+* The reduced builds run in two threads beside the default build, the
+  build without FP4 in one and the builds without sparsity and without
+  FP8 output, in that order, in the other. At most three conversions meet
+  in memory (about 10.5 GB), where four would need about 15 GB.
+
+Verilator's ``--verilate-jobs 4`` gave nothing on this design (196 s
+against 201 s for the build without sparsity, both run at once at the
+same load), so it is not used.
+
+The first column below comes from a timed ``make test`` run of the earlier
+tree, which ran its eight workers beside the builds. The second comes from
+the builds of this tree run alone, at most two at a time, while other work
+kept the load average at 8 to 29. The two columns therefore do not
+compare like with like, and the CPU figures above are the fair
+comparison. Every figure is wall time with four compile jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Build
+     - Earlier tree, in ``make test``
+     - This tree, ``ywm_build.top()`` alone
+   * - Default
+     - 2,877 s (conversion 718 s, compile 2,159 s)
+     - 1,668 s (conversion 569 s, compile 1,099 s)
+   * - Without sparsity
+     - 1,056 s (conversion 399 s, compile 657 s)
+     - 592 s (conversion 234 s, compile 358 s)
+   * - Without FP4
+     - Conversion 1,303 s, started after 1,056 s. The compile had done
+       445 of 843 files 33 minutes later.
+     - 1,730 s (conversion 720 s, compile 1,011 s)
+   * - Without FP8 output
+     - Not started 72 minutes into the run
+     - 942 s (conversion 606 s, compile 336 s)
+
+We did not time the new threads together inside ``make test``. The three
+reduced-build cases took 11 to 16 s each on the ``-O0`` models, against
+2.2 to 3.4 s on ``-O1`` models in an earlier run at a lower load, which is
+small beside the minutes the compile saves.
 
 Known issues
 ------------
