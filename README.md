@@ -72,9 +72,9 @@ make lint test elab mutants
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
 | `make test` | model tests, unit tests, the formal proofs (barrier, burst accounting, mutant equivalence) and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them |
-| `make elab` | Yosys elaboration of every build, failing on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of barrier phase and counts and of the tile DMA's burst accounting, and the equivalence proofs of mutants |
-| `make mutants` | the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent), each fault applied to a copy of the tree. CI runs the rows of seq, acc, epi, opc and cmd |
+| `make mutants` | the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent), each fault applied to a copy of the tree and run against the test cases named in its row, four copies at once, with the testbench C++ compiled through ccache. CI runs the rows of seq, acc, epi, opc and cmd |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | Verilator line and branch coverage and the cover points over the unit and top-level tests (outside CI) |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
@@ -137,10 +137,10 @@ make lint test elab mutants
 - The top level supports only the 8 x 8 array; the array parameters serve the dot array's own
   builds.
 - The tdma rows of the mutation table (10 killed, 3 proved equivalent when last run) are not
-  part of CI's `make mutants`, because their ten testbench builds would push CI past its time
-  budget. `make mutants MUTANT_UNITS=tdma` runs them.
-- `make elab` runs the three full-size builds one after another, because Yosys peaks at about
-  11.5 GB on each (measured on the default build, 660 s), so elaboration takes about half an
-  hour.
+  part of CI's `make mutants`. Only two of them name their catching case so far, so the others
+  still run the whole tdma unit test. `make mutants MUTANT_UNITS=tdma` runs them.
+- The three opc mutants that need the full dot array (33, 38 and 39) each verilate and compile
+  the whole array again, because opc's unpack code is inlined into every slot of the array.
+  They are the longest part of `make mutants`.
 - CI takes longer than the ten-minute aim, mostly in the simulator builds of the four
   configurations and the dot array.
