@@ -248,6 +248,18 @@ def test_ids(row):
     return row["test"].split()
 
 
+def baseline_of(outcomes, test):
+    """The baseline outcomes of a node id, or of every case of a whole test file.
+
+    Only a case of a whole file may be a known failure (xfail); a named case must pass.
+    """
+    if "::" in test:
+        result = outcomes.get(test, ("missing", 0.0))
+        return [("named xfail", result[1]) if result[0] == "xfail" else result]
+    cases = [result for node, result in outcomes.items() if node.startswith(f"{test}::")]
+    return cases or [("missing", 0.0)]
+
+
 def test_file(row):
     return test_ids(row)[0].split("::")[0]
 
@@ -472,8 +484,8 @@ def run(args):
     print(f"baseline of {len(tests)} tests: {outcome} in {seconds:.0f} s", flush=True)
     timeout = {}
     for row in selected:
-        results = [baseline.get(test, ("missing", 0.0)) for test in test_ids(row)]
-        if any(result != "passed" for result, _ in results):
+        results = [result for test in test_ids(row) for result in baseline_of(baseline, test)]
+        if any(result not in ("passed", "xfail") for result, _ in results):
             row["status"] = "error"
             print(f"mutant {row['id']}: baseline of {row['test']} did not pass", flush=True)
             continue
