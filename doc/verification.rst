@@ -841,170 +841,77 @@ CI runs ``make lint test elab mutants``.
 Run time
 ~~~~~~~~
 
-The last CI run (``make lint test elab mutants``) took 51 minutes, against
-the ten-minute aim. We did not
-run the whole of CI again. Instead we timed single stages on the shared
-8-core, 24 GB machine while other builds ran, at a load average of 15 to
-22, with ``YWM_BUILD_JOBS=2``. Wall times on an idle machine are roughly
-half of these. The earlier ``make elab`` figures are from Yosys's own
-summary in the log of that run.
+The last full run of CI (``.ci/run``, which calls ``make lint test elab
+mutants``) took 3,031 s on an 8-core, 24 GB machine with nothing else
+running, against the half-hour aim. It stopped in ``make mutants`` on two
+rows that still named the whole dot test file, whose baseline the runner
+did not yet read. Those rows now name their cases, and ``make mutants``
+alone was run again on the same build folder (figure below).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 36 24
+   :widths: 34 46 20
 
    * - Stage
      - Measured
      - Run by
-   * - Top-level simulator build, default configuration, from scratch
-     - See the top-level build table below
-     - ``make test`` (``ywm_build.top()``)
-   * - The same build found up to date by a later test
-     - 1.1 s
+   * - Lint of the four builds side by side
+     - About 270 s. Verilator takes 150 to 263 s of one core and up to
+       3.2 GB per build.
+     - ``make lint``
+   * - Tests (533 passed, one known failure)
+     - 1,554 s. The top-level builds were ready 6 minutes (without
+       sparsity), 15 (without FP4), 17 (default) and 24 minutes (without
+       FP8 output) after the start. The dot array's own build took
+       1,105 s.
      - ``make test``
-   * - Top-level cases on that build
-     - 5 s (``registers_after_reset``) to 23 s (``mma_jobs_directed``)
-     - ``make test`` (four cases, two workers)
-   * - Model tests
-     - 211 s with two workers, the six accuracy checks 31 to 92 s each
-     - ``make test`` (``dv/model``, two workers)
-   * - Dot array unit build and tests
-     - Build 940 s, more than the top level. The 16 dense cases then took
-       1 to 80 s each, the seven accuracy runs 42 to 80 s, and the 16
-       together 1,204 s. The sparse cases and the 2 × 2 array were not
-       timed.
-     - ``make test`` (``dv/unit/dot``, two workers)
-   * - Barrier proof
-     - 223 s (k-induction, one solver)
-     - ``make test`` (``test_formal_bar``)
-   * - Yosys elaboration of the four builds and their black boxes
-     - 691 s from an empty build folder with two jobs, at most 7.6 GB for
-       both together. Each build took 122 to 163 s (1.9 GB peak), each opc
-       run 201 to 207 s (3.9 GB) and each dot unit run 5 s (0.12 GB). Read
-       whole, the default build had taken 616 to 660 s and up to 11.5 GB.
-     - ``make elab`` (``ELAB_JOBS=2``)
-   * - The seq, acc, epi and cmd rows of CI's mutant selection (13
-       mutants) in one copy, with a compiler cache filled by the unit
-       builds of the unchanged tree
-     - 212 s, of which the baselines of the four named cases 12 s
-     - ``make mutants MUTANT_UNITS="seq acc epi cmd" MUTANT_JOBS=1``
-   * - opc mutant 30, caught on the 2 × 2 dot array without sparsity,
-       in one copy
-     - 294 s, nearly all of it the testbench build
-     - ``make mutants`` (``scripts/mutants.py run --ids 30 --jobs 1``)
-   * - An opc mutant on the full dot array (mutant 39), build in its copy
-     - About 20 minutes, of which Verilator's conversion about 10, with
-       385 files compiled again
-     - ``scripts/mutants.py find --ids 39``
+   * - Elaboration, four builds and six unit runs
+     - About 345 s. Each build reads in 122 to 163 s at 1.9 GB, each opc
+       run in about 200 s at 3.9 GB.
+     - ``make elab``
+   * - CI's mutant selection (17 rows run, 3 proved)
+     - 836 s with four copies, of which the baselines of the named cases
+       83 s. An opc mutant on the full dot array rebuilds the array in
+       its copy in about 13 minutes.
+     - ``make mutants``
 
-Most of the time goes into the simulator builds (four top-level
-configurations, the dot array and about twenty unit testbenches, each of
-which also compiles the Verilator runtime again) and into Yosys. The
-simulations themselves are short. We changed these things, which save time
-without dropping or weakening a check:
+Most of the time goes into simulator builds: the four top-level
+configurations, the dot array and about twenty unit testbenches. The
+simulations themselves are short. These choices keep CI short without
+dropping or weakening a check:
 
 * ``make test`` hands out the longest cases first (the mutant equivalence,
   barrier and burst proofs, then the accuracy runs), so that none of them
   starts late and holds up the end of the run.
-* Each row of the mutation table names the test cases that catch its
-  mutant, so ``make mutants`` runs those cases instead of the whole test
-  file. We found them by running each mutant once against its whole file
-  and named the failing case with the smallest testbench build and, among
-  those, the shortest run. The named cases first run side by side on the
-  unchanged tree with the builds of ``make test``, and must pass. Two opc
-  rows (33 and 38) and eight tdma rows still name their whole test file,
-  which then runs until its first failure.
-* A mutant's testbench is verilated again from its copy every time, and
-  its C++ is compiled through ccache, which the CI script installs.
-  ccache keys each object on the generated file, its headers and the
-  compiler options, so a file that the mutant changes is always compiled
-  again. A kill shows that the mutated model ran. The files that hold no
-  change are hits, except those whose assertion messages carry the
-  copy's path. An acc mutant took 4 s to build this way against 31 s
-  cold. An opc mutant still changes 385 of the 928 generated C++ files of
-  the dot array, because Verilator inlines opc's unpack functions into
-  the code of every slot. The figures above assume a cache filled by the
-  unit builds of the unchanged tree. While ``make test`` does not compile
-  through ccache, the cache starts empty in CI and the first build of
-  each testbench in a copy is compiled in full.
-* ``make mutants`` runs four copies at once (``MUTANT_JOBS``). A unit
-  testbench build with its simulation peaked at 0.6 GB of memory, and the
-  dot array with four of its simulations at 4.8 GB.
-
-CI's selection of mutants has not been timed as a whole. Its longest path
-is the three opc mutants that need the full dot array (33, 38 and 39),
-about 20 minutes each to build on this machine under load, so the
-ten-minute aim is not shown.
-
-Read whole, a full-size build peaked at about 11.5 GB in Yosys, so
-``make elab`` ran them one after another and took about half an hour. With
-opc and the dot units read as black boxes (see Elaboration check), a build
-peaks at 1.9 GB and an opc run at 3.9 GB. ``make elab`` runs six Yosys
-jobs side by side (``ELAB_JOBS``), the four builds first and the unit runs
-once the builds have named their parameter sets. The figure above was
-taken with two jobs, because other builds were running on the machine.
-Sharing the Verilator runtime objects between builds needs a compiler
-cache, which CI does not install.
-
-The four top-level builds decide when the top-level cases can start.
-Verilator converts each of them on one thread, in 300 to 340 s of CPU and
-4.3 GB for a build with sparsity (696 MB of C++ in 851 files) and in 190 s
-and 1.9 GB for the build without it (295 MB in 401 files). The files are
-then compiled with ``YWM_BUILD_JOBS`` jobs (four by default). The earlier
-schedule ran the default build in one thread and the three reduced builds
-one after another in a second, every file at ``-O1``, and the reduced
-builds were the longer chain. We changed two things, with the same RTL,
-parameters, assertions, random initial state and X settings:
-
+* The default top-level build runs in one thread, the build without FP4
+  in a second, and the builds without sparsity and without FP8 output in
+  a third, so that at most three Verilator conversions (about 4.3 GB
+  each) meet in memory.
 * The code that runs once (Verilator's ``__Slow`` files with the
   constructors, initial blocks and settle) is compiled at ``-O0`` in every
-  build. The whole model of a reduced build is compiled at ``-O0`` as
-  well, because each of them serves one test of a few seconds. Sample
-  files of the build without sparsity, compiled one at a time, took 30%
-  less CPU at ``-O0`` than at ``-O1`` for the run-once code (11 of 206
-  files, 11.0 s against 15.8 s) and 44% less for the model code (10 of
-  195 files, 12.9 s against 22.9 s).
-* The reduced builds run in two threads beside the default build, the
-  build without FP4 in one and the builds without sparsity and without
-  FP8 output, in that order, in the other. At most three conversions meet
-  in memory (about 10.5 GB), where four would need about 15 GB.
-
-Verilator's ``--verilate-jobs 4`` gave nothing on this design (196 s
-against 201 s for the build without sparsity, both run at once at the
-same load), so it is not used.
-
-The first column below comes from a timed ``make test`` run of the earlier
-tree, which ran its eight workers beside the builds. The second comes from
-the builds of this tree run alone, at most two at a time, while other work
-kept the load average at 8 to 29. The two columns therefore do not
-compare like with like, and the CPU figures above are the fair
-comparison. Every figure is wall time with four compile jobs.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 36 36
-
-   * - Build
-     - Earlier tree, in ``make test``
-     - This tree, ``ywm_build.top()`` alone
-   * - Default
-     - 2,877 s (conversion 718 s, compile 2,159 s)
-     - 1,668 s (conversion 569 s, compile 1,099 s)
-   * - Without sparsity
-     - 1,056 s (conversion 399 s, compile 657 s)
-     - 592 s (conversion 234 s, compile 358 s)
-   * - Without FP4
-     - Conversion 1,303 s, started after 1,056 s. The compile had done
-       445 of 843 files 33 minutes later.
-     - 1,730 s (conversion 720 s, compile 1,011 s)
-   * - Without FP8 output
-     - Not started 72 minutes into the run
-     - 942 s (conversion 606 s, compile 336 s)
-
-We did not time the new threads together inside ``make test``. The three
-reduced-build cases took 11 to 16 s each on the ``-O0`` models, against
-2.2 to 3.4 s on ``-O1`` models in an earlier run at a lower load, which is
-small beside the minutes the compile saves.
+  build, and so is the whole model of each reduced build, which serves one
+  test of a few seconds. Sampled files of the build without sparsity took
+  30% less CPU at ``-O0`` for the run-once code and 44% less for the
+  model code. The three reduced-build cases then run in 11 to 16 s each.
+  Verilator's ``--verilate-jobs 4`` gave no gain on this design.
+* Every C++ compile goes through ccache where it is installed (the CI
+  script installs it). ccache keys each object on the generated file,
+  its headers and the compiler options, so a file that a mutant changes
+  is always compiled again, and a kill shows that the mutated model ran.
+* Each row of the mutation table names the test cases that catch its
+  mutant, found by running the mutant once against its whole test file
+  and taking the failing case with the smallest testbench build and then
+  the shortest run. The named cases first run on the unchanged tree with
+  the builds of ``make test`` and must pass. Eight tdma rows still name
+  their whole test file, which then runs until its first failure.
+* ``make mutants`` runs four copies at once (``MUTANT_JOBS``). An opc
+  mutant still changes 385 of the 928 generated C++ files of the dot
+  array, because Verilator inlines opc's unpack functions into the code
+  of every slot.
+* ``make elab`` reads opc and the dot units as black boxes (see
+  Elaboration check) and runs six Yosys jobs side by side (``ELAB_JOBS``).
+  Read whole, a full-size build took 616 to 660 s and 11.5 GB, so the
+  builds had to run one after another.
 
 Known issues
 ------------

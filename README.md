@@ -142,5 +142,6 @@ make lint test elab mutants
 - The three opc mutants that need the full dot array (33, 38 and 39) each verilate and compile
   the whole array again, because opc's unpack code is inlined into every slot of the array.
   They are the longest part of `make mutants`.
-- CI takes longer than the ten-minute aim, mostly in the simulator builds of the four
-  configurations and the dot array.
+- CI takes longer than its half-hour aim. The last full run took 3,031 s on an idle 8-core
+  machine (`make test` 1,554 s, `make mutants` 836 s, `make elab` about 345 s, `make lint`
+  about 270 s), mostly in the simulator builds of the four configurations and the dot array.
