@@ -846,7 +846,9 @@ mutants``) took 3,031 s on an 8-core, 24 GB machine with nothing else
 running, against the half-hour aim. It stopped in ``make mutants`` on two
 rows that still named the whole dot test file, whose baseline the runner
 did not yet read. Those rows now name their cases, and ``make mutants``
-alone was run again on the same build folder (figure below).
+alone, run again on the same build folder, killed all 17 in 456 s. That
+figure is low because the compiler cache already held the mutated objects
+of the first run, so the table gives the first run's.
 
 .. list-table::
    :header-rows: 1

@@ -145,3 +145,5 @@ make lint test elab mutants
 - CI takes longer than its half-hour aim. The last full run took 3,031 s on an idle 8-core
   machine (`make test` 1,554 s, `make mutants` 836 s, `make elab` about 345 s, `make lint`
   about 270 s), mostly in the simulator builds of the four configurations and the dot array.
+  That run stopped on two mutation rows that named a whole test file. They now name their
+  cases, and `make mutants` run again alone killed all 17 rows of CI's selection.
