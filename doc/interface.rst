@@ -1689,8 +1689,8 @@ What stands after a fault
        chunk holds its old value or the loaded one.
    * - MMA
      - Every older MMA. acc outside the faulting and younger MMAs' regions.
-     - acc regions of the faulting MMA and of younger started MMAs. Their
-       content is not specified, except after a 2:4 index error (below).
+     - The faulting MMA's region after a 2:4 index error, and the regions
+       of younger MMAs after a barrier error, as stated below.
    * - store
      - Every older STORE and STORE_ACC. Memory outside the faulting and
        younger commands' boxes.
@@ -1722,6 +1722,44 @@ A decode error or watchdog fault writes nothing, because the command never
 started. A barrier error is found at retirement, after all the command's
 own writes have landed, so those writes stand, while younger started
 commands of that queue are aborted as above.
+
+Younger MMAs
+~~~~~~~~~~~~
+
+What the region of an MMA younger than the faulting command holds depends
+on the kind of fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Fault of an older command in the MMA queue
+     - Regions of younger MMAs
+   * - Decode error, watchdog expiry
+     - Unchanged. The fault is found at the dispatch pointer, so no younger
+       command has started.
+   * - 2:4 index error
+     - Unchanged. A younger MMA writes nothing, even when its operands were
+       already fetched.
+   * - Barrier error
+     - A prefix of the younger MMAs' steps is written, as described below.
+
+A barrier error is found when the faulting command retires, and younger
+MMAs may have started and issued steps by then. Take the steps of
+all younger MMAs in one sequence, in queue order and within each MMA in
+the order of MMA issue (pass, then column block, then row block). There is
+one step in this sequence up to which every step has written its result,
+and after which no step writes anything. Each written step holds its
+normal result, with C as the steps before it left the block. Where the
+sequence is cut depends on timing. It can come before the first step, so
+that nothing is written, or after the last, so that every younger MMA
+completed its region. An MMA accepted after the halt is cancelled without
+effect, which is the same outcome with the cut ahead of its first step.
+
+Each block of a younger region thus holds its content before the MMA or
+its result after passes 0 to *j* for some *j*, and all blocks of all
+younger regions agree with a single cut. Software that needs these regions
+rewrites them after HALT_CLEAR.
 
 
 Interrupt

@@ -492,6 +492,7 @@ class Engine:
         self.commands = {}  # (queue, seq) -> command
         self.tmem.defined[:] = False
         self.acc_defined[:] = False
+        self._clear_cut()
 
     # SUBMISSION
     def submit(self, command):
@@ -608,6 +609,8 @@ class Engine:
         else:
             self.error_overflow += 1
         self.halted[queue] = True
+        if err in LATE_FAULTS and queue == cm.Q_MMA:
+            self._clear_cut()
         # The model runs a fault as soon as it can, but the engine finds a late one long after
         # the command started. A command submitted before halt_seen or clear_halt may have been
         # accepted and started before the engine halted, so it counts as queued behind the fault.
@@ -643,8 +646,7 @@ class Engine:
         """
         if command.opcode == cm.OP_MMA:
             if self._validate(queue, command)[0] == cm.ERR_NONE:
-                columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
-                self.acc_defined[command.tile, :, columns] = False
+                self._cut_mma(command)
             return
         if command.opcode not in (cm.OP_LOAD, cm.OP_STORE, cm.OP_STORE_ACC):
             return
@@ -928,7 +930,8 @@ class Engine:
     def _store_acc(self, queue, seq, command):
         entry = self.tables[1][command.tensor]
         columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
-        if not self.acc_defined[command.tile, :, columns].all():
+        pending = self.cut_pending[command.tile, :, columns]
+        if not (self.acc_defined[command.tile, :, columns] | pending).all():
             raise ModelError("STORE_ACC reads an accumulator region never written")
         words = self.acc[command.tile, :, columns]
         raw = command.out_fmt == cm.OUT_RAW
@@ -943,9 +946,12 @@ class Engine:
 
         writes = []
         seen = []  # values entering the absolute maximum
+        unknown = []  # (address, bytes) of words a cut MMA may have written
         for row, (lo, hi), address in box_rows(entry, command.start, [command.n, ACC_ROWS, 1, 1]):
             if address is None:
                 continue
+            for column in np.flatnonzero(pending[row, lo:hi]):
+                unknown.append((address + int(column) * out_bytes, out_bytes))
             if raw:
                 values = [int(word) for word in words[row, lo:hi]]
                 outputs = values
@@ -970,7 +976,11 @@ class Engine:
                 if address is not None:
                     amax = np.asarray([abs_max(seen)], dtype="<u4").view(np.uint8).copy()
                     writes.append((address, amax))
+                    if unknown:
+                        unknown.append((address, 4))
         err, detail = self._write_global(queue, seq, writes)
+        for address, length in unknown:
+            self.memory.mark_unknown(address, length)
         return err, detail, 0, ()
 
     # MMA
@@ -1006,7 +1016,8 @@ class Engine:
         pairs = np.stack([(data >> shift) & 3 for shift in (0, 2, 4, 6)], axis=2)
         return pairs.reshape(ACC_ROWS, k // 2)
 
-    def _mma(self, command):
+    def _mma_plan(self, command):
+        """Format names, the operands of each pass, the pass count and the first duplicate."""
         a_name = cm.FMT_NAMES[command.a_fmt]
         b_name = cm.FMT_NAMES[command.b_fmt]
         sparse = command.sparse
@@ -1018,13 +1029,6 @@ class Engine:
             a_scales = self.scale_rows(command.scale_a, ACC_ROWS, command.k)
             b_scales = self.scale_rows(command.scale_b, command.n, command.k)
         positions = self.meta_rows(command.meta, command.k) if sparse else None
-        columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
-        if command.c_zero:
-            acc = np.zeros((ACC_ROWS, command.n), dtype=np.uint32)
-        else:
-            if not self.acc_defined[command.tile, :, columns].all():
-                raise ModelError("MMA reads an accumulator region never written")
-            acc = self.acc[command.tile, :, columns].copy()
 
         step = SLICE[command.a_fmt] * (2 if sparse else 1)
         stored = step // 2 if sparse else step
@@ -1041,9 +1045,22 @@ class Engine:
             return (a_slice, b_slice, a_scales[:, block:block + blocks],
                     b_scales[:, block:block + blocks])
 
-        # passes before any fault
         fault = first_duplicate(positions, stored) if sparse else None
-        full_passes = command.k // step if fault is None else fault[0]
+        return a_name, b_name, pass_operands, command.k // step, fault
+
+    def _mma(self, command):
+        a_name, b_name, pass_operands, passes, fault = self._mma_plan(command)
+        columns = slice(command.col_block * 8, command.col_block * 8 + command.n)
+        if command.c_zero:
+            acc = np.zeros((ACC_ROWS, command.n), dtype=np.uint32)
+        else:
+            if not self.acc_defined[command.tile, :, columns].all():
+                raise ModelError("MMA reads an accumulator region never written")
+            acc = self.acc[command.tile, :, columns].copy()
+        self.cut_pending[command.tile, :, columns] = False
+
+        # passes before any fault
+        full_passes = passes if fault is None else fault[0]
         for index in range(full_passes):
             acc = self._step_block(a_name, b_name, *pass_operands(index), acc)
         if fault is None:
@@ -1069,6 +1086,108 @@ class Engine:
             self.acc[command.tile, :done_rows, first_column:first_column + 8] = done
             self.acc_defined[command.tile, :done_rows, first_column:first_column + 8] = True
         return cm.ERR_SPARSE_IDX, sparse_detail(row, group), 0, ()
+
+    def mma_steps(self, command, acc):
+        """The blocks an MMA writes, in issue order, as (row, region column, 8 x 8 words) with
+        C taken from acc (64 x N), up to the step that holds a duplicate index."""
+        a_name, b_name, pass_operands, passes, fault = self._mma_plan(command)
+        steps = []
+        for index in range(passes if fault is None else fault[0] + 1):
+            acc = self._step_block(a_name, b_name, *pass_operands(index), acc)
+            for column in range(0, command.n, 8):
+                for row in range(0, ACC_ROWS, 8):
+                    if fault is not None and index == fault[0] and row >= 8 * (fault[1] // 8):
+                        return steps
+                    steps.append((row, column, acc[row:row + 8, column:column + 8].copy()))
+        return steps
+
+    # YOUNGER MMAS CUT BY A LATE FAULT
+    def _cut_mma(self, command):
+        """Add the steps of a younger MMA that may have started before a late fault.
+
+        Interface allows any prefix of the younger MMAs' steps, taken together in issue order,
+        to have been written. The words they may write stay undefined until read back through
+        resolve_cut.
+        """
+        tile = command.tile
+        first = command.col_block * 8
+        columns = slice(first, first + command.n)
+        pending = self.cut_pending[tile, :, columns]
+        try:
+            if command.c_zero:
+                acc = np.zeros((ACC_ROWS, command.n), dtype=np.uint32)
+            elif (pending | self.acc_defined[tile, :, columns]).all():
+                acc = np.where(pending, self.cut_full[tile, :, columns],
+                               self.acc[tile, :, columns])
+            else:
+                raise ModelError("MMA reads an accumulator region never written")
+            steps = self.mma_steps(command, acc)
+        except ModelError:
+            # no prediction is possible, so the region stays undefined
+            self.acc_defined[tile, :, columns] = False
+            self.cut_pending[tile, :, columns] = False
+            return
+        for row, column, words in steps:
+            rows = slice(row, row + 8)
+            block = slice(first + column, first + column + 8)
+            fresh = ~self.cut_pending[tile, rows, block]
+            self.cut_base_defined[tile, rows, block] = np.where(
+                fresh, self.acc_defined[tile, rows, block],
+                self.cut_base_defined[tile, rows, block])
+            self.cut_pending[tile, rows, block] = True
+            self.acc_defined[tile, rows, block] = False
+            self.cut_full[tile, rows, block] = words
+            self.cut_steps.append((tile, row, first + column, words))
+
+    def _clear_cut(self):
+        """Start a new sequence. Words still pending from the last one stay undefined."""
+        self.cut_steps = []  # (tile, row, column, 8 x 8 words) in issue order
+        self.cut_allowed = None  # cut positions that every read-back so far allows
+        self.cut_full = np.zeros(self.acc.shape, dtype=np.uint32)  # pending words, all written
+        self.cut_pending = np.zeros(self.acc.shape, dtype=bool)
+        self.cut_base_defined = np.zeros(self.acc.shape, dtype=bool)
+
+    def resolve_cut(self, regions):
+        """Check words read back from regions that cut MMAs may have written.
+
+        regions holds (tile, first column, 64 x N words). Every pending word among them must
+        equal the state after one common prefix of the cut steps, which Interface requires.
+        Returns the prefix lengths that fit everything read back so far (empty when the
+        design broke the rule), and defines the words read.
+        """
+        count = len(self.cut_steps)
+        cuts = np.arange(count + 1)
+        allowed = np.ones(count + 1, dtype=bool) if self.cut_allowed is None else (
+            self.cut_allowed.copy())
+        history = {}
+        for index, (tile, row, column, words) in enumerate(self.cut_steps):
+            history.setdefault((tile, row, column), []).append((index, words))
+        observed = np.zeros(self.acc.shape, dtype=bool)
+        seen = np.zeros(self.acc.shape, dtype=np.uint32)
+        for tile, first, words in regions:
+            words = np.asarray(words, dtype=np.uint32)
+            observed[tile, :, first:first + words.shape[1]] = True
+            seen[tile, :, first:first + words.shape[1]] = words
+        for (tile, row, column), writes in history.items():
+            rows = slice(row, row + 8)
+            block = slice(column, column + 8)
+            mask = self.cut_pending[tile, rows, block] & observed[tile, rows, block]
+            if not mask.any():
+                continue
+            got = seen[tile, rows, block]
+            base_known = mask & self.cut_base_defined[tile, rows, block]
+            fits = [bool((got == self.acc[tile, rows, block])[base_known].all())]
+            fits += [bool((got == words)[mask].all()) for _, words in writes]
+            written = np.searchsorted([index for index, _ in writes], cuts, side="left")
+            allowed &= np.asarray(fits)[written]
+        self.cut_allowed = allowed
+        resolved = self.cut_pending & observed
+        self.acc[resolved] = seen[resolved]
+        self.acc_defined[resolved] = True
+        self.cut_pending[resolved] = False
+        if not self.cut_pending.any():
+            self._clear_cut()
+        return [int(cut) for cut in np.flatnonzero(allowed)]
 
     def _step_block(self, a_name, b_name, a_slice, b_slice, a_scales, b_scales, acc):
         if self.fast:

@@ -706,6 +706,77 @@ def test_halt_clear_ends_the_uncertain_window():
     assert (0, 0) not in engine.entry_choices
 
 
+
+# YOUNGER MMAS AFTER A BARRIER ERROR
+def chained(desc):
+    return cm.Mma(k=16, n=8, tile=1, col_block=2, c_zero=False, a=desc, b=desc)
+
+
+def cut_scene():
+    """Two chained MMAs on the halt scene's region behind an MMA-queue barrier error, and the
+    region before them, after one and after both, as a fault-free run leaves it."""
+    engine, desc = halt_scene()
+    clean, _ = halt_scene()
+    results = [clean.acc[1, :, 16:24].copy()]
+    for _ in range(2):
+        submit_run(clean, [chained(desc)])
+        results.append(clean.acc[1, :, 16:24].copy())
+    fault(engine, "barrier", cm.Q_MMA, desc, behind=[chained(desc), chained(desc)])
+    return engine, results
+
+
+def region_after(results, cut):
+    """The region after the first cut steps, eight one-block steps per MMA."""
+    mma, blocks = divmod(cut, 8)
+    region = results[mma].copy()
+    if mma < 2:
+        region[:8 * blocks] = results[mma + 1][:8 * blocks]
+    return region
+
+
+@pytest.mark.parametrize("cut", [0, 3, 8, 13, 16])
+def test_younger_mmas_after_a_barrier_error_resolve_to_one_cut(cut):
+    engine, results = cut_scene()
+    assert not engine.acc_defined[1, :, 16:24].any()
+    region = region_after(results, cut)
+    assert engine.resolve_cut([(1, 16, region)]) == [cut]
+    assert engine.acc_defined[1, :, 16:24].all()
+    assert np.array_equal(engine.acc[1, :, 16:24], region)
+
+
+def test_a_region_that_no_cut_explains_is_reported():
+    engine, results = cut_scene()
+    region = results[0].copy()
+    region[24:32] = results[1][24:32]  # the fourth step written, the first three not
+    assert engine.resolve_cut([(1, 16, region)]) == []
+
+
+def test_cut_holds_across_read_backs():
+    engine, results = cut_scene()
+    region = region_after(results, 5)
+    assert engine.resolve_cut([(1, 16, region[:, :4])]) == [5]
+    # rows written by steps 1 to 5 read back later must agree with the same cut
+    assert engine.resolve_cut([(1, 20, region_after(results, 6)[:, 4:])]) == []
+
+
+def test_store_acc_of_a_cut_region_leaves_its_bytes_to_the_read_back():
+    engine, results = cut_scene()
+    engine.halt_seen(cm.Q_MMA)
+    store_acc(engine, 0xE000, 1, 2, 8, table_index=3)
+    engine.run()
+    assert engine.retirements[cm.Q_STORE][-1].status == "done"
+    assert engine.memory.unknown[0xE000 // PAGE_BYTES][:64 * 32].all()
+    assert engine.resolve_cut([(1, 16, results[2])]) == [16]
+
+
+def test_mma_sent_after_a_seen_halt_adds_no_steps():
+    engine, results = cut_scene()
+    engine.halt_seen(cm.Q_MMA)
+    submit_run(engine, [chained(cm.TmemDesc(0, 2, cm.SWZ_2))])
+    assert len(engine.cut_steps) == 16
+    assert engine.resolve_cut([(1, 16, results[0])]) == [0]
+
+
 # MMA
 def run_mma(k, n, fmt=cm.FMT_FP16, chained=1, fast=True, seed=0, integer=False):
     rng = np.random.default_rng(seed)
