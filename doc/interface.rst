@@ -367,7 +367,9 @@ queue faults with ``ERR_QUEUE``.
 
 Each queue runs strictly in order. The queues share nothing but the command
 port and are ordered against each other only by barriers, so a LOAD queued
-behind a waiting MMA still completes.
+behind a waiting MMA still completes. The oldest command of a queue that
+has not started is its head. Its wait is checked there, and the cycle in
+which a command becomes the head is given under Watchdog.
 
 
 Command encoding
@@ -1341,13 +1343,40 @@ would exceed it stays at the dispatch pointer until the engine has room.
 Watchdog
 ~~~~~~~~
 
-Each queue counts the cycles that its dispatch head waits on its barrier.
-The count restarts when a new command becomes the head. When it reaches
-that queue's WDOG_LIMIT, the head faults with ``ERR_WATCHDOG``. The head
-retires as faulted no earlier than WDOG_LIMIT cycles and no later than
-WDOG_LIMIT + 4 cycles after it became the head with its wait unmet, unless
-an older command of the queue is still running. Only barrier waits are
-counted.
+The head of a queue is the command at its dispatch pointer. A command
+becomes the head in the later of two cycles:
+
+* cycle *t* + 5, where *t* is the edge that accepted it;
+* the cycle after the command ahead of it started.
+
+A NOP, TENSOR or BARRIER_INIT without an arrival, all of whose older
+commands have retired, retires in the cycle after it starts. The command
+behind it therefore becomes the head in that retire cycle, unless it was
+accepted less than five cycles before.
+
+Each queue counts the cycles in which its head waits on its barrier, and
+the count starts afresh with every new head. A head whose wait stays unmet
+faults with ``ERR_WATCHDOG`` when the count reaches WDOG_LIMIT, and retires
+as faulted in cycle *h* + WDOG_LIMIT, where *h* is the cycle in which it
+became the head. It retires later only if an older command of the queue
+has not retired by then (see Execution and retirement). Only barrier waits
+are counted.
+
+At the ports, with ``cmd_free_*_o`` falling after the accepting edge and
+rising after each retirement, this gives the following for a head whose
+wait is never met.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case
+     - Retire cycle of the head
+   * - Accepted at edge *t* into a queue with no command left to start
+     - *t* + 5 + WDOG_LIMIT
+   * - Behind a NOP without an arrival that retires in cycle *r*, with
+       *r* ≥ *t* + 5
+     - *r* + WDOG_LIMIT
 
 
 Validation

@@ -46,12 +46,19 @@ of predicting a value.
 A command cancelled behind a decode error or a watchdog expiry has no
 effect, because its queue dispatched nothing after the faulting command.
 An AXI or barrier error is found after younger commands may have started,
-so the model leaves the destinations of the LOADs, MMAs, STOREs and
-STORE_ACCs cancelled behind it undefined. A TENSOR among them, up to the
+so the model leaves the destinations of the LOADs, STOREs and STORE_ACCs
+cancelled behind it undefined. A TENSOR among them, up to the
 first command that waits, may already have written its entry. The model
 keeps both values of such an entry, gives a cancelled LOAD or store behind
 it the union of both footprints, and raises an error if a later command
 uses the entry before a TENSOR writes it again.
+
+MMAs cancelled behind a barrier error follow the cut rule of Interface
+(Younger MMAs). The model lists their steps in issue order with the block
+each one writes. A STORE_ACC that reads a word one of them may have
+written leaves that word's bytes open in memory, and the test passes the
+words it reads back to ``resolve_cut``. That call returns the cuts that
+explain every word read back so far, and an empty list fails the test.
 
 The model runs a fault as soon as its inputs allow, while the engine finds
 an AXI or barrier error later. A command submitted after the model's fault
@@ -527,11 +534,28 @@ retirements imply.
    * - ``barrier_init_while_phase_open``
      - BARRIER_INIT of a half-counted barrier restarts it, and a waiter
        sees only the completion of the new phase.
+   * - ``younger_mmas_after_decode_error``,
+       ``younger_mmas_after_watchdog``
+     - Three MMAs queued behind an MMA that faults at dispatch, chained on
+       regions written before. After HALT_CLEAR the regions read back
+       unchanged.
+   * - ``younger_mmas_after_barrier_error``,
+       ``younger_mmas_after_nop_barrier_error``
+     - The same behind an MMA of 256 steps, or a NOP, whose arrival fails.
+       The faulting MMA's region stands, and the younger regions agree with
+       one cut of the younger MMAs' steps.
    * - ``watchdog_load_queue``, ``watchdog_mma_queue``,
        ``watchdog_store_queue``
-     - Expiry in each queue while the other two run, the halt, commands
-       accepted and cancelled while halted (a TENSOR and a BARRIER_INIT
-       without effect), HALT_CLEAR and a job after it
+     - Expiry in each queue while the other two run, with the head
+       accepted into an empty queue and retiring in the exact cycle of
+       Watchdog in Interface, the halt, commands accepted and cancelled
+       while halted (a TENSOR and a BARRIER_INIT without effect),
+       HALT_CLEAR and a job after it
+   * - ``watchdog_behind_nop_load_queue``,
+       ``watchdog_behind_nop_mma_queue``,
+       ``watchdog_behind_nop_store_queue``
+     - A head that becomes the head when the NOP ahead of it retires, and
+       retires in the exact cycle of Watchdog in Interface
    * - ``watchdog_limit_lowered_while_waiting``
      - A head that has waited longer than a new limit faults within 8 cycles
    * - ``error_log_full``
@@ -948,9 +972,6 @@ Not covered yet
 * Faults of two queues recorded in one cycle, and a fault meeting ERR_POP
   on a full log, are not tested at the top level, because the cycle of a
   fault cannot be steered from the ports.
-* The watchdog tests bound a head's retirement at the limit below and at
-  16 cycles past it above, since the cycle in which a command becomes the
-  head is not specified.
 * A TENSOR younger than a faulting command may or may not have written
   its entry (Interface, What stands after a fault). Only
   ``younger_tensor_after_read_error`` exercises this. The other error-path

@@ -16,6 +16,10 @@ NEVER = 31  # no stream initializes it, so a wait on it ends only through the wa
 IRQ_ALL = 0x7F
 WDOG_DEFAULT = 0x0010_0000
 FREE_PORTS = ("cmd_free_load", "cmd_free_mma", "cmd_free_store")
+# Cycles from the edge that accepts a command into a queue with nothing left to start, or from
+# the retirement of a NOP ahead of it, to the cycle it becomes the head (Interface, Watchdog).
+HEAD_AFTER_ACCEPT = 5
+HEAD_AFTER_NOP = 0
 
 
 # SETUP
@@ -582,6 +586,105 @@ async def barrier_init_while_phase_open(dut):
     await watchdog(body(), 10000)
 
 
+
+# YOUNGER MMAS
+# (tile, column block, N) of the regions that the younger MMAs chain on
+YOUNGER_REGIONS = ((1, 0, 64), (0, 8, 32))
+
+
+def faulting_mma_command(kind, a, b):
+    if kind == "decode":
+        return st.mma(a, b, FP16, 8, 24, tile=0, col_block=24)
+    if kind == "watchdog":
+        return st.mma(a, b, FP16, 64, 64, tile=0, col_block=24, wait=(NEVER, 0))
+    if kind == "barrier_nop":
+        return cm.Nop(qsel=cm.Q_MMA).arrive(NEVER)
+    return st.mma(a, b, FP16, 64, 64, tile=0, col_block=24, arrive=NEVER)
+
+
+async def younger_mmas_behind_fault(dut, seed, kind):
+    """MMAs queued behind an MMA-queue fault chain on regions written before it. After
+    HALT_CLEAR the regions must be unchanged after a decode error or a watchdog expiry, and
+    after a barrier error they must agree with one common cut of the younger MMAs' steps."""
+    env = await start(dut, seed, MemoryTiming(read_latency=(5, 30)))
+    rng = np.random.default_rng(seed)
+    builder = st.Builder()
+    a = operand(env, rng, 64, 64, 0x3000_0000, 0)
+    b = operand(env, rng, 64, 64, 0x3008_0000, 512)
+    ready = builder.barrier(2, a.box_bytes + b.box_bytes)
+    builder.sync(idle=True)
+    st.load_operand(builder, a, 0, arrive=ready)
+    st.load_operand(builder, b, 1, arrive=ready)
+    for tile, col_block, n in YOUNGER_REGIONS:
+        builder.add(st.mma(a, b, FP16, n, 64, tile=tile, col_block=col_block, wait=(ready, 0)))
+    builder.sync(idle=True)
+    model = begin(env)
+
+    # the faulting command, two MMAs chained on one region and one on another
+    faulting = faulting_mma_command(kind, a, b)
+    stream = [faulting]
+    for tile, col_block, n in (YOUNGER_REGIONS[0],) + YOUNGER_REGIONS:
+        stream.append(st.mma(a, b, FP16, n, 64, tile=tile, col_block=col_block, c_zero=False))
+
+    async def body():
+        await drain(env, builder.stream)
+        await write(env, REG_WDOG_LIMIT0 + 4 * cm.Q_MMA, 200)
+        await settle(env, stream)
+        assert await halted(env, cm.Q_MMA)
+        [record] = model.error_history
+        assert model.commands[(record.queue, record.seq)] is faulting, record
+        statuses = [item.status for item in model.retirements[cm.Q_MMA][-4:]]
+        assert statuses == ["fault", "cancel", "cancel", "cancel"], statuses
+        await finish(env, barriers=(ready,), irq_enable=0)
+
+        # the regions read back raw, with the faulting MMA's own one where it ran
+        await clear_halt(env, cm.Q_MMA)
+        regions = list(YOUNGER_REGIONS)
+        if kind == "barrier":
+            regions.append((0, 24, 64))
+        after = st.Builder()
+        addresses = [0x3400_0000 + 0x10_0000 * index for index in range(len(regions))]
+        for index, ((tile, col_block, n), address) in enumerate(zip(regions, addresses)):
+            acc_out(after, index, address, tile, col_block, n)
+        await drain(env, after.stream)
+        if kind.startswith("barrier"):
+            seen = [(tile, 8 * col_block, st.read_rows(env.memory, address, 64, n * 4, n * 4,
+                                                      np.uint32))
+                    for (tile, col_block, n), address in zip(YOUNGER_REGIONS, addresses)]
+            steps = len(model.cut_steps)
+            cuts = model.resolve_cut(seen)
+            env.log.info("younger MMA steps written: %s of %d", cuts, steps)
+            assert cuts, "no single cut of the younger MMAs' steps gives the regions read back"
+        await env.scoreboard()
+    await watchdog(body(), 40000)
+
+
+@cocotb.test()
+async def younger_mmas_after_decode_error(dut):
+    """An MMA with K = 24 faults at dispatch, and the MMAs behind it leave their regions
+    unchanged."""
+    await younger_mmas_behind_fault(dut, 124, "decode")
+
+
+@cocotb.test()
+async def younger_mmas_after_watchdog(dut):
+    """A waiting MMA expires, and the MMAs behind it leave their regions unchanged."""
+    await younger_mmas_behind_fault(dut, 125, "watchdog")
+
+
+@cocotb.test()
+async def younger_mmas_after_barrier_error(dut):
+    """An MMA of 256 steps arrives on a barrier never initialized, while the MMAs behind it
+    issue. Its own region stands, and theirs agree with one cut of their steps."""
+    await younger_mmas_behind_fault(dut, 126, "barrier")
+
+
+@cocotb.test()
+async def younger_mmas_after_nop_barrier_error(dut):
+    """A NOP arrives on a barrier never initialized ahead of the MMAs."""
+    await younger_mmas_behind_fault(dut, 127, "barrier_nop")
+
+
 # WATCHDOGS
 class PortWatch:
     """Edges at which each queue's free count falls and rises."""
@@ -657,8 +760,9 @@ async def watchdog_in_queue(dut, queue, seed):
         assert int(dut.irq.value) == 1, "no interrupt for the watchdog fault"
         waited = watch.rises[queue][0] - watch.falls[queue][0]
         env.log.info("head retired %d cycles after acceptance, limit %d", waited, limit)
-        # The head sees its wait a few cycles after acceptance, so the bound is loose above.
-        assert limit < waited <= limit + 16, f"head retired {waited} cycles after acceptance"
+        assert waited == limit + HEAD_AFTER_ACCEPT, (
+            f"head retired {waited} cycles after acceptance, Interface gives "
+            f"{limit + HEAD_AFTER_ACCEPT}")
 
         # commands sent while halted are accepted and cancelled without effect
         cancelled = st.Builder()
@@ -693,6 +797,44 @@ async def watchdog_in_queue(dut, queue, seed):
     await watchdog(body(), 20000)
 
 
+async def watchdog_behind_nop(dut, queue, seed):
+    """A NOP at the head waits on a gate, and the command behind it on a barrier that never
+    completes. Once another queue opens the gate, the NOP retires and the command behind it
+    becomes the head, and it must retire exactly WDOG_LIMIT cycles after that."""
+    env = await start(dut, seed)
+    rng = np.random.default_rng(seed)
+    a = operand(env, rng, 64, 32, 0x4000_0000, 0)
+    b = operand(env, rng, 32, 32, 0x4008_0000, 256)
+    other = cm.Q_MMA if queue == cm.Q_LOAD else cm.Q_LOAD
+    builder = st.Builder()
+    gate = builder.barrier(1, qsel=other)
+    builder.load_tensor(0, cm.ESZ_2, a.address, [32, 64, 1, 1], [64, 4096, 4096])
+    builder.store_tensor(6, cm.ESZ_4, 0x4100_0000, [32, 64, 1, 1], [128, 8192, 8192])
+    begin(env)
+    limit = 300
+    ahead = cm.Nop(qsel=queue).wait(gate, 0)
+    head = stuck_command(queue, a, b, NEVER)
+
+    async def body():
+        await write(env, REG_WDOG_LIMIT0 + 4 * queue, limit)
+        await drain(env, builder.stream)
+        watch = PortWatch(dut)
+        await env.send([ahead, head])
+        for _ in range(40):
+            await RisingEdge(dut.clk)
+        assert watch.rises[queue] == [], "the NOP ran before its gate opened"
+        await settle(env, [cm.Nop(qsel=other).arrive(gate)])
+        assert await halted(env, queue)
+        first, second = watch.rises[queue][:2]
+        env.log.info("head retired %d cycles after the NOP ahead of it, limit %d",
+                     second - first, limit)
+        assert second - first == limit + HEAD_AFTER_NOP, (
+            f"head retired {second - first} cycles after the NOP ahead of it, Interface "
+            f"gives {limit + HEAD_AFTER_NOP}")
+        await finish(env, barriers=(gate,), irq_enable=0)
+    await watchdog(body(), 5000)
+
+
 @cocotb.test()
 async def watchdog_load_queue(dut):
     """Watchdog expiry of a LOAD waiting on a half-arrived barrier, halt, log and HALT_CLEAR."""
@@ -709,6 +851,24 @@ async def watchdog_mma_queue(dut):
 async def watchdog_store_queue(dut):
     """Watchdog expiry of a STORE_ACC waiting on a barrier never initialized."""
     await watchdog_in_queue(dut, cm.Q_STORE, 133)
+
+
+@cocotb.test()
+async def watchdog_behind_nop_load_queue(dut):
+    """A LOAD becomes the head when the NOP ahead of it retires."""
+    await watchdog_behind_nop(dut, cm.Q_LOAD, 135)
+
+
+@cocotb.test()
+async def watchdog_behind_nop_mma_queue(dut):
+    """An MMA becomes the head when the NOP ahead of it retires."""
+    await watchdog_behind_nop(dut, cm.Q_MMA, 136)
+
+
+@cocotb.test()
+async def watchdog_behind_nop_store_queue(dut):
+    """A STORE_ACC becomes the head when the NOP ahead of it retires."""
+    await watchdog_behind_nop(dut, cm.Q_STORE, 137)
 
 
 @cocotb.test()
