@@ -14,6 +14,10 @@ in ``dv/top/tb_gemm.py``, run by ``make test`` and alone by ``make test-gemm``. 
 ``dv/unit/<unit>/test_<unit>.py``. Every top test runs the AXI protocol and
 box checker of the top-level environment on every AR, AW and W beat.
 
+Every test named below is run by ``make test``, except the barrier proof
+of R4, which ``make formal`` runs, and the synthesis runs of R8
+(``make synth`` and ``make -C syn synth-unit``), which are not part of CI.
+
 Plan review
 -----------
 
@@ -66,8 +70,8 @@ Plan review
        only after bar's answer, which comes from a register in the cycle
        after the arrival is applied. A count or byte total below zero is an
        error.
-     - ``make formal``: proof of barrier phase and counts in
-       ``dv/formal/bar`` (k-induction, smtbmc with bitwuzla).
+     - The proof of barrier phase and counts in ``dv/formal/bar``
+       (k-induction, smtbmc with bitwuzla), run by ``make formal``.
        ``barrier_overshoot_and_extra_arrival`` (overshooting bytes and an
        extra arrival).
    * - R5
@@ -96,8 +100,9 @@ Plan review
      - acc bank map skewed by row so that a block and a 32-word row
        segment are each one conflict-free read. The epilogue reads row
        segments.
-     - The acc bank map is checked in the acc unit test
-       (``dv/unit/acc``). ``store_acc_bandwidth`` in the tdma unit test
+     - The acc bank map is checked by ``random_traffic`` in the acc unit
+       test, which reads a block and a row segment in one cycle.
+       ``store_acc_bandwidth`` in the tdma unit test
        reports STORE_ACC cycles per tile (64 × 256 raw in 1,206 cycles).
        ``beat_rate`` in the epilogue unit test (a 16-bit beat per cycle) and
        ``gemm_fp8_256`` at the top (83.1% with FP16 output, ``make test``).
@@ -110,8 +115,8 @@ Plan review
        have their own place before alignment.
      - ``make synth`` times the whole block after synthesis with a worst
        setup slack of 265 ps at 3,125 ps at the slow corner. One dot unit
-       alone (``make -C syn synth-unit``) has 656 ps, in stage 2. No layout
-       has been run.
+       alone (``make -C syn synth-unit``) has 656 ps, in stage 2. Neither
+       run is part of CI, and no layout has been run.
    * - R9
      - FP4 with C = 2\ :sup:`20`, one product of 2\ :sup:`−4` in one block and
        32 products of 2\ :sup:`−29` in another. Exact block sums give
@@ -160,6 +165,7 @@ Plan review
        that samples ``rst_ni`` high.
      - ``reset_in_mid_traffic`` (command and APB access at the first
        accepting edge), and ``reset_first_access`` in the cmd unit test
+       (one pytest case, ``test_cmd``, runs every cmd unit case)
 
 Second review
 -------------
@@ -226,8 +232,8 @@ S3, and has a directed test.
      - Wrong result
      - Only elements inside the store tensor's bounds enter the maximum,
        which is NaN if any in-bounds value is NaN.
-     - ``epilogue_edge_tiles`` at the top and the absolute-maximum edge
-       cases of the epilogue unit test
+     - ``epilogue_edge_tiles`` at the top and ``amax_edges`` in the
+       epilogue unit test
 
 Findings during the format and epilogue work
 --------------------------------------------
@@ -290,8 +296,8 @@ review by outside reviewers was held for them.
      - Numerics takes it over the word with scale and bias disabled, an
        INT32 word converted to FP32 first. ReLU, scale and bias have no
        effect in raw mode.
-     - The absolute-maximum cases of the epilogue unit test and
-       ``epilogue_formats_int32_acc``
+     - ``amax_edges`` in the epilogue unit test (raw FP32 and INT32
+       words) and ``epilogue_formats_int32_acc``
    * - F7
      - An absolute-maximum element inside the tile's own box is written
        twice by one STORE_ACC.
@@ -306,3 +312,23 @@ review by outside reviewers was held for them.
      - Interface states that a STORE_ACC writes every box row in bursts
        of its own. The FP16 and FP8 GEMM targets are met with it.
      - ``store_acc_one_burst_per_row``, ``gemm_fp8_256``
+   * - F9
+     - The cycle in which a command becomes the head of its queue was not
+       given, so a test could place a watchdog expiry only within a window
+       of several cycles.
+     - Lesser
+     - Interface gives the head cycle after acceptance and after the
+       retirement of a NOP ahead, and the retire cycle of an expiry.
+     - ``watchdog_<queue>_queue`` and ``watchdog_behind_nop_<queue>_queue``
+       for each queue
+   * - F10
+     - After a barrier error in the MMA queue, the regions of younger MMAs
+       that had started were left unspecified, so no test could read them.
+     - Unspecified result
+     - Interface states that the younger MMAs' steps, taken in issue
+       order, are written up to one common step and not after it, and
+       that younger regions are unchanged after the other kinds of fault.
+     - ``younger_mmas_after_decode_error``, ``younger_mmas_after_watchdog``,
+       ``younger_mmas_after_barrier_error``,
+       ``younger_mmas_after_nop_barrier_error``, and the model tests of the
+       cut
