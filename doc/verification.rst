@@ -112,7 +112,8 @@ the same file. The top-level test files get the shipped builds from
        waits and watchdog, every decode error and its rule order, the
        ``ERR_FEATURE`` rule for features left out of a build, AXI error handling,
        what commands cancelled behind early and late faults and after a
-       seen halt leave behind, MMA results against float64 matmul and
+       seen halt leave behind, the cut of younger MMAs after a barrier
+       error (every cut found, a region no cut explains refused), MMA results against float64 matmul and
        against the scalar fused step
    * - ``dv/model/tests/test_numerics.py``
      - Format decoding of every code, FP32 and TF32 rounding, product
