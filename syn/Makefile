@@ -1,8 +1,11 @@
 SHELL := /bin/bash
 export TMPDIR ?= /tmp
 
+# The area estimate of seq needs Yosys alone.
+ifneq ($(MAKECMDGOALS),seq-breakdown)
 ifeq ($(strip $(FLOW_HOME)),)
 $(error FLOW_HOME must point at the OpenROAD flow scripts)
+endif
 endif
 
 NUM_CORES ?= 3
@@ -50,7 +53,7 @@ STA = /usr/bin/time -f "timer peak memory %M KiB, run time %e s" \
 # One unit alone, for quick turnaround on its own timing
 UNIT ?= ywm_dot_unit
 
-.PHONY: synth netlists timing synth-unit clean FORCE
+.PHONY: synth netlists timing synth-unit seq-breakdown clean FORCE
 .PRECIOUS: $(RESULTS)/%/base/1_2_yosys.v
 
 synth:
@@ -112,6 +115,25 @@ synth-unit:
 	@$(STA_ENV) DESIGN_NAME=$(UNIT) BLOCK_NETLIST=$(RESULTS)/$(UNIT)/base/1_2_yosys.v \
 		TIMING_REPORT=$(REPORTS)/$(UNIT)_timing.rpt $(call STA,$(NUM_CORES)) > $(LOGS)/$(UNIT)_timing.log 2>&1; \
 	status=$$?; cat $(REPORTS)/$(UNIT)_timing.rpt; exit $$status
+
+# Generic gates of seq from Yosys without technology mapping, counted by
+# submodule, register and RTL section. It takes about 8 minutes and 2 GB,
+# against about 45 minutes for the ASAP7 netlist of make synth.
+REPO := $(abspath $(CURDIR)/..)
+BREAKDOWN := $(WORK)/seq_breakdown
+
+seq-breakdown:
+	@mkdir -p $(BREAKDOWN)
+	@start=$$(date +%s); \
+	cd $(REPO) && yosys -q -l $(BREAKDOWN)/yosys.log -p "\
+		read_slang -U SYNTHESIS -D YWM_NO_ASSERT --unroll-limit 1000000 --top ywm_seq \
+			-f rtl/pkg/ywm_pkg.f -f rtl/seq/ywm_seq.f; \
+		synth -top ywm_seq -noabc; \
+		tee -q -o $(BREAKDOWN)/stat.txt stat; \
+		write_json $(BREAKDOWN)/ywm_seq.json" && \
+	python3 $(CURDIR)/seq_breakdown.py $(BREAKDOWN)/ywm_seq.json > $(BREAKDOWN)/breakdown.rpt && \
+	echo "make -C syn seq-breakdown run time: $$(( $$(date +%s) - start )) s" >> $(BREAKDOWN)/breakdown.rpt && \
+	cat $(BREAKDOWN)/breakdown.rpt
 
 clean:
 	rm -rf $(WORK)
