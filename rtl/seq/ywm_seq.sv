@@ -335,7 +335,7 @@ module ywm_seq
   logic [    BlockRows-1:0][  StepBits-1:0] step_a;
   logic [    BlockCols-1:0][2*StepBits-1:0] step_b;
   logic [    BlockRows-1:0][  MetaBits-1:0] step_meta;
-  logic [    BlockRows-1:0][ChunkWidth-1:0] step_scale_a;
+  logic [    BlockRows-1:0][ ScaleBits-1:0] step_scale_a;
   logic [    BlockCols-1:0][ChunkWidth-1:0] step_scale_b;
 
   ywm_seq_opbuf #(

@@ -26,7 +26,7 @@ module ywm_seq_issue
     input  logic [    BlockRows-1:0][  StepBits-1:0] step_a_i,
     input  logic [    BlockCols-1:0][2*StepBits-1:0] step_b_i,
     input  logic [    BlockRows-1:0][  MetaBits-1:0] step_meta_i,
-    input  logic [    BlockRows-1:0][ChunkWidth-1:0] step_scale_a_i,
+    input  logic [    BlockRows-1:0][ ScaleBits-1:0] step_scale_a_i,  // bytes of the pass
     input  logic [    BlockCols-1:0][ChunkWidth-1:0] step_scale_b_i,
 
     // ARRAY
@@ -204,9 +204,7 @@ module ywm_seq_issue
       end
     end
     if (mma_i.a_fmt == FMT_FP4) begin
-      for (int unsigned row = 0; row < BlockRows; row++) begin
-        step_d.scale_a[row] = scales_of_pass(sparse, pass_q[2:0], step_scale_a_i[row]);
-      end
+      step_d.scale_a = step_scale_a_i;
       for (int unsigned col = 0; col < BlockCols; col++) begin
         step_d.scale_b[col] = scales_of_pass(sparse, pass_q[2:0], step_scale_b_i[col]);
       end

@@ -39,8 +39,8 @@ module ywm_seq_opbuf
     output logic [    BlockRows-1:0][  StepBits-1:0] step_a_o,
     output logic [    BlockCols-1:0][2*StepBits-1:0] step_b_o,
     output logic [    BlockRows-1:0][  MetaBits-1:0] step_meta_o,
-    output logic [    BlockRows-1:0][ChunkWidth-1:0] step_scale_a_o,  // whole scale chunk
-    output logic [    BlockCols-1:0][ChunkWidth-1:0] step_scale_b_o
+    output logic [    BlockRows-1:0][ ScaleBits-1:0] step_scale_a_o,  // bytes of the pass
+    output logic [    BlockCols-1:0][ChunkWidth-1:0] step_scale_b_o   // whole scale chunk
 );
 
   `include "ywm_assert.svh"
@@ -53,6 +53,16 @@ module ywm_seq_opbuf
   `YWM_STATIC_ASSERT(slice_is_two_chunks, Halves * ChunkWidth == StepBits)
   `YWM_STATIC_ASSERT(slice_rows_one_per_bank, MmaRows == TmemBanks)
   `YWM_STATIC_ASSERT(two_b_slots, Slots == 2)
+
+  // Scale bytes of a pass within its chunk: four for a sparse step, two for a
+  // dense one.
+  function automatic logic [ScaleBits-1:0] scales_of_pass(
+      input logic sparse, input logic [2:0] pass, input logic [ChunkWidth-1:0] chunk);
+    if (sparse) begin
+      return 32'(chunk >> (32 * pass[1:0]));
+    end
+    return ScaleBits'(16'(chunk >> (16 * pass)));
+  endfunction
 
   // NEXT A SLICE
   // The A slice is kept in bank order with the bank of each row beside it,
@@ -102,6 +112,17 @@ module ywm_seq_opbuf
   assign load_b = (next_b_full_q[read_slot_q] || b_bypass) && (!cur_b_valid_q || take_b_i)
       && !flush_i;
   assign b_done = ret_b && ret_last_i && !(load_b && b_bypass);
+
+  // B RETURN ROWS
+  // The chunk columns and the scale chunk of a B block share one row
+  // multiplexer, because a return carries one part only.
+  logic [BlockCols-1:0][ChunkWidth-1:0] ret_b_rows;
+
+  always_comb begin
+    for (int unsigned col = 0; col < BlockCols; col++) begin
+      ret_b_rows[col] = ret_data_i[next_b_map_q[ret_slot_i][ret_part_i][col]];
+    end
+  end
 
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -163,10 +184,7 @@ module ywm_seq_opbuf
       next_a_q[ret_part_i[0]] <= ret_data_i;
     end
     if (ret_b && ret_column) begin
-      for (int unsigned col = 0; col < BlockCols; col++) begin
-        next_b_q[ret_slot_i][ret_column_index][col] <=
-            ret_data_i[next_b_map_q[ret_slot_i][ret_part_i][col]];
-      end
+      next_b_q[ret_slot_i][ret_column_index] <= ret_b_rows;
     end
     if (load_a) begin
       cur_a_q <= next_a_q;
@@ -227,37 +245,46 @@ module ywm_seq_opbuf
   end
 
   // SCALES
-  // Whole scale chunks are kept, A in bank order, because four sparse or
-  // eight dense passes share one. A unit without a scale part leaves the
-  // current chunk in place, and the scale map of the next A buffer then still
-  // belongs to that chunk.
+  // Four sparse or eight dense passes share a scale chunk. Whole chunks are
+  // kept for B. For A the chunk is kept once, in bank order, and the bytes of
+  // a pass are picked from it when the pass's slice is loaded, so only those
+  // go through the row multiplexer. A unit without a scale part leaves the
+  // chunk in place, and the scale map of the next A buffer then still belongs
+  // to it. The chunk of the next group cannot arrive before the last pass of
+  // the current one is loaded, because its unit starts only into a free next
+  // buffer.
   if (EnFp4) begin : g_scales
-    logic [BlockCols-1:0][ChunkWidth-1:0]                 ret_b_scale;
-    logic                                                 next_a_scaled_q;
-    logic [TmemBanks-1:0][ChunkWidth-1:0]                 next_a_scale_q;
+    logic [TmemBanks-1:0][ChunkWidth-1:0]                 a_chunk_q;
+    logic                                                 a_chunk_fresh_q;  // no pass loaded yet
+    logic [          2:0]                                 a_chunk_pass_q;
+    logic [          2:0]                                 a_load_pass;
+    logic [TmemBanks-1:0][ChunkWidth-1:0]                 a_load_chunk;
+    logic                                                 a_load_sparse;
+    logic [TmemBanks-1:0][ ScaleBits-1:0]                 cur_a_scale_q;
     logic [    Slots-1:0]                                 next_b_scaled_q;
     logic [    Slots-1:0][ BlockCols-1:0][ChunkWidth-1:0] next_b_scale_q;
-    logic [TmemBanks-1:0][ChunkWidth-1:0]                 cur_a_scale_q;
     logic [BlockCols-1:0][ChunkWidth-1:0]                 cur_b_scale_q;
 
-    always_comb begin
-      for (int unsigned col = 0; col < BlockCols; col++) begin
-        ret_b_scale[col] = ret_data_i[next_b_map_q[ret_slot_i][PartScale][col]];
-      end
-    end
+    // A unit carries a metadata part exactly when its MMA is sparse.
+    assign a_load_sparse = next_a_granted_q[PartMeta];
+    assign a_load_chunk  = a_bypass ? ret_data_i : a_chunk_q;
+    assign a_load_pass   = (a_bypass || a_chunk_fresh_q) ? 3'd0 : a_chunk_pass_q + 1'b1;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        next_a_scaled_q <= 1'b0;
+        a_chunk_fresh_q <= 1'b0;
+        a_chunk_pass_q  <= '0;
         next_b_scaled_q <= '0;
       end else if (flush_i) begin
-        next_a_scaled_q <= 1'b0;
+        a_chunk_fresh_q <= 1'b0;
+        a_chunk_pass_q  <= '0;
         next_b_scaled_q <= '0;
       end else begin
         if (load_a) begin
-          next_a_scaled_q <= 1'b0;
+          a_chunk_fresh_q <= 1'b0;
+          a_chunk_pass_q  <= a_load_pass;
         end else if (ret_a && ret_scale) begin
-          next_a_scaled_q <= 1'b1;
+          a_chunk_fresh_q <= 1'b1;
         end
         if (load_b) begin
           next_b_scaled_q[read_slot_q] <= 1'b0;
@@ -270,18 +297,18 @@ module ywm_seq_opbuf
 
     always_ff @(posedge clk_i) begin
       if (ret_a && ret_scale) begin
-        next_a_scale_q <= ret_data_i;
+        a_chunk_q <= ret_data_i;
+      end
+      if (load_a) begin
+        for (int unsigned bank = 0; bank < TmemBanks; bank++) begin
+          cur_a_scale_q[bank] <= scales_of_pass(a_load_sparse, a_load_pass, a_load_chunk[bank]);
+        end
       end
       if (ret_b && ret_scale) begin
-        next_b_scale_q[ret_slot_i] <= ret_b_scale;
-      end
-      if (load_a && a_bypass) begin
-        cur_a_scale_q <= ret_data_i;
-      end else if (load_a && next_a_scaled_q) begin
-        cur_a_scale_q <= next_a_scale_q;
+        next_b_scale_q[ret_slot_i] <= ret_b_rows;
       end
       if (load_b && b_bypass) begin
-        cur_b_scale_q <= ret_b_scale;
+        cur_b_scale_q <= ret_b_rows;
       end else if (load_b && next_b_scaled_q[read_slot_q]) begin
         cur_b_scale_q <= next_b_scale_q[read_slot_q];
       end
