@@ -239,6 +239,8 @@ module ywm_seq_fetch
   logic       [ChunkAddrWidth-1:0]                   row_base;
   logic       [       MmaRows-1:0][   BankWidth-1:0] row_bank;
   logic       [       MmaRows-1:0][BankRowWidth-1:0] row_line;
+  logic       [     BankWidth-1:0]                   line_step;
+  logic       [     BankWidth-1:0]                   line_step_inverse;
 
   assign unit_b = !a_may;
   assign part = unit_b ? b_part_q : a_part_q;
@@ -275,6 +277,12 @@ module ywm_seq_fetch
 
   assign row_base = desc.base + unit_offset + column;
 
+  // A stride of 64 * m chunks, m odd, moves the line by m per row. Its
+  // inverse modulo 64 takes one Newton step from m, which is its own inverse
+  // modulo 8.
+  assign line_step = desc.stride[2*BankWidth-1:BankWidth];
+  assign line_step_inverse = line_step * (BankWidth'(2) - line_step * line_step);
+
   always_comb begin
     for (int unsigned row = 0; row < MmaRows; row++) begin
       logic [ChunkAddrWidth-1:0] chunk;
@@ -285,16 +293,19 @@ module ywm_seq_fetch
   end
 
   // STAGE 1
-  logic                                   f1_valid_q;
-  logic                                   f1_b_q;
-  logic [PartWidth-1:0]                   f1_part_q;
-  logic                                   f1_last_q;
-  logic                                   f1_slot_q;
-  logic [  MmaRows-1:0][   BankWidth-1:0] f1_bank_q;
-  logic [  MmaRows-1:0][BankRowWidth-1:0] f1_line_q;
-  logic                                   f1_move;
-  logic                                   f2_free;
-  logic                                   take;
+  logic                                        f1_valid_q;
+  logic                                        f1_b_q;
+  logic [     PartWidth-1:0]                   f1_part_q;
+  logic                                        f1_last_q;
+  logic                                        f1_slot_q;
+  logic [       MmaRows-1:0][   BankWidth-1:0] f1_bank_q;
+  logic [       MmaRows-1:0][BankRowWidth-1:0] f1_line_q;  // for the checks only
+  logic [ChunkAddrWidth-1:0]                   f1_base_q;
+  logic [ChunkAddrWidth-1:0]                   f1_stride_q;
+  logic [     BankWidth-1:0]                   f1_inverse_q;
+  logic                                        f1_move;
+  logic                                        f2_free;
+  logic                                        take;
 
   assign take = take_a || take_b;
   assign f1_move = f1_valid_q && f2_free && !flush_i;
@@ -318,31 +329,67 @@ module ywm_seq_fetch
       f1_slot_q <= b_slot_q;
       f1_bank_q <= row_bank;
       f1_line_q <= row_line;
+      f1_base_q <= row_base;
+      f1_stride_q <= desc.stride;
+      f1_inverse_q <= line_step_inverse;
     end
   end
 
-  // BANK SCATTER
-  // A B block uses rows 0 to 7 only.
-  logic [TmemBanks-1:0] scatter_en;
-  logic [TmemBanks-1:0][BankRowWidth-1:0] scatter_row;
+  // BANK LINES
+  // Every bank works out its own line from the descriptor rule, so no row is
+  // searched for its bank. With a stride S = 2^j below 64 and the mode of S,
+  // rows sit 64 / S to a line, the bank's upper bits are those of the chunk
+  // and its lower j bits the column XOR the line. The 64 rows span S lines,
+  // or S + 1 when the first is entered part way. With S = 64 * m, m odd, and
+  // SWZ_64, every row keeps the chunk of row 0 within its line, and the line
+  // moves by m per row. A B block uses rows 0 to 7 only, found by their
+  // offset from row 0, or by the row itself with a wide stride, whose
+  // offsets wrap around tmem.
+  logic [     TmemBanks-1:0]                   scatter_en;
+  logic [     TmemBanks-1:0][BankRowWidth-1:0] scatter_row;
+  logic                                        wide;
+  logic [     BankWidth-1:0]                   column_mask;
+  logic [     BankWidth-1:0]                   first_column;
+  logic [     BankWidth-1:0]                   first_upper;
+  logic [ChunkAddrWidth-1:0]                   block_span;
 
-  for (genvar bank = 0; bank < TmemBanks; bank++) begin : g_scatter
-    logic                    bank_en;
-    logic [BankRowWidth-1:0] bank_line;
+  assign wide = f1_stride_q[BankWidth-1:0] == '0;
+  assign column_mask = f1_stride_q[BankWidth-1:0] - 1'b1;
+  assign first_column = f1_base_q[BankWidth-1:0] & column_mask;
+  assign first_upper = f1_base_q[BankWidth-1:0] & ~column_mask;
+  assign block_span = f1_stride_q << 3;  // used below 64 only
+
+  for (genvar bank = 0; bank < TmemBanks; bank++) begin : g_bank_line
+    localparam logic [BankWidth-1:0] Bank = BankWidth'(bank);
+
+    logic [     BankWidth-1:0] row;
+    logic [     BankWidth-1:0] lines_on;
+    logic                      wrap;
+    logic [  BankRowWidth-1:0] line;
+    logic [     BankWidth-1:0] low;
+    logic [ChunkAddrWidth-1:0] offset;
 
     always_comb begin
-      bank_en   = 1'b0;
-      bank_line = '0;
-      for (int unsigned row = 0; row < MmaRows; row++) begin
-        if ((!f1_b_q || row < BlockCols) && (f1_bank_q[row] == BankWidth'(bank))) begin
-          bank_en   = 1'b1;
-          bank_line = bank_line | f1_line_q[row];
-        end
+      row = BankWidth'(((Bank ^ f1_base_q[BankWidth-1:0]) - f1_base_q[2*BankWidth-1:BankWidth])
+          * f1_inverse_q);
+      lines_on = (((Bank & column_mask) ^ first_column) - f1_base_q[2*BankWidth-1:BankWidth])
+          & column_mask;
+      wrap = (lines_on == '0) && ((Bank & ~column_mask) < first_upper);
+      if (wide) begin
+        line = swizzle_row(f1_base_q) +
+            BankRowWidth'(row * f1_stride_q[ChunkAddrWidth-1:BankWidth]);
+        low = f1_base_q[BankWidth-1:0];
+      end else begin
+        line = swizzle_row(f1_base_q) + BankRowWidth'(lines_on) +
+            (wrap ? BankRowWidth'(f1_stride_q) : '0);
+        low = (Bank & ~column_mask) | first_column;
       end
+      offset = {line, low} - f1_base_q;
     end
 
-    assign scatter_en[bank]  = bank_en;
-    assign scatter_row[bank] = bank_line;
+    assign scatter_en[bank] = !f1_b_q
+        || (wide ? (row < BankWidth'(BlockCols)) : (offset < block_span));
+    assign scatter_row[bank] = line;
   end
 
   // STAGE 2
@@ -434,12 +481,33 @@ module ywm_seq_fetch
   assign idle_o = !present && (ret_valid_q == '0);
 
   // CHECKS
+  // Every row of a request reads its own line.
+  logic [MmaRows-1:0][BankRowWidth-1:0] f2_line_q;
+  logic                                 rows_on_own_lines;
+
+  always_ff @(posedge clk_i) begin
+    if (f1_move) begin
+      f2_line_q <= f1_line_q;
+    end
+  end
+
+  always_comb begin
+    rows_on_own_lines = 1'b1;
+    for (int unsigned row = 0; row < MmaRows; row++) begin
+      if ((!f2_b_q || (row < BlockCols)) && (!f2_en_q[f2_map_q[row]]
+          || (f2_row_q[f2_map_q[row]] != f2_line_q[row]))) begin
+        rows_on_own_lines = 1'b0;
+      end
+    end
+  end
+
   `YWM_STATIC_ASSERT(tmem_latency_at_least_two, TmemReadLatency >= 2)
   `YWM_STATIC_ASSERT(two_b_slots, Slots == 2)
   `YWM_ASSERT_HANDSHAKE(op_req_hs, op_req_o.valid, op_gnt_i, op_req_o)
   `YWM_ASSERT(op_rsp_when_expected, op_rsp_valid_i == ret_o)
   `YWM_ASSERT(op_req_conflict_free, op_req_o.valid |-> $countones(op_req_o.bank_en)
                                     == (f2_b_q ? BlockCols : MmaRows))
+  `YWM_ASSERT(op_req_rows_on_own_lines, op_req_o.valid |-> rows_on_own_lines)
   `YWM_ASSERT(op_req_into_empty_part, (op_req_o.valid && !presented_q) |-> !target_busy)
   `YWM_ASSERT(part_in_range, op_req_o.valid |-> f2_part_q < PartWidth'(Parts))
   `YWM_ASSERT(b_units_bounded, b_units_q <= UnitWidth'(Slots))
