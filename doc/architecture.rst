@@ -263,11 +263,31 @@ A pass at N = 8 lasts 8 cycles, so every case fits except a sparse FP4 MMA
 of one pass, which needs nine reads for its eight steps. Chains of those
 lose about one cycle per MMA (Verification, Known issues).
 
-Whole metadata and scale chunks are kept. Those of A sit in bank order
-beside the A slice, and the B scales beside the B block. The issue stage picks the
-bits of the pass for the eight rows of a step. A build without sparsity
-leaves out the metadata registers and the upper two chunk columns of the B
-buffers, and a build without FP4 the scale registers.
+A read names one line in each of its banks. Every bank works out its own
+line from the descriptor, so no row is searched for its bank. With a
+stride S = 2\ :sup:`j` below 64 chunks, rows sit 64/S to a line, and the
+bank's lower *j* bits are the chunk column XOR the line. With S = 64·m (m
+odd), every row keeps the chunk of row 0 within its line and the line moves
+by m per row, so the bank's row is its line offset times the inverse of m
+modulo 64. An assertion checks that every row of a request reads its own
+line.
+
+The A slice sits in bank order with the bank of each row beside it, and
+row multiplexers pick the eight rows of a step. The metadata chunk of the
+pass is kept whole, because a sparse FP4 pass uses all 128 bits of it. A
+scale chunk serves eight dense or four sparse passes, so one copy of it is
+kept, and the two or four bytes of a pass are picked from it into the
+operand register when the pass's A slice is loaded. The row multiplexers of
+the A scales then select 32 bits of a bank instead of a chunk. The chunk of
+the next group can replace the kept one, because its A unit starts only
+after the last pass of the current group has been loaded.
+
+A B block is put in row order as it returns, through one row multiplexer
+that its chunk columns and its scale chunk share. Its scale chunk is kept
+whole, since at N = 8 it also serves several passes, and the issue stage
+picks the bytes of the pass. A build without sparsity leaves out the
+metadata registers and the upper two chunk columns of the B buffers, and a
+build without FP4 the scale registers.
 
 The step carries the operands as ywm_pkg::step_t gives them. A sparse step
 has 64 bytes of each B row in b[c] and the metadata bits of the pass in

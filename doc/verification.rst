@@ -835,6 +835,11 @@ Make targets
    * - ``make -C syn synth-unit``
      - Synthesis and timing of one unit alone (``UNIT``, by default
        ``ywm_dot_unit``)
+   * - ``make -C syn seq-breakdown``
+     - A quick area estimate of seq: Yosys maps it to generic gates without
+       a library, and ``syn/seq_breakdown.py`` counts the gates by
+       submodule, the flops by register and the other gates by the RTL
+       section (capitalized comment) they come from
 
 CI runs ``make lint test elab mutants``.
 
