@@ -78,6 +78,7 @@ make lint test elab mutants
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | Verilator line and branch coverage and the cover points over the unit and top-level tests (outside CI) |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
+| `make -C syn seq-breakdown` | a quick area estimate of seq in generic Yosys gates, by submodule, register and RTL section (about 6 to 9 minutes) |
 
 ## Measured results
 
@@ -102,7 +103,9 @@ make lint test elab mutants
 | Cells per dot unit, ASAP7 | 57,097 (48,481 for FP16 and BF16 alone, 55,318 before sparsity) | | `make -C syn synth-unit` |
 | Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 656 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
 | Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 265 ps at the slow corner (dot array output into the acc banks), worst hold slack 20 ps at the fast corner | 0 ps or more | `make synth` |
-| Cells of the whole block after synthesis, ASAP7 | 6,461,797 and 192 RAM macros: 64 dot units 3,654,208, seq 1,228,290, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473 | | `make synth` |
+| Cells of the whole block after synthesis, ASAP7 | 6,461,797 and 192 RAM macros: 64 dot units 3,654,208, seq 1,228,290 (before its operand buffer rework), epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473 | | `make synth` |
+| seq in generic gates, an estimate before technology mapping | 444,203 gates, 95,495 of them flops (616,458 and 102,115 before the operand buffer rework) | | `make -C syn seq-breakdown` |
+| Flops of the seq operand buffer | 78,418 (84,559 before the rework, the same count as `make synth` gave then) | | `make -C syn seq-breakdown` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
@@ -120,8 +123,14 @@ make lint test elab mutants
   its timer peaks at 13.6 GB. The units were synthesized in one run and opc, with Yosys's
   resource sharing turned off, in a second. The assembly and timing of the block then took
   337 s. A run from an empty work folder has not been timed as one.
-- seq is 1,228,290 cells after synthesis, a fifth of the block, and 84,559 of its flops are in
-  its operand buffer. Its area has not been reduced yet.
+- seq was 1,228,290 cells in the last `make synth`, a fifth of the block, which predates the
+  rework of its operand buffer and bank lines. The rework took seq from 616,458 to 444,203
+  generic gates (`make -C syn seq-breakdown`), but seq has not been synthesized for ASAP7
+  again. Most of what remains is the 64-to-1 row multiplexers that pick the eight rows of a
+  step from the banks (the A slice 129,696 gates, metadata 64,852 and A scales about 26,700),
+  the row multiplexer of the B returns (65,088), and the double-buffered A slice and metadata
+  with the kept scale chunk (57,344 flops). A sparse FP4 step uses all 128 bits of a
+  metadata chunk, so metadata is kept whole.
 - `make pnr` is not set up. The 2 x 2 array is beyond what the layout flow can route on the
   available machines.
 - `make coverage` is built but has been run on the barrier unit alone, so no line or branch
