@@ -264,7 +264,8 @@ of one pass, which needs nine reads for its eight steps. Chains of those
 lose about one cycle per MMA (Verification, Known issues).
 
 A read names one line in each of its banks. Every bank works out its own
-line from the descriptor, so no row is searched for its bank. With a
+line from the descriptor, which cmd has checked against the conflict-free
+rules of Interface, so no row is searched for its bank. With a
 stride S = 2\ :sup:`j` below 64 chunks, rows sit 64/S to a line, and the
 bank's lower *j* bits are the chunk column XOR the line. With S = 64·m (m
 odd), every row keeps the chunk of row 0 within its line and the line moves
