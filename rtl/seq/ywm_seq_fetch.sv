@@ -336,15 +336,13 @@ module ywm_seq_fetch
   end
 
   // BANK LINES
-  // Every bank works out its own line from the descriptor rule, so no row is
-  // searched for its bank. With a stride S = 2^j below 64 and the mode of S,
-  // rows sit 64 / S to a line, the bank's upper bits are those of the chunk
-  // and its lower j bits the column XOR the line. The 64 rows span S lines,
-  // or S + 1 when the first is entered part way. With S = 64 * m, m odd, and
-  // SWZ_64, every row keeps the chunk of row 0 within its line, and the line
-  // moves by m per row. A B block uses rows 0 to 7 only, found by their
-  // offset from row 0, or by the row itself with a wide stride, whose
-  // offsets wrap around tmem.
+  // Every bank works out its own line from the descriptor rule instead of
+  // searching the rows. With a stride S = 2^j below 64, a line holds 64 / S
+  // rows, and a bank's lower j bits are the column XOR the line, over S lines
+  // or S + 1 when the first is entered part way. With S = 64 * m (m odd), every
+  // row keeps the chunk of row 0 and the line moves by m per row. A B block
+  // takes rows 0 to 7, found by the row itself at a wide stride, because
+  // offsets there wrap around tmem.
   logic [     TmemBanks-1:0]                   scatter_en;
   logic [     TmemBanks-1:0][BankRowWidth-1:0] scatter_row;
   logic                                        wide;
@@ -357,7 +355,7 @@ module ywm_seq_fetch
   assign column_mask = f1_stride_q[BankWidth-1:0] - 1'b1;
   assign first_column = f1_base_q[BankWidth-1:0] & column_mask;
   assign first_upper = f1_base_q[BankWidth-1:0] & ~column_mask;
-  assign block_span = f1_stride_q << 3;  // used below 64 only
+  assign block_span = f1_stride_q << 3;  // strides below 64 only
 
   for (genvar bank = 0; bank < TmemBanks; bank++) begin : g_bank_line
     localparam logic [BankWidth-1:0] Bank = BankWidth'(bank);
