@@ -258,11 +258,34 @@ different bursts or complete bursts out of order, which the tests need.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points of ``dv/top/cover_points.py`` are sampled from the
-commands that the command monitor sees accepted, from the APB transfers,
-from the model's error log at the end of a stream and, for sparse MMAs,
-from the model as it executes them. The model reads the metadata at that
-moment, because a later LOAD may overwrite it before the stream ends.
+The cover points of ``dv/top/cover_points.py`` are collected with
+cocotb-coverage in every top-level test. Each test writes them to
+``coverage_<seed>.yml`` in its run folder when it reaches the scoreboard's
+final comparison, so a test that ends before that adds nothing. They are
+sampled at four places:
+
+* the commands that the command monitor sees accepted;
+* the model, as it executes each command and records each fault. The
+  model reads a sparse MMA's metadata at that moment, because a later LOAD
+  may overwrite it before the stream ends;
+* the AXI port: every AR and AW as the checker matches it to its
+  command, every R last beat and B response, and every error response of
+  the memory subordinate;
+* the command port's free counts at every edge, the APB transfers, and
+  the traffic outstanding when a test asserts reset.
+
+The points below are visible at the ports or in the model. A tile-memory
+port stalled to its bound is seen only inside the engine, so it is
+sampled by the tile-memory unit test (``unit.tmem.stalled_to_bound``),
+which drives the ports of ``ywm_tmem`` directly. Two more points would
+need a probe inside the engine and are sampled from the ports instead:
+
+* the forwarding distance. The stream fixes how many array steps lie
+  between a block's write and its next C read only while seq issues back
+  to back, so ``top.mma.recurrence_steps`` counts that distance as the
+  stream gives it. Whether a given step was forwarded is not seen;
+* an MMA in flight at reset. The ports show only that the MMA queue held
+  commands (its free count below 32) while no AXI burst was outstanding.
 
 .. list-table::
    :header-rows: 1
@@ -272,15 +295,19 @@ moment, because a later LOAD may overwrite it before the stream ends.
      - Bins
    * - ``top.command.opcode``, ``top.command.barriers``
      - Every opcode, and each combination of the wait and arrive flags
-   * - ``top.mma.format``, ``top.mma.sparse``, ``top.mma.n``,
-       ``top.mma.k``, ``top.mma.c_zero``, ``top.mma.tile``,
-       ``top.mma.offset``
-     - The A format (all seven), dense and sparse, N and K in ranges, C
-       from zero or the accumulator, both tiles, a column offset or none,
-       and the format crossed with ``c_zero``
-   * - ``top.sparse.format``, ``top.sparse.n``
-     - For sparse MMAs alone, the A format and the N range (8, 16, 64,
-       128, 192 and 256 as upper edges), and their cross
+   * - ``top.mma.format_pair``, ``top.mma.sparse`` and their cross
+     - The seven formats with themselves, E4M3 with E5M2 and E5M2 with
+       E4M3, each dense and sparse
+   * - ``top.mma.n``, ``top.mma.passes``, ``top.mma.c_zero``,
+       ``top.mma.tile``, ``top.mma.offset``
+     - N = 8, 16 to 248, and 256 (crossed with dense and sparse), K of
+       one pass or many, C zero or from the accumulator (crossed with the
+       format pair), both tiles, a column offset or none
+   * - ``top.mma.recurrence``, ``top.mma.recurrence_steps`` and their
+       cross
+     - A block read again one pass later within an MMA, or by the next
+       MMA of the queue on the same tile and columns with C from the
+       accumulator, at 8, 16, and 24 or more array steps after its write
    * - ``top.sparse.index_pattern``
      - The 16 pairs of metadata positions in a group (stored element
        2\ *g*, stored element 2\ *g* + 1), the four equal pairs being
@@ -288,12 +315,54 @@ moment, because a later LOAD may overwrite it before the stream ends.
    * - ``top.sparse.duplicate_pass``, ``top.sparse.duplicate_row_block``
      - A duplicate reported by ``ERR_SPARSE_IDX``: in the first pass or a
        later one, and the row block of the row named in the detail
+   * - ``top.epilogue.converted_format``, ``top.epilogue.raw``
+     - Every output format of a completed STORE_ACC, raw included
+   * - ``top.epilogue.format_x_scale``, ``format_x_bias``,
+       ``format_x_relu``
+     - Each converted output format with and without scale, with and
+       without bias, and with and without ReLU
+   * - ``top.amax.nan``, ``top.amax.edge_box`` and their cross
+     - An absolute maximum written with and without NaN, from a box
+       inside the tensor and from a box clipped at its edge
+   * - ``top.load.zero_fill_dimension``
+     - A completed LOAD whose box leaves the tensor in dimension 0, 1, 2
+       and 3
    * - ``top.axi.ar_size``, ``top.axi.ar_beats``, ``top.axi.aw_size``
      - Burst sizes and read burst lengths
+   * - ``top.axi.burst_channel_x_kind``
+     - On AR and on AW, a narrow burst (16-byte beats), a burst that
+       merges box rows (a row other than its first starts inside it) and a
+       burst split at a 4 KiB page (it ends on the page while the
+       in-bounds run of its box goes on)
+   * - ``top.axi.completion_channel_x_order``
+     - R last beats and B responses in issue order and out of it
+   * - ``top.axi.error_channel_x_beat``
+     - The first error response of a read burst on its first, a middle
+       and its last beat, and the failing beat of a write burst in the
+       same places
+   * - ``top.port.queue_full``
+     - The free count of each queue at 0 on the command port
+   * - ``top.reset.traffic``
+     - A reset with reads outstanding, with writes outstanding, and with
+       commands in the MMA queue and no burst outstanding
    * - ``top.apb.register``, ``top.apb.write``, ``top.apb.slverr``
      - Every register, reads and writes, and PSLVERR
-   * - ``top.fault.code``
-     - AXI SLVERR and DECERR, the watchdog and ``ERR_SPARSE_IDX``
+   * - ``top.fault.code_in_queue``
+     - Every error code of the default build in every queue that can
+       raise it. ``ERR_OPCODE``, ``ERR_ALIGN``, ``ERR_TMEM_RANGE``,
+       ``ERR_FORMAT``, ``ERR_BAR_INIT``, ``ERR_BAR_UNINIT``,
+       ``ERR_BAR_COUNT`` and ``ERR_WATCHDOG`` in all three,
+       ``ERR_QUEUE`` in the load and MMA queues, ``ERR_SHAPE`` in the MMA
+       and store queues, ``ERR_BOX``, ``ERR_AXI_SLVERR`` and
+       ``ERR_AXI_DECERR`` in the load and store queues,
+       ``ERR_SPARSE_IDX`` in the MMA queue and ``ERR_BAR_BYTES`` in the
+       load queue, since only a LOAD brings bytes. ``ERR_FEATURE`` needs a
+       reduced build (see Coverage).
+   * - ``top.error_log.overflow``
+     - A fault recorded with the log full and without
+   * - ``unit.tmem.stalled_to_bound``
+     - The operand port and each lane port (DMA write, DMA read, epilogue
+       read) granted exactly at its stall bound of Interface
 
 Top-level tests
 ~~~~~~~~~~~~~~~

@@ -152,6 +152,7 @@ class AxiChecker:
         self.reads_out = set()
         self.writes_out = {}  # awid -> WriteBurst awaiting B
         self.aw_order = []  # WriteBursts awaiting W beats, in AW order
+        self.issue_order = {"R": [], "B": []}  # IDs awaiting R last or B, oldest first
 
     # COMMANDS
     def _tracked(self, queue):
@@ -276,6 +277,7 @@ class AxiChecker:
         if ident in self.reads_out:
             self.env.fail(f"ARID {ident} reused while its burst is outstanding")
         self.reads_out.add(ident)
+        self.issue_order["R"].append(ident)
         self.max_reads = max(self.max_reads, len(self.reads_out))
 
         def claim_of(record):
@@ -287,6 +289,8 @@ class AxiChecker:
             self.env.fail(f"AR {low:#x}..{high:#x} {where}")
             return
         owner.claimed.add(*claim)
+        cover_points.sample_burst("AR", size, low, high, owner.box,
+                                  self.env.model.row_starts.get((cm.Q_LOAD, owner.seq), ()))
 
     def on_aw(self, payload):
         ident, address, length, size, low, high = self._common("AW", payload, WRITE_TAGS)
@@ -313,12 +317,15 @@ class AxiChecker:
             claim = (low, low)
         else:
             owner.claimed.add(*claim)
+            cover_points.sample_burst("AW", size, low, high, owner.box,
+                                      self.env.model.row_starts.get((cm.Q_STORE, owner.seq), ()))
             if owner.opcode == cm.OP_STORE_ACC and size != 6:
                 self.env.fail(f"STORE_ACC {owner.seq} AW {address:#x} with size {size}")
         # the burst is kept even without an owner, so later W beats stay matched to their AWs
         burst = WriteBurst(ident, address, size, length + 1, owner, claim, self.env.cycle)
         burst.earlier = list(self.writes_out.values())
         self.writes_out[ident] = burst
+        self.issue_order["B"].append(ident)
         self.max_writes = max(self.max_writes, len(self.writes_out))
         self.aw_order.append(burst)
 
@@ -393,9 +400,17 @@ class AxiChecker:
     # RESPONSES
     def on_r_last(self, ident):
         self.reads_out.discard(ident)
+        self._completed("R", ident)
 
     def on_b(self, ident):
         self.writes_out.pop(ident, None)
+        self._completed("B", ident)
+
+    def _completed(self, channel, ident):
+        order = self.issue_order[channel]
+        if ident in order:
+            cover_points.sample_completion(channel, order[0] == ident)
+            order.remove(ident)
 
     # COMPLETION
     def check_complete(self):

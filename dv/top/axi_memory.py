@@ -6,6 +6,7 @@ from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import (AxiARSink, AxiAWSink, AxiBSource, AxiRSource,
                                         AxiWSink)
 
+import cover_points
 from axi_checker import BEAT_BYTES, strobe_runs
 
 
@@ -110,7 +111,7 @@ class AxiMemory:
         arid, address = int(ar.arid), int(ar.araddr)
         length, size = int(ar.arlen), int(ar.arsize)
         beats = []
-        for beat_address in self._beat_addresses(address, length, size):
+        for index, beat_address in enumerate(self._beat_addresses(address, length, size)):
             lane0 = beat_address & ~(BEAT_BYTES - 1)
             end = (beat_address & ~((1 << size) - 1)) + (1 << size)
             data = self.memory.read(lane0, BEAT_BYTES)
@@ -118,6 +119,8 @@ class AxiMemory:
             hit = self.faults.read_error(beat_address, end)
             if hit is not None:
                 resp = hit[0]
+                if all(beat[2] == 0 for beat in beats):
+                    cover_points.sample_error("R", index, length + 1)
                 self.error_events.append(("read", address, beat_address))
             beats.append((beat_address, bytes(data), resp))
         low, high = self.timing.read_latency
@@ -176,6 +179,9 @@ class AxiMemory:
                     self.memory.write(address, data)
             else:
                 self.error_events.append(("write", burst.address, hit[1]))
+                step_bits = burst.size
+                beat = ((hit[1] >> step_bits) - (burst.address >> step_bits))
+                cover_points.sample_error("B", beat, burst.beats_total)
             transaction = self.b._transaction_obj()
             transaction.bid = burst.awid
             transaction.bresp = 0 if hit is None else hit[0]

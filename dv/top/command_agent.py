@@ -4,6 +4,7 @@ from cocotb.triggers import RisingEdge
 from pyuvm import (uvm_agent, uvm_analysis_port, uvm_driver, uvm_monitor, uvm_sequence,
                    uvm_sequence_item, uvm_sequencer)
 
+import cover_points
 from edges import ResetEdges
 from model import commands as cm
 
@@ -140,6 +141,10 @@ class CommandMonitor(uvm_monitor):
                 continue
             if edges.early and int(dut.cmd_ready.value):
                 self.env.fail(f"cmd_ready high at edge {edges.high} after reset release")
+            for queue, free in enumerate((dut.cmd_free_load, dut.cmd_free_mma,
+                                          dut.cmd_free_store)):
+                if not edges.early and int(free.value) == 0:
+                    cover_points.sample_queue_full(queue)
             if int(dut.cmd_valid.value) and int(dut.cmd_ready.value):
                 command = cm.decode(int(dut.cmd_data.value))
                 queue = command.queue()

@@ -12,7 +12,8 @@ import registers as regs
 from axi_memory import MemoryTiming, pause_pattern  # noqa: F401
 from command_agent import CommandStreamSequence, Sync  # noqa: F401
 from edges import RESET_SYNC_EDGES
-from model.engine import AxiFaults, Engine, GlobalMemory
+from model import commands as cm
+from model.engine import QUEUE_DEPTH, AxiFaults, Engine, GlobalMemory, box_rows
 from registers import Registers
 from scoreboard import CheckFailure, describe  # noqa: F401
 from top_env import TopTest
@@ -47,17 +48,32 @@ ID_VALUE = regs.ID_VALUE
 
 
 class SampledEngine(Engine):
-    """The reference model, sampling the 2:4 cover points of each sparse MMA it executes.
+    """The reference model, sampling the cover points of each command and fault as it runs it.
 
-    The metadata is read when the model executes the MMA, because a later LOAD may
-    overwrite it before the end of the stream.
+    The metadata of a sparse MMA is read when the model executes the MMA, because a later
+    LOAD may overwrite it before the end of the stream. The start address of every box row
+    is kept for the burst cover points.
     """
 
-    def _mma(self, command):
-        result = super()._mma(command)
-        if command.sparse:
-            cover_points.sample_sparse_execution(command, self.tmem, result[0], result[1])
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.row_starts = {}  # (queue, seq) -> start addresses of the in-bounds box rows
+
+    def _execute(self, queue, seq, command):
+        result = super()._execute(queue, seq, command)
+        if command.opcode in (cm.OP_LOAD, cm.OP_STORE, cm.OP_STORE_ACC):
+            table = self.tables[0 if queue == cm.Q_LOAD else 1]
+            size = command.size if command.opcode != cm.OP_STORE_ACC else [command.n, 64, 1, 1]
+            self.row_starts[(queue, seq)] = sorted(
+                address for _, _, address in box_rows(table[command.tensor], command.start, size)
+                if address is not None)
+        cover_points.sample_execution(self, command, result)
         return result
+
+    def _fault(self, queue, seq, command, err, detail, choices=()):
+        super()._fault(queue, seq, command, err, detail, choices)
+        cover_points.sample_fault(queue, err)
+        cover_points.sample_error_log(self.error_overflow)
 
 
 class Env:
@@ -134,6 +150,9 @@ class Env:
     async def reset(self, cycles=4):
         """Assert rst_n for the block and its memory subordinate together."""
         dut = self.dut
+        cover_points.sample_reset(bool(self.checker.reads_out),
+                                  bool(self.checker.writes_out or self.checker.aw_order),
+                                  int(dut.cmd_free_mma.value) < QUEUE_DEPTH)
         dut.rst_n.value = 0
         await RisingEdge(dut.clk)
         self.axi.reset_state()

@@ -121,8 +121,6 @@ class Scoreboard(uvm_scoreboard):
         else:
             # entries of different queues may land in either order
             entries.sort(key=lambda entry: (entry["queue"], entry["seq"]))
-            for record in model.error_log:
-                cover_points.sample_fault(record.err)
             for got, want in zip(entries, sorted(model.error_log,
                                                  key=lambda record: (record.queue, record.seq))):
                 same = (got["queue"], got["opcode"], got["err"], got["seq"]) == (

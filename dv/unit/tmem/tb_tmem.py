@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb_coverage.coverage import CoverPoint, coverage_db
 
 from tmem_model import BANKS, LANES, PORTS, READ_PORTS, ROWS, TmemModel
 
@@ -22,6 +23,14 @@ OP_BOUND = 2
 # While no two lanes of any ports share a bank, the operand port is denied at
 # most once in any window of this many cycles.
 OP_DENIAL_SPACING = 5
+
+
+# A port stalled to its bound is seen only inside the engine, so this cover point is
+# sampled here and merged with the top-level ones by make coverage.
+@CoverPoint("unit.tmem.stalled_to_bound", xf=lambda port: port, bins=["op", *LANE_BOUND])
+def sample_stall_bound(port):
+    pass
+
 
 # PACKING
 
@@ -222,6 +231,8 @@ class TmemBench:
             self.op_wait += 1
             if op_gnt:
                 self.worst_op = max(self.worst_op, self.op_wait)
+                if self.op_wait == OP_BOUND:
+                    sample_stall_bound("op")
                 self.op_wait = 0
             else:
                 assert self.op_wait < OP_BOUND, f"cycle {self.cycle}: operand port waited past its bound"
@@ -234,6 +245,8 @@ class TmemBench:
                 waited = self.lane_wait[port][lane]
                 if gnt[port][lane]:
                     self.worst_lane[port] = max(self.worst_lane[port], waited)
+                    if check_bounds and waited == LANE_BOUND[port]:
+                        sample_stall_bound(port)
                     self.lane_wait[port][lane] = 0
                 elif check_bounds:
                     assert waited < LANE_BOUND[port], (
@@ -266,6 +279,7 @@ class TmemBench:
     def report(self):
         self.dut._log.info("worst waits: op %d, lanes %s, reads checked %d",
                            self.worst_op, self.worst_lane, self.checked_reads)
+        coverage_db.export_to_yaml(filename="coverage_tmem.yml")
 
 
 async def fill(bench, rng, banks, rows):
