@@ -365,9 +365,12 @@ async def younger_tensor_after_read_error(dut):
 
 
 # AXI WRITE ERRORS
-async def store_error_mid_burst(dut, seed, from_acc):
+async def store_error_mid_burst(dut, seed, from_acc, fault_offset=None):
     """An error response on a write burst of a STORE or STORE_ACC, with an older store that
-    completes and a younger one that is cancelled."""
+    completes and a younger one that is cancelled.
+
+    fault_offset places the failing 16 bytes within the second store's output.
+    """
     faults = AxiFaults()
     timing = MemoryTiming(write_latency=(10, 50), w_stall=0.2, b_stall=0.2)
     env = await start(dut, seed, timing, faults)
@@ -392,14 +395,14 @@ async def store_error_mid_burst(dut, seed, from_acc):
     load_tensor_for(builder, later, 3)
     if from_acc:
         # 64 x 64 FP32 rows are contiguous, 16 KiB per store
-        fault = outputs[1] + 5 * 1024 + 512
+        fault = outputs[1] + (5 * 1024 + 512 if fault_offset is None else fault_offset)
         for index, address in enumerate(outputs):
             acc_tensor(builder, index, address, 64)
         for index in range(3):
             acc_rows(builder, index, 1, 4, 64, wait=(mma_done, 0) if index == 0 else None,
                      arrive=stored)
     else:
-        fault = outputs[1] + 2048 + 512
+        fault = outputs[1] + (2048 + 512 if fault_offset is None else fault_offset)
         for index, address in enumerate(outputs):
             store_tensor_for(builder, source, index, address)
         for index in range(3):
