@@ -202,6 +202,11 @@ the same file. The top-level test files get the shipped builds from
        every format and mixed FP8 pair, the sparse step rate of FP16 and FP4
        at N = 8 and N = 256, duplicate indices, and two long random sparse
        streams (see Sparsity)
+   * - ``dv/top/test_coverage.py``
+     - Tests written to reach cover points that the others miss
+       (``tb_coverage.py``): each queue filled to a free count of 0 at the
+       command port by NOPs waiting on a barrier that another queue
+       arrives on, and SLVERR on the last beat of a STORE's write burst
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/test_formal_burst.py``
@@ -357,12 +362,49 @@ need a probe inside the engine and are sampled from the ports instead:
        ``ERR_AXI_DECERR`` in the load and store queues,
        ``ERR_SPARSE_IDX`` in the MMA queue and ``ERR_BAR_BYTES`` in the
        load queue, since only a LOAD brings bytes. ``ERR_FEATURE`` needs a
-       reduced build (see Coverage).
+       reduced build, whose top-level tests ``make coverage`` leaves out.
    * - ``top.error_log.overflow``
      - A fault recorded with the log full and without
    * - ``unit.tmem.stalled_to_bound``
      - The operand port and each lane port (DMA write, DMA read, epilogue
        read) granted exactly at its stall bound of Interface
+
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``YWM_COVERAGE=1``, ``dv/common/ywm_build.py`` builds every
+testbench with Verilator's ``--coverage-line`` and ``--coverage-user``, and
+each run writes ``coverage.dat`` in its run folder.
+``scripts/coverage.py --build DIR`` finds every ``coverage*.dat`` under
+``DIR``, merges them with ``verilator_coverage --write`` and counts the
+bins itself, because Verilator's ``get_coverage()`` returns 0. It reports
+line and branch points (Verilator's ``line`` and ``branch`` types) per
+unit and for the whole RTL, and fails below 90% of lines or of branches
+over the whole RTL. A unit below 90% is marked in the table but does not
+fail the run on its own.
+
+* A point is one line or branch record of one source position. Every
+  instance of a module, in the engine or in a unit testbench, carries its
+  own copy, and the point counts as hit when any copy in any run was hit.
+  The 64 dot units therefore count once, and a unit test and a top-level
+  test add to the same points.
+* The units are the folders of ``rtl/``. The package and the assertion
+  macros count as ``common``.
+* Every exclusion is a ``coverage_off`` line of
+  ``dv/common/coverage_waivers.vlt`` with its reason in the comment above
+  it. Verilator reads the file in every coverage build, and the script
+  applies the same lines to the merged data, so data built before a
+  waiver was added is judged the same way. The script fails on a waiver
+  without a reason, on a line it cannot parse, on a point outside
+  ``rtl/`` that no waiver covers, and when no data file or no line or
+  branch point is found.
+* Every unhit point is listed, one per line, in
+  ``coverage_report/unhit.txt`` under the build folder, which is what we
+  read to find the missing stimulus.
+
+The cover point files (``coverage_*.yml``) under the same folder are
+merged with cocotb-coverage. The script prints every cover point with its
+hit and total bins and each unhit bin, and fails on any unhit bin.
 
 Top-level tests
 ~~~~~~~~~~~~~~~

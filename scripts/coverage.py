@@ -129,9 +129,12 @@ def percent(hit, total):
     return 100.0 * hit / total
 
 
-def report_lines(data, out, waivers):
+def report_lines(data, out, waivers, annotate):
     merged = out / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)], check=True)
+    if annotate:
+        subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"),
+                        "--annotate-min", "1", str(merged)], check=True, capture_output=True)
     hits, waived_points = line_figures(merged, waivers)
     figures = table(hits)
     failed = False
@@ -189,6 +192,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("--waivers", type=Path, default=WAIVERS)
+    parser.add_argument("--annotate", action="store_true",
+                        help="also write the sources annotated with their counts")
     args = parser.parse_args()
     start = time.monotonic()
     out = args.build / "coverage_report"
@@ -205,7 +210,7 @@ def main():
         if not points:
             raise ReportError(f"no cover point data under {args.build}")
         print(f"RTL lines and branches, {len(data)} runs merged")
-        failed = report_lines(data, out, read_waivers(args.waivers))
+        failed = report_lines(data, out, read_waivers(args.waivers), args.annotate)
         print("Cover points")
         failed |= report_points(points, out)
     except (ReportError, subprocess.CalledProcessError, OSError, KeyError, ValueError) as error:
