@@ -23,6 +23,8 @@ UNIT_OF_FOLDER = {"pkg": "common", "include": "common"}
 HEADER = "# SystemC::Coverage-3"
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 RTL_FOLDER = re.compile(r"(?:^|/)rtl/([^/]+)/[^/]+$")
+# Verilator 5.052 never counts a case item whose statement returns from a function
+RETURNING_ITEM = re.compile(r"^\s*[\w', ]+:\s*return\b")
 WAIVER = re.compile(r'^coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?)?\s*$')
 
 
@@ -159,13 +161,26 @@ def report_lines(data, out, waivers, annotate):
         print(f"waiver {where}: {len(waived_points[index])} points in the data ({reason})")
 
     # unhit points of the RTL, one line each, for reading the holes
+    sources = {}
+    returning = defaultdict(int)
     with open(out / "unhit.txt", "w") as handle:
         for (kind, filename, line, column, comment), count in sorted(
                 hits.items(), key=lambda item: (item[0][1], item[0][2], item[0][3])):
-            if count == 0:
-                name = re.sub(r".*?(rtl/)", r"\1", filename)
-                handle.write(f"{name}:{line}:{column} {kind} {comment}\n")
+            if count:
+                continue
+            if filename not in sources:
+                path = Path(filename)
+                sources[filename] = path.read_text().splitlines() if path.exists() else []
+            text = sources[filename][line - 1] if line <= len(sources[filename]) else ""
+            if RETURNING_ITEM.match(text):
+                returning[unit_of(filename)] += 1
+            name = re.sub(r".*?(rtl/)", r"\1", filename)
+            handle.write(f"{name}:{line}:{column} {kind} {comment}: {text.strip()}\n")
     print(f"unhit points listed in {out / 'unhit.txt'}")
+    if returning:
+        listed = ", ".join(f"{unit} {count}" for unit, count in sorted(returning.items()))
+        print(f"unhit case items that return from a function, which Verilator does not count: "
+              f"{listed}")
     return failed
 
 
