@@ -107,6 +107,7 @@ class Engine:
         self.ready_prob = 1.0
         self.latency = (1, 6)
         self.hold = False
+        self.hold_abort = False  # keep aborted requests in flight, as bursts still draining
         self.inject = None  # callable(request, index) -> (err, addr) or None
         self.clear()
 
@@ -144,7 +145,7 @@ class Engine:
                     self.inflight.append([due, request["slot"], err, addr, self.bytes(request)])
 
             report = None
-            if aborted and self.inflight:
+            if aborted and self.inflight and not self.hold_abort:
                 report = self.inflight.pop(0)
                 report[2] = ERR["CANCELLED"]
             elif not self.hold:
@@ -911,6 +912,41 @@ async def engine_fault_cancel_abort(dut):
     await env.wait_retired(Q_LOAD, 9)
     assert len(env.requests(Q_LOAD)) == count + 1
     assert [a[1:] for a in env.arrivals[2:]] == [(Q_LOAD, 7, 128, 0)]
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def halt_clear_while_draining(dut):
+    """HALT_CLEAR written while an aborted LOAD is still in its engine: the halt ends once that
+    LOAD reports, without a second write."""
+    env = Env(dut, 19)
+    await env.start(30000)
+    load = env.engines[Q_LOAD]
+    load.hold = True
+    load.inject = lambda request, index: (ERR["AXI_SLVERR"], 0x40) if index == 0 else None
+    await env.send(tensor_cmd(0))
+    for _ in range(2):
+        await env.send(copy_cmd(LOAD, sizes=(64, 1, 1, 1), arrive=None))
+    await env.wait_until(lambda: len(load.accepted) == 2, what="two loads")
+
+    # the first LOAD fails and the second stays in the engine after the abort
+    load.hold_abort = True
+    load.inflight[0][0] = 0
+    load.inflight[1][0] = 1 << 30
+    load.hold = False
+    await env.wait_until(lambda: int(dut.abort_o.value) & 1, what="abort")
+    await env.write(HALT_CLEAR, 1 << Q_LOAD)
+    await env.wait_cycles(20)
+    assert await env.read(QSTATUS) & 1, "the halt ended with an aborted LOAD in its engine"
+
+    load.hold_abort = False
+    for _ in range(100):
+        if not await env.read(QSTATUS) & 1:
+            break
+    else:
+        raise AssertionError("the halt did not end once the aborted LOAD reported")
+    assert await env.read(RETIRED + 4 * Q_LOAD) == 3
+    assert [r[2] for r in load.reports] == [ERR["AXI_SLVERR"], ERR["CANCELLED"]]
+    assert await env.log_entries() == [(Q_LOAD, 1, LOAD, ERR["AXI_SLVERR"], 0x40)]
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
