@@ -143,7 +143,8 @@ the same file. The top-level test files get the shipped builds from
        arrivals against a model, with the answers registered
    * - ``dv/unit/cmd/test_cmd.py``
      - Reset and first access, register map, routing, full queues and free
-       counts, waits, pointers, watchdog, halt and HALT_CLEAR, every
+       counts, waits, pointers, watchdog, halt and HALT_CLEAR (also written
+       while an aborted LOAD is still in its engine), every
        validation rule (default and reduced builds), engine faults and
        abort, barrier errors, error log overflow, BARRIER_INIT order,
        same-cycle arrivals, arrival and retirement cycles, a failed arrival
