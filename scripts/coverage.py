@@ -23,8 +23,10 @@ UNIT_OF_FOLDER = {"pkg": "common", "include": "common"}
 HEADER = "# SystemC::Coverage-3"
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 RTL_FOLDER = re.compile(r"(?:^|/)rtl/([^/]+)/[^/]+$")
-# Verilator 5.052 never counts a case item whose statement returns from a function
+# Verilator 5.052 never counts a case item or an if branch whose statement returns from
+# a function, although the function itself is counted.
 RETURNING_ITEM = re.compile(r"^\s*[\w', ]+:\s*return\b")
+RETURNING_IF = re.compile(r"^\s*(end\s+)?(else\s+)?if\b.*\breturn\b")
 WAIVER = re.compile(r'^coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)(?:\s*-\s*(\d+))?)?\s*$')
 
 
@@ -163,6 +165,7 @@ def report_lines(data, out, waivers, annotate):
     # unhit points of the RTL, one line each, for reading the holes
     sources = {}
     returning = defaultdict(int)
+    hit_lines = {(filename, line) for (_, filename, line, _, _), count in hits.items() if count}
     with open(out / "unhit.txt", "w") as handle:
         for (kind, filename, line, column, comment), count in sorted(
                 hits.items(), key=lambda item: (item[0][1], item[0][2], item[0][3])):
@@ -171,16 +174,23 @@ def report_lines(data, out, waivers, annotate):
             if filename not in sources:
                 path = Path(filename)
                 sources[filename] = path.read_text().splitlines() if path.exists() else []
-            text = sources[filename][line - 1] if line <= len(sources[filename]) else ""
-            if RETURNING_ITEM.match(text):
-                returning[unit_of(filename)] += 1
+            lines = sources[filename]
+            text = lines[line - 1] if line <= len(lines) else ""
+            following = lines[line].strip() if line < len(lines) else ""
+            if comment in ("case", "if", "elsif") and (
+                    RETURNING_ITEM.match(text) or RETURNING_IF.match(text)
+                    or (comment == "if" and following.startswith("return"))):
+                start = next((number for number in range(line, 0, -1)
+                              if re.match(r"\s*function\b", lines[number - 1])), None)
+                if start is not None and (filename, start) in hit_lines:
+                    returning[unit_of(filename)] += 1
             name = re.sub(r".*?(rtl/)", r"\1", filename)
             handle.write(f"{name}:{line}:{column} {kind} {comment}: {text.strip()}\n")
     print(f"unhit points listed in {out / 'unhit.txt'}")
     if returning:
         listed = ", ".join(f"{unit} {count}" for unit, count in sorted(returning.items()))
-        print(f"unhit case items that return from a function, which Verilator does not count: "
-              f"{listed}")
+        print(f"unhit case items and if branches that return from a function, which Verilator "
+              f"does not count: {listed}")
     return failed
 
 
