@@ -407,6 +407,88 @@ The cover point files (``coverage_*.yml``) under the same folder are
 merged with cocotb-coverage. The script prints every cover point with its
 hit and total bins and each unhit bin, and fails on any unhit bin.
 
+Only the unit tests have run with coverage so far. The top-level build
+with coverage is about 1,060 C++ files, and its compile did not finish on
+a shared machine in the time we had, so no top-level test has run with
+coverage. The table gives the unit tests' figures: every unit test file
+under ``dv/unit`` except the full dot array, whose build is as large as the
+top level, plus the dot and opc cases that run on the 2 x 2 array without
+sparsity (``test_dot_no_sparse``). It counts only the points of modules
+that these testbenches elaborate, so ``ywm_top`` and the sparse paths of
+the dot units are not in it at all, and opc's sparse functions count as
+unhit. 100 runs took 5,063 s on two pytest workers, and the report itself
+took 2.6 s (``scripts/coverage.py --build``, the last step of
+``make coverage``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Lines
+     - Branches
+     - Unhit, in short
+   * - cmd
+     - 123 of 138, 89.1%
+     - 135 of 136, 99.3%
+     - 15 case items that return from a function, and the overflow count
+       saturating at 0xFFFF
+   * - bar
+     - 23 of 23, 100%
+     - 24 of 24, 100%
+     -
+   * - tdma
+     - 106 of 110, 96.4%
+     - 294 of 300, 98.0%
+     - an abort reaching the walker and the fill in some states, a kill
+       of a newly started LOAD, the walker's default state, and 4 if
+       branches that return from a function
+   * - tmem
+     - 35 of 36, 97.2%
+     - 33 of 34, 97.1%
+     - an age counter and a lane wait counter at their maximum
+   * - seq
+     - 119 of 129, 92.2%
+     - 160 of 164, 97.6%
+     - 8 case items that return from a function, the hold for a block
+       recurring inside the hazard window, forwarding of a result in the
+       cycle it leaves the array, and the sparse scale bytes of a pass
+   * - opc
+     - 49 of 70, 70.0%
+     - 27 of 38, 71.1%
+     - every sparse path, TF32 conversion and the E4M3 and E5M2 special
+       codes, which only the full dot array and the top level run
+   * - dot
+     - 76 of 77, 98.7%
+     - 48 of 48, 100%
+     - one alignment shift past the window
+   * - acc
+     - 10 of 10, 100%
+     - 14 of 14, 100%
+     -
+   * - epi
+     - 125 of 125, 100%
+     - 154 of 154, 100%
+     -
+   * - top
+     - no points
+     - no points
+     - not elaborated by any unit test
+   * - common
+     - 18 of 22, 81.8%
+     - 26 of 26, 100%
+     - ``esize_bytes`` of the package, which no unit testbench calls
+   * - all
+     - 684 of 740, 92.4%
+     - 915 of 938, 97.5%
+     -
+
+Verilator 5.052 never counts a case item or an if branch whose statement
+returns from a function, although it counts the function. A small test
+case shows it: a function called 11 times reports 0 for each of its case
+items. The report names these points (26 in the table) but does not
+exclude them, because the logic is reachable.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -1041,13 +1123,26 @@ listed here.
 Not covered yet
 ---------------
 
-* ``make coverage`` has been run on the barrier unit test alone, to try
-  the flow, and not on the whole suite, so no line or branch figure is
-  claimed for the design. The top-level cover points (opcodes, wait and
-  arrive flags, MMA format, N, K, tile and offset, sparse MMAs and their
-  index patterns, AXI burst sizes and lengths, fault codes, register
-  accesses) are written by each test that reaches the scoreboard, so a
-  test that ends before it adds nothing.
+* ``make coverage`` has run on the unit tests only (see Line and branch
+  coverage). No top-level test has run with coverage, so ``ywm_top``, the
+  sparse dot paths and the top-level cover points have no figures. The
+  top-level cover points and the tests of ``tb_coverage.py`` have not run
+  in simulation at all. Their sampling code was exercised against the
+  model outside the simulator. Each top-level test writes its cover points
+  only when it reaches the scoreboard's final comparison.
+* The tile-memory point ``unit.tmem.stalled_to_bound`` has no hit for the
+  DMA read port. The unit test reaches the bound of the DMA write and
+  epilogue ports and of the operand port, and the worst DMA read wait it
+  sees is 7 of 8 cycles.
+* The overflow count of the error log saturating at 0xFFFF (Interface,
+  Registers) is not tested, because it needs 65,536 lost records.
+* Whether a block was forwarded into C is not seen at the ports, so the
+  recurrence cover points count the distance that the stream gives. The
+  seq unit test never holds issue for a block inside the hazard window
+  and never forwards a result in the cycle it leaves the array. Both need
+  a block to recur sooner than the 8 steps that Architecture allows, so
+  they may be unreachable, which the designers should confirm before they
+  are waived.
 * The port does not say which command a burst belongs to, so the box
   checker gives it to the oldest command whose untouched bytes hold it,
   completed commands first. Where the boxes of two commands in flight
