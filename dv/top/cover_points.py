@@ -11,7 +11,6 @@ FORMAT_PAIRS = [cm.FMT_NAMES[fmt] for fmt in FORMATS] + ["e4m3 x e5m2", "e5m2 x 
 OUTPUT_FORMATS = ["fp32", "fp16", "bf16", "e4m3", "e5m2"]
 OUTPUT_NAMES = {cm.OUT_RAW: "raw", cm.OUT_FP32: "fp32", cm.OUT_FP16: "fp16",
                 cm.OUT_BF16: "bf16", cm.OUT_E4M3: "e4m3", cm.OUT_E5M2: "e5m2"}
-QUEUES = [cm.Q_LOAD, cm.Q_MMA, cm.Q_STORE]
 N_RANGES = ["8", "16 to 248", "256"]
 DISTANCES = ["8", "16", "24 or more"]
 BEAT_PLACES = ["first", "middle", "last"]
