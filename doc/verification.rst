@@ -408,17 +408,18 @@ merged with cocotb-coverage. The script prints every cover point with its
 hit and total bins and each unhit bin, and fails on any unhit bin.
 
 Only the unit tests have run with coverage so far. The top-level build
-with coverage is about 1,060 C++ files, and its compile did not finish on
-a shared machine in the time we had, so no top-level test has run with
-coverage. The table gives the unit tests' figures: every unit test file
+with coverage is about 1,060 C++ files (846 MB). On a machine shared with
+other builds its compile had finished 7 of them after 30 minutes and was
+stopped, so no top-level test has run with coverage. The table gives the unit tests' figures: every unit test file
 under ``dv/unit`` except the full dot array, whose build is as large as the
 top level, plus the dot and opc cases that run on the 2 x 2 array without
 sparsity (``test_dot_no_sparse``). It counts only the points of modules
 that these testbenches elaborate, so ``ywm_top`` and the sparse paths of
 the dot units are not in it at all, and opc's sparse functions count as
-unhit. 100 runs took 5,063 s on two pytest workers, and the report itself
-took 2.6 s (``scripts/coverage.py --build``, the last step of
-``make coverage``).
+unhit. The unit tests took 5,063 s on two pytest workers and the four dot
+cases 1,847 s, most of it in the simulator builds. The report itself took
+2.6 s over the 100 runs (``scripts/coverage.py --build``, the last step
+of ``make coverage``).
 
 .. list-table::
    :header-rows: 1
