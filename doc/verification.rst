@@ -186,7 +186,9 @@ the same file. The top-level test files get the shipped builds from
        the array, and sparse steps of every format pair: all 16 index pairs
        of a group, duplicate indices in every row and place with the lowest
        row and group reported, ignored metadata bits, the R9 case over four
-       FP4 blocks and infinities and NaNs of B in unselected positions
+       FP4 blocks and infinities and NaNs of B in unselected positions. The
+       2 x 2 array without sparsity runs the dense random, directed,
+       C-zero, FP4 masking, back-to-back and bubbled cases again.
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
@@ -413,12 +415,13 @@ other builds its compile had finished 7 of them after 30 minutes and was
 stopped, so no top-level test has run with coverage. The table gives the unit tests' figures: every unit test file
 under ``dv/unit`` except the full dot array, whose build is as large as the
 top level, plus the dot and opc cases that run on the 2 x 2 array without
-sparsity (``test_dot_no_sparse``). It counts only the points of modules
+sparsity (``test_dot_no_sparse``, to which we added the directed, C-zero,
+FP4 masking and bubble cases). It counts only the points of modules
 that these testbenches elaborate, so ``ywm_top`` and the sparse paths of
 the dot units are not in it at all, and opc's sparse functions count as
-unhit. The unit tests took 5,063 s on two pytest workers and the four dot
-cases 1,847 s, most of it in the simulator builds. The report itself took
-2.6 s over the 100 runs (``scripts/coverage.py --build``, the last step
+unhit. The unit tests took 5,063 s on two pytest workers and the first
+four dot cases 1,847 s, most of it in the simulator builds. The report
+itself took 1.5 s over the 105 runs (``scripts/coverage.py --build``, the last step
 of ``make coverage``).
 
 .. list-table::
@@ -455,10 +458,11 @@ of ``make coverage``).
        recurring inside the hazard window, forwarding of a result in the
        cycle it leaves the array, and the sparse scale bytes of a pass
    * - opc
-     - 49 of 70, 70.0%
+     - 52 of 70, 74.3%
      - 27 of 38, 71.1%
-     - every sparse path, TF32 conversion and the E4M3 and E5M2 special
-       codes, which only the full dot array and the top level run
+     - every sparse path, which only the full dot array and the top level
+       run, the build without FP4, and 2 if branches that return from a
+       function
    * - dot
      - 76 of 77, 98.7%
      - 48 of 48, 100%
@@ -480,14 +484,14 @@ of ``make coverage``).
      - 26 of 26, 100%
      - ``esize_bytes`` of the package, which no unit testbench calls
    * - all
-     - 684 of 740, 92.4%
+     - 687 of 740, 92.8%
      - 915 of 938, 97.5%
      -
 
 Verilator 5.052 never counts a case item or an if branch whose statement
 returns from a function, although it counts the function. A small test
 case shows it: a function called 11 times reports 0 for each of its case
-items. The report names these points (26 in the table) but does not
+items. The report names these points (30 in the table) but does not
 exclude them, because the logic is reachable.
 
 Top-level tests

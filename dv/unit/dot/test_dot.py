@@ -43,6 +43,11 @@ NO_SPARSE_TESTS = [
     ("tb_dot", "random_other_formats"),
     ("tb_dot", "directed_fp4"),
     ("tb_dot_directed", "directed_back_to_back"),
+    ("tb_dot", "directed_corners"),
+    ("tb_dot", "directed_other_formats"),
+    ("tb_dot", "c_zero_flag"),
+    ("tb_dot", "fp4_block_masking"),
+    ("tb_dot_directed", "directed_with_bubbles"),
 ]
 
 

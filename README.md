@@ -124,15 +124,15 @@ make lint test elab mutants
   its operand buffer. Its area has not been reduced yet.
 - `make pnr` is not set up. The 2 x 2 array is beyond what the layout flow can route on the
   available machines.
-- `make coverage` has run on the unit tests only, without the full dot array: 92.4% of lines
-  (684 of 740) and 97.5% of branches (915 of 938) of the modules they elaborate, with cmd at
-  89.1% of lines, opc at 70.0% of lines and 71.1% of branches, and the shared modules with the
+- `make coverage` has run on the unit tests only, without the full dot array: 92.8% of lines
+  (687 of 740) and 97.5% of branches (915 of 938) of the modules they elaborate, with cmd at
+  89.1% of lines, opc at 74.3% of lines and 71.1% of branches, and the shared modules with the
   package at 81.8% of lines (per unit in Verification). `ywm_top` and the sparse dot paths are
   not in these figures. The top-level build with coverage (about 1,060 C++ files) was stopped
   after 30 minutes of compiling on a shared machine, so no top-level test has run with
   coverage, the top-level cover points have not been collected, and the tests of
   `dv/top/tb_coverage.py` have not run. Verilator does not count case items and if branches
-  that return from a function (26 of the unhit points).
+  that return from a function (30 of the unhit points).
 - The tile-memory cover point of the DMA read port stalled to its bound is not hit (worst wait
   seen 7 of 8 cycles), and the error log's overflow count saturating at 0xFFFF is not tested.
 - The burst-accounting proofs cover the load and store engines' burst and tag bookkeeping
