@@ -1048,3 +1048,30 @@ async def dim3_walk(dut):
         [(slot, ERR["NONE"]) for slot in range(len(store_cases))], env.store_done
     check_memory(env, expected_mem, initial)
     env.check_axi()
+
+
+@cocotb.test()
+async def load_fill_both_sides(dut):
+    """LOAD boxes wider than the tensor on both sides of dimension 0, so every row in bounds
+    has a lead and a tail fill around its burst."""
+    env = Env(dut, 33)
+    await env.start()
+    env.axi.fill_random(24)
+    source = Tensor(MEM_BASE + 0x2000, 2, [32, 4, 1, 1], [0, 80, 320, 320])
+    cases = [
+        (Box([-16, 0, 0, 0], [64, 4, 1, 1]), TmemDesc(0, 8, 0)),
+        (Box([-8, -1, 0, 0], [48, 6, 1, 1]), TmemDesc(600, 6, 3)),
+        (Box([-32, 1, 0, 0], [128, 2, 1, 1]), TmemDesc(1200, 16, 0)),
+    ]
+    expected, sizes = {}, []
+    for slot, (box, tmem) in enumerate(cases):
+        env.axi.read_allowed |= read_allowed(source, box)
+        image, nbytes = expect_load(env.axi.mem, MEM_BASE, source, box, tmem)
+        expected.update(physical(image, tmem.swizzle))
+        sizes.append(nbytes)
+        await env.send("load", load_req(slot, source, box, tmem))
+    await env.wait_done("load", len(cases))
+    assert [(d["slot"], d["err"], d["bytes"]) for d in env.load_done] == \
+        [(slot, ERR["NONE"], nbytes) for slot, nbytes in enumerate(sizes)], env.load_done
+    check_tmem(env, expected)
+    env.check_axi()

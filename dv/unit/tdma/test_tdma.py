@@ -33,6 +33,7 @@ TESTS = [
     "store_bandwidth",
     "store_acc_bandwidth",
     "dim3_walk",
+    "load_fill_both_sides",
 ]
 
 
