@@ -162,7 +162,7 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/unit/tdma/test_tdma.py``
      - LOAD edges and zero fill for every element size, merged rows,
        overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
-       walks, STORE from tmem, raw STORE_ACC and its absolute-maximum
+       walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and its absolute-maximum
        write, AXI errors with the tags full and with older LOADs in flight,
        aborts, reset in mid-traffic, and load, store and STORE_ACC
        bandwidth. Five of the cases run again on the tile memory of the
@@ -416,12 +416,13 @@ stopped, so no top-level test has run with coverage. The table gives the unit te
 under ``dv/unit`` except the full dot array, whose build is as large as the
 top level, plus the dot and opc cases that run on the 2 x 2 array without
 sparsity (``test_dot_no_sparse``, to which we added the directed, C-zero,
-FP4 masking and bubble cases). It counts only the points of modules
+FP4 masking and bubble cases), and a LOAD case added to the tdma unit test
+that fills both sides of its rows. It counts only the points of modules
 that these testbenches elaborate, so ``ywm_top`` and the sparse paths of
 the dot units are not in it at all, and opc's sparse functions count as
 unhit. The unit tests took 5,063 s on two pytest workers and the first
 four dot cases 1,847 s, most of it in the simulator builds. The report
-itself took 1.5 s over the 105 runs (``scripts/coverage.py --build``, the last step
+itself took 1.1 s over the 106 runs (``scripts/coverage.py --build``, the last step
 of ``make coverage``).
 
 .. list-table::
@@ -442,7 +443,7 @@ of ``make coverage``).
      - 24 of 24, 100%
      -
    * - tdma
-     - 106 of 110, 96.4%
+     - 107 of 110, 97.3%
      - 294 of 300, 98.0%
      - an abort reaching the walker and the fill in some states, a kill
        of a newly started LOAD, the walker's default state, and 4 if
@@ -484,7 +485,7 @@ of ``make coverage``).
      - 26 of 26, 100%
      - ``esize_bytes`` of the package, which no unit testbench calls
    * - all
-     - 687 of 740, 92.8%
+     - 688 of 740, 93.0%
      - 915 of 938, 97.5%
      -
 
