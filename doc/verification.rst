@@ -164,7 +164,8 @@ the same file. The top-level test files get the shipped builds from
        overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
        walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and its absolute-maximum
        write, AXI errors with the tags full and with older LOADs in flight,
-       aborts, reset in mid-traffic, and load, store and STORE_ACC
+       aborts (also in the first cycles after a LOAD is taken), reset in
+       mid-traffic, and load, store and STORE_ACC
        bandwidth. Five of the cases run again on the tile memory of the
        design.
    * - ``dv/unit/seq/test_seq.py``
@@ -416,13 +417,14 @@ stopped, so no top-level test has run with coverage. The table gives the unit te
 under ``dv/unit`` except the full dot array, whose build is as large as the
 top level, plus the dot and opc cases that run on the 2 x 2 array without
 sparsity (``test_dot_no_sparse``, to which we added the directed, C-zero,
-FP4 masking and bubble cases), and a LOAD case added to the tdma unit test
-that fills both sides of its rows. It counts only the points of modules
+FP4 masking and bubble cases), and two cases added to the tdma unit test, a
+LOAD that fills both sides of its rows and aborts in the first cycles
+after a LOAD is taken. It counts only the points of modules
 that these testbenches elaborate, so ``ywm_top`` and the sparse paths of
 the dot units are not in it at all, and opc's sparse functions count as
 unhit. The unit tests took 5,063 s on two pytest workers and the first
 four dot cases 1,847 s, most of it in the simulator builds. The report
-itself took 1.1 s over the 106 runs (``scripts/coverage.py --build``, the last step
+itself took 0.9 s over the 107 runs (``scripts/coverage.py --build``, the last step
 of ``make coverage``).
 
 .. list-table::
@@ -443,11 +445,11 @@ of ``make coverage``).
      - 24 of 24, 100%
      -
    * - tdma
-     - 107 of 110, 97.3%
+     - 108 of 110, 98.2%
      - 294 of 300, 98.0%
-     - an abort reaching the walker and the fill in some states, a kill
-       of a newly started LOAD, the walker's default state, and 4 if
-       branches that return from a function
+     - an abort reaching the walker while it waits to start and the fill
+       while it holds a row, a kill of a newly started LOAD, the walker's
+       default state, and 4 if branches that return from a function
    * - tmem
      - 35 of 36, 97.2%
      - 33 of 34, 97.1%
@@ -485,7 +487,7 @@ of ``make coverage``).
      - 26 of 26, 100%
      - ``esize_bytes`` of the package, which no unit testbench calls
    * - all
-     - 688 of 740, 93.0%
+     - 689 of 740, 93.1%
      - 915 of 938, 97.5%
      -
 

@@ -470,6 +470,33 @@ async def load_abort_in_flight(dut):
     await run_loads(env, 4, [4])
 
 
+
+@cocotb.test()
+async def load_abort_early(dut):
+    """Abort in each of the first cycles after a LOAD is taken, and while a second LOAD waits
+    for the first one's tmem range: every LOAD reports cancelled, and later LOADs run clean."""
+    env = Env(dut, 34, read_latency=(30, 90))
+    await env.start()
+    env.axi.fill_random(8)
+    tensor = Tensor(MEM_BASE + 0x20000, 1, [1024, 16, 1, 1], [0, 1024, 16384, 16384])
+    box = Box([0, 0, 0, 0], [1024, 16, 1, 1])
+    env.axi.read_allowed |= read_allowed(tensor, box)
+    for loads in (1, 2):
+        for delay in range(6):
+            for slot in range(loads):
+                await env.send("load", load_req(slot, tensor, box, TmemDesc(0, 64, 0)))
+            await ClockCycles(dut.clk_i, delay)
+            dut.load_abort_i.value = 1
+            await env.wait_done("load", loads)
+            dut.load_abort_i.value = 0
+            assert [d["slot"] for d in env.load_done] == list(range(loads)), env.load_done
+            assert all(d["err"] == ERR["CANCELLED"] for d in env.load_done), (
+                f"{loads} LOADs aborted after {delay} cycles: {env.load_done}")
+            env.load_done.clear()
+            await ClockCycles(dut.clk_i, 4)
+    await run_loads(env, 4, [4])
+
+
 # STORE TESTS
 async def run_stores(env, count, esizes, overlap=False):
     rng = env.rng

@@ -17,6 +17,7 @@ TESTS = [
     "load_unaligned_ends",
     "load_error_older_intact",
     "load_abort_in_flight",
+    "load_abort_early",
     "store_from_tmem",
     "store_overlapping",
     "store_acc_raw",

@@ -124,8 +124,8 @@ make lint test elab mutants
   its operand buffer. Its area has not been reduced yet.
 - `make pnr` is not set up. The 2 x 2 array is beyond what the layout flow can route on the
   available machines.
-- `make coverage` has run on the unit tests only, without the full dot array: 93.0% of lines
-  (688 of 740) and 97.5% of branches (915 of 938) of the modules they elaborate, with cmd at
+- `make coverage` has run on the unit tests only, without the full dot array: 93.1% of lines
+  (689 of 740) and 97.5% of branches (915 of 938) of the modules they elaborate, with cmd at
   89.1% of lines, opc at 74.3% of lines and 71.1% of branches, and the shared modules with the
   package at 81.8% of lines (per unit in Verification). `ywm_top` and the sparse dot paths are
   not in these figures. The top-level build with coverage (about 1,060 C++ files) was stopped
