@@ -417,9 +417,9 @@ stopped, so no top-level test has run with coverage. The table gives the unit te
 under ``dv/unit`` except the full dot array, whose build is as large as the
 top level, plus the dot and opc cases that run on the 2 x 2 array without
 sparsity (``test_dot_no_sparse``, to which we added the directed, C-zero,
-FP4 masking and bubble cases), and two cases added to the tdma unit test, a
-LOAD that fills both sides of its rows and aborts in the first cycles
-after a LOAD is taken. It counts only the points of modules
+FP4 masking and bubble cases), and two cases added to the tdma unit test, one
+whose LOAD rows are filled on both sides and one that aborts LOADs in
+their first cycles. It counts only the points of modules
 that these testbenches elaborate, so ``ywm_top`` and the sparse paths of
 the dot units are not in it at all, and opc's sparse functions count as
 unhit. The unit tests took 5,063 s on two pytest workers and the first
