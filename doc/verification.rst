@@ -412,20 +412,22 @@ hit and total bins and each unhit bin, and fails on any unhit bin.
 
 Only the unit tests have run with coverage so far. The top-level build
 with coverage is about 1,060 C++ files (846 MB). On a machine shared with
-other builds its compile had finished 7 of them after 30 minutes and was
-stopped, so no top-level test has run with coverage. The table gives the unit tests' figures: every unit test file
-under ``dv/unit`` except the full dot array, whose build is as large as the
-top level, plus the dot and opc cases that run on the 2 x 2 array without
-sparsity (``test_dot_no_sparse``, to which we added the directed, C-zero,
-FP4 masking and bubble cases), and two cases added to the tdma unit test, one
+other builds its Verilator run took about 20 minutes, and after 10 more
+minutes of compiling only Verilator's runtime library was done, so the
+build was stopped and no top-level test has run with coverage. The table
+gives the unit tests' figures: every unit test file under ``dv/unit``
+except the full dot array, whose build is as large as the top level, plus
+the dot and opc cases that run on the 2 x 2 array without sparsity
+(``test_dot_no_sparse``, to which we added the directed, C-zero, FP4
+masking and bubble cases), and two cases added to the tdma unit test, one
 whose LOAD rows are filled on both sides and one that aborts LOADs in
-their first cycles. It counts only the points of modules
-that these testbenches elaborate, so ``ywm_top`` and the sparse paths of
-the dot units are not in it at all, and opc's sparse functions count as
-unhit. The unit tests took 5,063 s on two pytest workers and the first
-four dot cases 1,847 s, most of it in the simulator builds. The report
-itself took 0.9 s over the 107 runs (``scripts/coverage.py --build``, the last step
-of ``make coverage``).
+their first cycles. It counts only the points of modules that these
+testbenches elaborate, so ``ywm_top`` and the sparse paths of the dot
+units are not in it at all, and opc's sparse functions count as unhit.
+The unit tests took 5,063 s on two pytest workers and the first four dot
+cases 1,847 s, most of it in the simulator builds. The report itself took
+0.9 s over the 107 runs (``scripts/coverage.py --build``, the last step of
+``make coverage``).
 
 .. list-table::
    :header-rows: 1

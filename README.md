@@ -129,8 +129,8 @@ make lint test elab mutants
   89.1% of lines, opc at 74.3% of lines and 71.1% of branches, and the shared modules with the
   package at 81.8% of lines (per unit in Verification). `ywm_top` and the sparse dot paths are
   not in these figures. The top-level build with coverage (about 1,060 C++ files) was stopped
-  after 30 minutes of compiling on a shared machine, so no top-level test has run with
-  coverage, the top-level cover points have not been collected, and the tests of
+  after 30 minutes on a shared machine with almost nothing compiled, so no top-level test has
+  run with coverage, the top-level cover points have not been collected, and the tests of
   `dv/top/tb_coverage.py` have not run. Verilator does not count case items and if branches
   that return from a function (30 of the unhit points).
 - The tile-memory cover point of the DMA read port stalled to its bound is not hit (worst wait
