@@ -61,6 +61,6 @@ async def store_error_last_beat(dut):
     """SLVERR on the B response of a STORE burst whose failing bytes are in its last beat.
 
     The STORE's 8 KiB of output rows are contiguous, so they go out as 1 KiB bursts, and the
-    failing 16 bytes end the burst at 2 KiB.
+    failing 16 bytes end the third of them.
     """
     await store_error_mid_burst(dut, 311, from_acc=False, fault_offset=3 * 1024 - 16)
