@@ -122,9 +122,6 @@ def sample_dependences(command):
 
 def sample(command):
     sample_command(command)
-    if command.opcode == cm.OP_MMA:
-        sample_mma(command)
-        sample_dependences(command)
 
 
 # MODEL EXECUTION
@@ -229,6 +226,10 @@ def _sample_store_acc(engine, command):
 def sample_execution(engine, command, result):
     """Points of a command that the model has just executed with the given result."""
     err, detail = result[0], result[1]
+    # Only an MMA that passed decode counts, since a rejected one has no valid format or shape.
+    if command.opcode == cm.OP_MMA:
+        sample_mma(command)
+        sample_dependences(command)
     if command.opcode == cm.OP_MMA and command.sparse:
         sample_sparse_execution(command, engine.tmem, err, detail)
     if err != cm.ERR_NONE:
