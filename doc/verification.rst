@@ -151,7 +151,8 @@ the same file. The top-level test files get the shipped builds from
        arrivals against a model, with the answers registered
    * - ``dv/unit/cmd/test_cmd.py``
      - Reset and first access, register map, routing, full queues and free
-       counts, waits, pointers, watchdog, halt and HALT_CLEAR, every
+       counts, waits, pointers, watchdog, halt and HALT_CLEAR (also written
+       while an aborted LOAD is still in its engine), every
        validation rule (default and reduced builds), engine faults and
        abort, barrier errors, error log overflow, BARRIER_INIT order,
        same-cycle arrivals, arrival and retirement cycles, a failed arrival
@@ -169,9 +170,10 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/unit/tdma/test_tdma.py``
      - LOAD edges and zero fill for every element size, merged rows,
        overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
-       walks, STORE from tmem, raw STORE_ACC and its absolute-maximum
+       walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and its absolute-maximum
        write, AXI errors with the tags full and with older LOADs in flight,
-       aborts, reset in mid-traffic, and load, store and STORE_ACC
+       aborts (also in the first cycles after a LOAD is taken), reset in
+       mid-traffic, and load, store and STORE_ACC
        bandwidth. Five of the cases run again on the tile memory of the
        design.
    * - ``dv/unit/seq/test_seq.py``
@@ -193,7 +195,9 @@ the same file. The top-level test files get the shipped builds from
        the array, and sparse steps of every format pair: all 16 index pairs
        of a group, duplicate indices in every row and place with the lowest
        row and group reported, ignored metadata bits, the R9 case over four
-       FP4 blocks and infinities and NaNs of B in unselected positions
+       FP4 blocks and infinities and NaNs of B in unselected positions. The
+       2 x 2 array without sparsity runs the dense random, directed,
+       C-zero, FP4 masking, back-to-back and bubbled cases again.
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
@@ -210,6 +214,11 @@ the same file. The top-level test files get the shipped builds from
        every format and mixed FP8 pair, the sparse step rate of FP16 and FP4
        at N = 8 and N = 256, duplicate indices, and two long random sparse
        streams (see Sparsity)
+   * - ``dv/top/test_coverage.py``
+     - Tests written to reach cover points that the others miss
+       (``tb_coverage.py``): each queue filled to a free count of 0 at the
+       command port by NOPs waiting on a barrier that another queue
+       arrives on, and SLVERR on the last beat of a STORE's write burst
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/test_formal_burst.py``
@@ -266,11 +275,34 @@ different bursts or complete bursts out of order, which the tests need.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points of ``dv/top/cover_points.py`` are sampled from the
-commands that the command monitor sees accepted, from the APB transfers,
-from the model's error log at the end of a stream and, for sparse MMAs,
-from the model as it executes them. The model reads the metadata at that
-moment, because a later LOAD may overwrite it before the stream ends.
+The cover points of ``dv/top/cover_points.py`` are collected with
+cocotb-coverage in every top-level test. Each test writes them to
+``coverage_<seed>.yml`` in its run folder when it reaches the scoreboard's
+final comparison, so a test that ends before that adds nothing. They are
+sampled at four places:
+
+* the commands that the command monitor sees accepted;
+* the model, as it executes each command and records each fault. The
+  model reads a sparse MMA's metadata at that moment, because a later LOAD
+  may overwrite it before the stream ends;
+* the AXI port: every AR and AW as the checker matches it to its
+  command, every R last beat and B response, and every error response of
+  the memory subordinate;
+* the command port's free counts at every edge, the APB transfers, and
+  the traffic outstanding when a test asserts reset.
+
+The points below are visible at the ports or in the model. A tile-memory
+port stalled to its bound is seen only inside the engine, so it is
+sampled by the tile-memory unit test (``unit.tmem.stalled_to_bound``),
+which drives the ports of ``ywm_tmem`` directly. Two more points would
+need a probe inside the engine and are sampled from the ports instead:
+
+* the forwarding distance. The stream fixes how many array steps lie
+  between a block's write and its next C read only while seq issues back
+  to back, so ``top.mma.recurrence_steps`` counts that distance as the
+  stream gives it. Whether a given step was forwarded is not seen;
+* an MMA in flight at reset. The ports show only that the MMA queue held
+  commands (its free count below 32) while no AXI burst was outstanding.
 
 .. list-table::
    :header-rows: 1
@@ -280,15 +312,19 @@ moment, because a later LOAD may overwrite it before the stream ends.
      - Bins
    * - ``top.command.opcode``, ``top.command.barriers``
      - Every opcode, and each combination of the wait and arrive flags
-   * - ``top.mma.format``, ``top.mma.sparse``, ``top.mma.n``,
-       ``top.mma.k``, ``top.mma.c_zero``, ``top.mma.tile``,
-       ``top.mma.offset``
-     - The A format (all seven), dense and sparse, N and K in ranges, C
-       from zero or the accumulator, both tiles, a column offset or none,
-       and the format crossed with ``c_zero``
-   * - ``top.sparse.format``, ``top.sparse.n``
-     - For sparse MMAs alone, the A format and the N range (8, 16, 64,
-       128, 192 and 256 as upper edges), and their cross
+   * - ``top.mma.format_pair``, ``top.mma.sparse`` and their cross
+     - The seven formats with themselves, E4M3 with E5M2 and E5M2 with
+       E4M3, each dense and sparse
+   * - ``top.mma.n``, ``top.mma.passes``, ``top.mma.c_zero``,
+       ``top.mma.tile``, ``top.mma.offset``
+     - N = 8, 16 to 248, and 256 (crossed with dense and sparse), K of
+       one pass or many, C zero or from the accumulator (crossed with the
+       format pair), both tiles, a column offset or none
+   * - ``top.mma.recurrence``, ``top.mma.recurrence_steps`` and their
+       cross
+     - A block read again one pass later within an MMA, or by the next
+       MMA of the queue on the same tile and columns with C from the
+       accumulator, at 8, 16, and 24 or more array steps after its write
    * - ``top.sparse.index_pattern``
      - The 16 pairs of metadata positions in a group (stored element
        2\ *g*, stored element 2\ *g* + 1), the four equal pairs being
@@ -296,12 +332,180 @@ moment, because a later LOAD may overwrite it before the stream ends.
    * - ``top.sparse.duplicate_pass``, ``top.sparse.duplicate_row_block``
      - A duplicate reported by ``ERR_SPARSE_IDX``: in the first pass or a
        later one, and the row block of the row named in the detail
+   * - ``top.epilogue.converted_format``, ``top.epilogue.raw``
+     - Every output format of a completed STORE_ACC, raw included
+   * - ``top.epilogue.format_x_scale``, ``format_x_bias``,
+       ``format_x_relu``
+     - Each converted output format with and without scale, with and
+       without bias, and with and without ReLU
+   * - ``top.amax.nan``, ``top.amax.edge_box`` and their cross
+     - An absolute maximum written with and without NaN, from a box
+       inside the tensor and from a box clipped at its edge
+   * - ``top.load.zero_fill_dimension``
+     - A completed LOAD whose box leaves the tensor in dimension 0, 1, 2
+       and 3
    * - ``top.axi.ar_size``, ``top.axi.ar_beats``, ``top.axi.aw_size``
      - Burst sizes and read burst lengths
+   * - ``top.axi.burst_channel_x_kind``
+     - On AR and on AW, a narrow burst (16-byte beats), a burst that
+       merges box rows (a row other than its first starts inside it) and a
+       burst split at a 4 KiB page (it ends on the page while the
+       in-bounds run of its box goes on)
+   * - ``top.axi.completion_channel_x_order``
+     - R last beats and B responses in issue order and out of it
+   * - ``top.axi.error_channel_x_beat``
+     - The first error response of a read burst on its first, a middle
+       and its last beat, and the failing beat of a write burst in the
+       same places
+   * - ``top.port.queue_full``
+     - The free count of each queue at 0 on the command port
+   * - ``top.reset.traffic``
+     - A reset with reads outstanding, with writes outstanding, and with
+       commands in the MMA queue and no burst outstanding
    * - ``top.apb.register``, ``top.apb.write``, ``top.apb.slverr``
      - Every register, reads and writes, and PSLVERR
-   * - ``top.fault.code``
-     - AXI SLVERR and DECERR, the watchdog and ``ERR_SPARSE_IDX``
+   * - ``top.fault.code_in_queue``
+     - Every error code of the default build in every queue that can
+       raise it. ``ERR_OPCODE``, ``ERR_ALIGN``, ``ERR_TMEM_RANGE``,
+       ``ERR_FORMAT``, ``ERR_BAR_INIT``, ``ERR_BAR_UNINIT``,
+       ``ERR_BAR_COUNT`` and ``ERR_WATCHDOG`` in all three,
+       ``ERR_QUEUE`` in the load and MMA queues, ``ERR_SHAPE`` in the MMA
+       and store queues, ``ERR_BOX``, ``ERR_AXI_SLVERR`` and
+       ``ERR_AXI_DECERR`` in the load and store queues,
+       ``ERR_SPARSE_IDX`` in the MMA queue and ``ERR_BAR_BYTES`` in the
+       load queue, since only a LOAD brings bytes. ``ERR_FEATURE`` needs a
+       reduced build, whose top-level tests ``make coverage`` leaves out.
+   * - ``top.error_log.overflow``
+     - A fault recorded with the log full and without
+   * - ``unit.tmem.stalled_to_bound``
+     - The operand port and each lane port (DMA write, DMA read, epilogue
+       read) granted exactly at its stall bound of Interface
+
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``YWM_COVERAGE=1``, ``dv/common/ywm_build.py`` builds every
+testbench with Verilator's ``--coverage-line`` and ``--coverage-user``, and
+each run writes ``coverage.dat`` in its run folder.
+``scripts/coverage.py --build DIR`` finds every ``coverage*.dat`` under
+``DIR``, merges them with ``verilator_coverage --write`` and counts the
+bins itself, because Verilator's ``get_coverage()`` returns 0. It reports
+line and branch points (Verilator's ``line`` and ``branch`` types) per
+unit and for the whole RTL, and fails below 90% of lines or of branches
+over the whole RTL. A unit below 90% is marked in the table but does not
+fail the run on its own.
+
+* A point is one line or branch record of one source position. Every
+  instance of a module, in the engine or in a unit testbench, carries its
+  own copy, and the point counts as hit when any copy in any run was hit.
+  The 64 dot units therefore count once, and a unit test and a top-level
+  test add to the same points.
+* The units are the folders of ``rtl/``. The package and the assertion
+  macros count as ``common``.
+* Every exclusion is a ``coverage_off`` line of
+  ``dv/common/coverage_waivers.vlt`` with its reason in the comment above
+  it. Verilator reads the file in every coverage build, and the script
+  applies the same lines to the merged data, so data built before a
+  waiver was added is judged the same way. The script fails on a waiver
+  without a reason, on a line it cannot parse, on a point outside
+  ``rtl/`` that no waiver covers, and when no data file or no line or
+  branch point is found.
+* Every unhit point is listed, one per line, in
+  ``coverage_report/unhit.txt`` under the build folder, which is what we
+  read to find the missing stimulus.
+
+The cover point files (``coverage_*.yml``) under the same folder are
+merged with cocotb-coverage. The script prints every cover point with its
+hit and total bins and each unhit bin, and fails on any unhit bin.
+
+Only the unit tests have run with coverage so far. The top-level build
+with coverage is about 1,060 C++ files (846 MB). On a machine shared with
+other builds its Verilator run took about 20 minutes, and after 10 more
+minutes of compiling only Verilator's runtime library was done, so the
+build was stopped and no top-level test has run with coverage. The table
+gives the unit tests' figures: every unit test file under ``dv/unit``
+except the full dot array, whose build is as large as the top level, plus
+the dot and opc cases that run on the 2 x 2 array without sparsity
+(``test_dot_no_sparse``, to which we added the directed, C-zero, FP4
+masking and bubble cases), and two cases added to the tdma unit test, one
+whose LOAD rows are filled on both sides and one that aborts LOADs in
+their first cycles. It counts only the points of modules that these
+testbenches elaborate, so ``ywm_top`` and the sparse paths of the dot
+units are not in it at all, and opc's sparse functions count as unhit.
+The unit tests took 5,063 s on two pytest workers and the first four dot
+cases 1,847 s, most of it in the simulator builds. The report itself took
+0.9 s over the 107 runs (``scripts/coverage.py --build``, the last step of
+``make coverage``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Lines
+     - Branches
+     - Unhit, in short
+   * - cmd
+     - 123 of 138, 89.1%
+     - 135 of 136, 99.3%
+     - 15 case items that return from a function, and the overflow count
+       saturating at 0xFFFF
+   * - bar
+     - 23 of 23, 100%
+     - 24 of 24, 100%
+     -
+   * - tdma
+     - 108 of 110, 98.2%
+     - 294 of 300, 98.0%
+     - an abort reaching the walker while it waits to start and the fill
+       while it holds a row, a kill of a newly started LOAD, the walker's
+       default state, and 4 if branches that return from a function
+   * - tmem
+     - 35 of 36, 97.2%
+     - 33 of 34, 97.1%
+     - an age counter and a lane wait counter at their maximum
+   * - seq
+     - 119 of 129, 92.2%
+     - 160 of 164, 97.6%
+     - 8 case items that return from a function, the hold for a block
+       recurring inside the hazard window, forwarding of a result in the
+       cycle it leaves the array, and the sparse scale bytes of a pass
+   * - opc
+     - 52 of 70, 74.3%
+     - 27 of 38, 71.1%
+     - every sparse path, which only the full dot array and the top level
+       run, the build without FP4, and 2 if branches that return from a
+       function
+   * - dot
+     - 76 of 77, 98.7%
+     - 48 of 48, 100%
+     - one alignment shift past the window
+   * - acc
+     - 10 of 10, 100%
+     - 14 of 14, 100%
+     -
+   * - epi
+     - 125 of 125, 100%
+     - 154 of 154, 100%
+     -
+   * - top
+     - no points
+     - no points
+     - not elaborated by any unit test
+   * - common
+     - 18 of 22, 81.8%
+     - 26 of 26, 100%
+     - ``esize_bytes`` of the package, which no unit testbench calls
+   * - all
+     - 689 of 740, 93.1%
+     - 915 of 938, 97.5%
+     -
+
+Verilator 5.052 never counts a case item or an if branch whose statement
+returns from a function, although it counts the function. A small test
+case shows it: a function called 11 times reports 0 for each of its case
+items. The report names these points (30 in the table) but does not
+exclude them, because the logic is reachable.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -959,13 +1163,26 @@ listed here.
 Not covered yet
 ---------------
 
-* ``make coverage`` has been run on the barrier unit test alone, to try
-  the flow, and not on the whole suite, so no line or branch figure is
-  claimed for the design. The top-level cover points (opcodes, wait and
-  arrive flags, MMA format, N, K, tile and offset, sparse MMAs and their
-  index patterns, AXI burst sizes and lengths, fault codes, register
-  accesses) are written by each test that reaches the scoreboard, so a
-  test that ends before it adds nothing.
+* ``make coverage`` has run on the unit tests only (see Line and branch
+  coverage). No top-level test has run with coverage, so ``ywm_top``, the
+  sparse dot paths and the top-level cover points have no figures. The
+  top-level cover points and the tests of ``tb_coverage.py`` have not run
+  in simulation at all. Their sampling code was exercised against the
+  model outside the simulator. Each top-level test writes its cover points
+  only when it reaches the scoreboard's final comparison.
+* The tile-memory point ``unit.tmem.stalled_to_bound`` has no hit for the
+  DMA read port. The unit test reaches the bound of the DMA write and
+  epilogue ports and of the operand port, and the worst DMA read wait it
+  sees is 7 of 8 cycles.
+* The overflow count of the error log saturating at 0xFFFF (Interface,
+  Registers) is not tested, because it needs 65,536 lost records.
+* Whether a block was forwarded into C is not seen at the ports, so the
+  recurrence cover points count the distance that the stream gives. The
+  seq unit test never holds issue for a block inside the hazard window
+  and never forwards a result in the cycle it leaves the array. Both need
+  a block to recur sooner than the 8 steps that Architecture allows, so
+  they may be unreachable, which the designers should confirm before they
+  are waived.
 * The port does not say which command a burst belongs to, so the box
   checker gives it to the oldest command whose untouched bytes hold it,
   completed commands first. Where the boxes of two commands in flight

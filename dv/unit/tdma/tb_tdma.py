@@ -470,6 +470,33 @@ async def load_abort_in_flight(dut):
     await run_loads(env, 4, [4])
 
 
+
+@cocotb.test()
+async def load_abort_early(dut):
+    """Abort in each of the first cycles after a LOAD is taken, and while a second LOAD waits
+    for the first one's tmem range: every LOAD reports cancelled, and later LOADs run clean."""
+    env = Env(dut, 34, read_latency=(30, 90))
+    await env.start()
+    env.axi.fill_random(8)
+    tensor = Tensor(MEM_BASE + 0x20000, 1, [1024, 16, 1, 1], [0, 1024, 16384, 16384])
+    box = Box([0, 0, 0, 0], [1024, 16, 1, 1])
+    env.axi.read_allowed |= read_allowed(tensor, box)
+    for loads in (1, 2):
+        for delay in range(6):
+            for slot in range(loads):
+                await env.send("load", load_req(slot, tensor, box, TmemDesc(0, 64, 0)))
+            await ClockCycles(dut.clk_i, delay)
+            dut.load_abort_i.value = 1
+            await env.wait_done("load", loads)
+            dut.load_abort_i.value = 0
+            assert [d["slot"] for d in env.load_done] == list(range(loads)), env.load_done
+            assert all(d["err"] == ERR["CANCELLED"] for d in env.load_done), (
+                f"{loads} LOADs aborted after {delay} cycles: {env.load_done}")
+            env.load_done.clear()
+            await ClockCycles(dut.clk_i, 4)
+    await run_loads(env, 4, [4])
+
+
 # STORE TESTS
 async def run_stores(env, count, esizes, overlap=False):
     rng = env.rng
@@ -1047,4 +1074,31 @@ async def dim3_walk(dut):
     assert [(d["slot"], d["err"]) for d in env.store_done] == \
         [(slot, ERR["NONE"]) for slot in range(len(store_cases))], env.store_done
     check_memory(env, expected_mem, initial)
+    env.check_axi()
+
+
+@cocotb.test()
+async def load_fill_both_sides(dut):
+    """LOAD boxes wider than the tensor on both sides of dimension 0, so every row in bounds
+    has a lead and a tail fill around its burst."""
+    env = Env(dut, 33)
+    await env.start()
+    env.axi.fill_random(24)
+    source = Tensor(MEM_BASE + 0x2000, 2, [32, 4, 1, 1], [0, 80, 320, 320])
+    cases = [
+        (Box([-16, 0, 0, 0], [64, 4, 1, 1]), TmemDesc(0, 8, 0)),
+        (Box([-8, -1, 0, 0], [48, 6, 1, 1]), TmemDesc(600, 6, 3)),
+        (Box([-32, 1, 0, 0], [128, 2, 1, 1]), TmemDesc(1200, 16, 0)),
+    ]
+    expected, sizes = {}, []
+    for slot, (box, tmem) in enumerate(cases):
+        env.axi.read_allowed |= read_allowed(source, box)
+        image, nbytes = expect_load(env.axi.mem, MEM_BASE, source, box, tmem)
+        expected.update(physical(image, tmem.swizzle))
+        sizes.append(nbytes)
+        await env.send("load", load_req(slot, source, box, tmem))
+    await env.wait_done("load", len(cases))
+    assert [(d["slot"], d["err"], d["bytes"]) for d in env.load_done] == \
+        [(slot, ERR["NONE"], nbytes) for slot, nbytes in enumerate(sizes)], env.load_done
+    check_tmem(env, expected)
     env.check_axi()

@@ -17,6 +17,7 @@ TESTS = [
     "load_unaligned_ends",
     "load_error_older_intact",
     "load_abort_in_flight",
+    "load_abort_early",
     "store_from_tmem",
     "store_overlapping",
     "store_acc_raw",
@@ -33,6 +34,7 @@ TESTS = [
     "store_bandwidth",
     "store_acc_bandwidth",
     "dim3_walk",
+    "load_fill_both_sides",
 ]
 
 
