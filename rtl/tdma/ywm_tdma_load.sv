@@ -542,4 +542,65 @@ module ywm_tdma_load
   end
   `YWM_ASSERT(ctx_count_max, ctx_count_q <= (CtxWidth + 1)'(NumCtx))
 
+  // COMPLETION AGAINST REQUESTS
+  // The box of every request and the chunks granted to tile memory are kept for the checks
+  // only and left out of synthesis. A LOAD completes once, in request order, after its last
+  // burst and its last chunk write, and brings its box in bytes to the barrier.
+`ifdef YWM_ASSERTS_ON
+  localparam int unsigned OrderDepth = 8;  // NumCtx contexts and a done in its register
+  localparam int unsigned OrderPtrWidth = $clog2(OrderDepth);
+
+  logic [NumCtx-1:0][ByteCountWidth-1:0] chk_box_q, chk_chunks_q;
+  logic [OrderDepth-1:0][SlotWidth-1:0] order_slot_q;
+  logic [OrderDepth-1:0][ByteCountWidth-1:0] order_bytes_q;
+  logic [OrderPtrWidth-1:0] order_rd_q, order_wr_q;
+  logic [OrderPtrWidth:0] order_count_q;
+  logic [ByteCountWidth-1:0] req_box_bytes;
+  logic [NumReadTags-1:0] head_tags;
+  logic retire_live;
+
+  assign req_box_bytes = ByteCountWidth'((64'(req_i.box.size[0]) << req_i.tensor.esize)
+                                         * 64'(req_i.box.size[1]) * 64'(req_i.box.size[2])
+                                         * 64'(req_i.box.size[3]));
+  assign retire_live = retire && !ctx_killed_q[head_q];
+
+  always_comb begin
+    for (int t = 0; t < NumReadTags; t++) begin
+      head_tags[t] = tag_valid_q[t] && (tag_q[t].ctx == head_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_box_q <= '0;
+      chk_chunks_q <= '0;
+      order_slot_q <= '0;
+      order_bytes_q <= '0;
+      order_rd_q <= '0;
+      order_wr_q <= '0;
+      order_count_q <= '0;
+    end else begin
+      chk_chunks_q[wr_ctx_q] <= chk_chunks_q[wr_ctx_q]
+                                 + ByteCountWidth'($countones(tmem_wr_gnt_i & tmem_wr_req_o.en));
+      if (alloc) begin
+        chk_box_q[tail_q] <= req_box_bytes;
+        chk_chunks_q[tail_q] <= '0;
+        order_slot_q[order_wr_q] <= req_i.slot;
+        order_bytes_q[order_wr_q] <= req_box_bytes;
+        order_wr_q <= order_wr_q + 1'b1;
+      end
+      if (done_o.valid) order_rd_q <= order_rd_q + 1'b1;
+      order_count_q <= order_count_q + (OrderPtrWidth + 1)'(alloc)
+                       - (OrderPtrWidth + 1)'(done_o.valid);
+    end
+  end
+
+  `YWM_ASSERT(done_in_order,
+              done_o.valid |-> (order_count_q != '0) && (done_o.slot == order_slot_q[order_rd_q]))
+  `YWM_ASSERT(done_box_bytes,
+              (done_o.valid && (done_o.err == ERR_NONE)) |-> (done_o.bytes == order_bytes_q[order_rd_q]))
+  `YWM_ASSERT(done_after_bursts, retire_live |-> (head_tags == '0))
+  `YWM_ASSERT(done_after_writes, retire_live |-> ((chk_chunks_q[head_q] << 4) == chk_box_q[head_q]))
+`endif
+
 endmodule

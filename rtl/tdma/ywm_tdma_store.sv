@@ -689,4 +689,86 @@ module ywm_tdma_store
   `YWM_ASSERT(open_bursts_max, open_count_q <= OpenCountWidth'(OpenBurstsMax))
 `endif
 
+  // COMPLETION AGAINST REQUESTS
+  // The in-bounds bytes of every request are kept for the checks only and left out of
+  // synthesis. A store completes once, in request order, after the B response of its last
+  // burst, and the bytes of its good B responses are exactly its in-bounds bytes.
+`ifdef YWM_ASSERTS_ON
+  /* verilator lint_off UNUSEDSIGNAL */  // a descriptor is read for its extents and element size
+  function automatic logic [ByteCountWidth-1:0] inbox_bytes(
+      input tensor_desc_t tensor, input logic [NumDims-1:0][CoordWidth-1:0] start,
+      input logic [NumDims-1:0][BoxSizeWidth-1:0] size);
+    logic [63:0] product;
+    product = 64'd1 << tensor.esize;
+    for (int d = 0; d < NumDims; d++) begin
+      logic signed [CoordWidth+1:0] lo, hi;
+      lo = (CoordWidth + 2)'(signed'(start[d]));
+      hi = lo + (CoordWidth + 2)'(size[d]);
+      if (lo < 0) lo = '0;
+      if (hi > $signed((CoordWidth + 2)'(tensor.extent[d]))) hi = (CoordWidth + 2)'(tensor.extent[d]);
+      product = (hi > lo) ? product * 64'(hi - lo) : '0;
+    end
+    return ByteCountWidth'(product);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned OrderDepth = 8;  // NumCtx contexts and a done in its register
+  localparam int unsigned OrderPtrWidth = $clog2(OrderDepth);
+
+  logic [NumCtx-1:0][ByteCountWidth-1:0] chk_inbox_q;
+  logic [OrderDepth-1:0][SlotWidth-1:0] order_slot_q;
+  logic [OrderPtrWidth-1:0] order_rd_q, order_wr_q;
+  logic [OrderPtrWidth:0] order_count_q;
+  logic [ByteCountWidth-1:0] req_inbox, amax_inbox;
+  logic [NumWriteTags-1:0] head_tags;
+  logic retire_live;
+
+  always_comb begin
+    box_t box;
+    box = req_i.box;
+    if (req_i.from_acc) begin
+      box.size[0] = BoxSizeWidth'({req_i.epi.n_blocks_m1, 3'b111}) + 1'b1;
+      box.size[1] = BoxSizeWidth'(AccRowsSize);
+      box.size[2] = BoxSizeWidth'(1);
+      box.size[3] = BoxSizeWidth'(1);
+    end
+    amax_inbox = inbox_bytes(req_i.amax_tensor, req_i.amax_start, {NumDims{BoxSizeWidth'(1)}});
+    req_inbox = inbox_bytes(req_i.tensor, box.start, box.size);
+    if (req_i.from_acc && req_i.epi.amax_en) req_inbox = req_inbox + amax_inbox;
+  end
+
+  assign retire_live = retire && !ctx_killed_q[head_q];
+
+  always_comb begin
+    for (int t = 0; t < NumWriteTags; t++) begin
+      head_tags[t] = tag_q[t].valid && (tag_q[t].ctx == head_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_inbox_q <= '0;
+      order_slot_q <= '0;
+      order_rd_q <= '0;
+      order_wr_q <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (alloc) begin
+        chk_inbox_q[tail_q] <= req_inbox;
+        order_slot_q[order_wr_q] <= req_i.slot;
+        order_wr_q <= order_wr_q + 1'b1;
+      end
+      if (done_o.valid) order_rd_q <= order_rd_q + 1'b1;
+      order_count_q <= order_count_q + (OrderPtrWidth + 1)'(alloc)
+                       - (OrderPtrWidth + 1)'(done_o.valid);
+    end
+  end
+
+  `YWM_ASSERT(done_in_order,
+              done_o.valid |-> (order_count_q != '0) && (done_o.slot == order_slot_q[order_rd_q]))
+  `YWM_ASSERT(done_after_b,
+              retire_live |-> (head_tags == '0) && !(aw_valid_q && (aw_burst_q.ctx == head_q)))
+  `YWM_ASSERT(done_box_bytes, retire_live |-> (ctx_done_bytes_q[head_q] == chk_inbox_q[head_q]))
+`endif
+
 endmodule
