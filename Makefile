@@ -76,8 +76,12 @@ coverage:
 	$(PYTHON) scripts/coverage.py --build $(COVERAGE_BUILD) || status=1; \
 	exit $$status
 
+# Proofs side by side, one per core that this process may use. A proof that
+# times out or ends undecided fails the target.
+FORMAL_JOBS ?= $(shell $(PYTHON) -c 'import os; print(len(os.sched_getaffinity(0)))')
+
 formal:
-	$(PYTHON) -m pytest -q dv/formal
+	$(PYTHON) -m pytest -q -n $(FORMAL_JOBS) --dist load --durations=0 dv/formal
 
 # Yosys jobs side by side. A build peaks at about 2 GB and an opc run at
 # about 4 GB, so six fit well within the 23 GB of the CI machine.
