@@ -13,18 +13,19 @@ REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("YWM_BUILD", REPO / "build"))
 
 
-def prove(folder, sby_file, name, time_limit):
-    """Run sby_file in folder and return its wall time in seconds.
+def prove(folder, sby_file, name, time_limit, task=None):
+    """Run sby_file, or one task of it, in folder and return its wall time in seconds.
 
     The proof runs in a process group of its own, so a time-out ends the solvers too. A
-    time-out, an undecided or failed proof and a crash all fail the test.
+    time-out, an undecided or failed proof and a crash all fail the test. A task named bmc is
+    a bounded proof to the depth of its file, any other must close by k-induction.
     """
     sby = shutil.which("sby")
     assert sby, "sby is not installed"
     workdir = BUILD / name
     start = time.monotonic()
     with subprocess.Popen(
-        [sby, "-f", sby_file, "-d", str(workdir)], cwd=folder, stdout=subprocess.PIPE,
+        [sby, "-f", sby_file, "-d", str(workdir), *([task] if task else [])], cwd=folder, stdout=subprocess.PIPE,
         stderr=subprocess.STDOUT, text=True, env={**os.environ, "TMPDIR": "/tmp"},
         start_new_session=True,
     ) as process:
@@ -37,6 +38,9 @@ def prove(folder, sby_file, name, time_limit):
     seconds = time.monotonic() - start
     assert process.returncode == 0, log[-4000:]
     assert "DONE (PASS, rc=0)" in log, log[-4000:]
-    assert "successful proof by k-induction" in log, log[-4000:]
-    print(f"{sby_file}: proved by k-induction in {seconds:.0f} s")
+    if task == "bmc":
+        assert "returned pass" in log, log[-4000:]
+    else:
+        assert "successful proof by k-induction" in log, log[-4000:]
+    print(f"{sby_file} {task or ''}: passed in {seconds:.0f} s")
     return seconds

@@ -1,28 +1,39 @@
-"""SymbiYosys proofs of read and write burst accounting in the tile DMA (k-induction)."""
+"""SymbiYosys proofs of burst accounting and completion in the tile DMA."""
 
-import os
-import shutil
-import subprocess
 from pathlib import Path
 
 import pytest
 
+from formal.proof import prove
+
 HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[1]
-BUILD = Path(os.environ.get("YWM_BUILD", REPO / "build"))
+
+# Proof file, task and the wall time after which it fails
+PROOFS = {
+    "load": ("ywm_tdma_load", None, 600),
+    "store": ("ywm_tdma_store", None, 600),
+    "load_done_bmc": ("ywm_tdma_load_done", "bmc", 2400),
+    "store_done_bmc": ("ywm_tdma_store_done", "bmc", 2400),
+    "load_done_induction": ("ywm_tdma_load_done", "prove", 900),
+    "store_done_induction": ("ywm_tdma_store_done", "prove", 900),
+}
+
+KNOWN_ISSUES = {
+    "load_done_induction": "the induction step of the LOAD completion proof is not decided "
+                           "within its time limit",
+    "store_done_induction": "the induction step of the STORE completion proof is not decided "
+                            "within its time limit",
+}
 
 
-@pytest.mark.parametrize("engine", ["load", "store"])
-def test_formal_burst(engine):
-    sby = shutil.which("sby")
-    assert sby, "sby is not installed"
-    workdir = BUILD / f"formal_burst_{engine}"
-    result = subprocess.run(
-        [sby, "-f", f"ywm_tdma_{engine}.sby", "-d", str(workdir)],
-        cwd=HERE / "burst", capture_output=True, text=True, timeout=600,
-        env={**os.environ, "TMPDIR": "/tmp"}, check=False,
-    )
-    log = result.stdout + result.stderr
-    assert result.returncode == 0, log[-4000:]
-    assert "DONE (PASS, rc=0)" in log, log[-4000:]
-    assert "successful proof by k-induction" in log, log[-4000:]
+def _case(name):
+    marks = []
+    if name in KNOWN_ISSUES:
+        marks.append(pytest.mark.xfail(reason=KNOWN_ISSUES[name], strict=True))
+    return pytest.param(name, marks=marks)
+
+
+@pytest.mark.parametrize("proof", [_case(name) for name in PROOFS])
+def test_formal_burst(proof):
+    sby_name, task, time_limit = PROOFS[proof]
+    prove(HERE / "burst", f"{sby_name}.sby", f"formal_{proof}", time_limit, task)
