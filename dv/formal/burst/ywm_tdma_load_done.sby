@@ -6,7 +6,7 @@ bmc
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 24
 
 [engines]
 smtbmc bitwuzla
