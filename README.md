@@ -73,7 +73,7 @@ make lint test elab mutants
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
 | `make test` | model tests, unit tests, the formal proofs (barrier, burst accounting, mutant equivalence) and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them |
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs of barrier phase and counts and of the tile DMA's burst accounting, and the equivalence proofs of mutants |
+| `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting and of LOAD and STORE completion and byte counts, and the equivalence proofs of mutants, side by side, failing on any proof that is undecided or times out |
 | `make mutants` | the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent), each fault applied to a copy of the tree and run against the test cases named in its row, four copies at once, with the testbench C++ compiled through ccache. CI runs the rows of seq, acc, epi, opc and cmd |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | Verilator line and branch coverage and the cover points over the unit and top-level tests (outside CI) |
@@ -126,10 +126,13 @@ make lint test elab mutants
   available machines.
 - `make coverage` is built but has been run on the barrier unit alone, so no line or branch
   figure is claimed.
-- The burst-accounting proofs cover the load and store engines' burst and tag bookkeeping
-  (`make formal`). That a LOAD or STORE reports done only after all its bursts, and the byte
-  count a LOAD brings to its barrier, are not proved (the induction did not close), and the
-  walker and cutter are cut out of the proof.
+- The LOAD and STORE completion and byte-count proofs of `make formal` are bounded to 24 cycles
+  from reset, which covers only the first completions. Their induction, with the strengthening
+  invariants written, was still undecided after 20 minutes and runs as a known failure
+  (`load_done_induction`, `store_done_induction`). The proofs hold for small boxes only (at
+  most 64 elements a row and 1 or 2 in each outer dimension), leave STORE_ACC out, and show
+  that a command completes at most once and only after its work has landed, not that it
+  completes.
 - The epilogue's scale and bias buffer is 16 Kbit of flops, because every cycle reads a whole
   32-word group.
 - softfloatpy has no FP8 formats, so the model's E4M3 and E5M2 conversions are checked through
