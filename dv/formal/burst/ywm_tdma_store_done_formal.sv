@@ -23,7 +23,6 @@ module ywm_tdma_store_done_formal
   localparam int unsigned MaxElems0 = 64;  // innermost box size, 256 bytes at 4-byte elements
   localparam int unsigned MaxRows = 2;  // each outer box size
   localparam int unsigned MaxBoxBytes = 256 * MaxRows * MaxRows * MaxRows;
-  localparam int unsigned MaxRowCount = MaxRows * MaxRows * MaxRows;
 
   localparam int unsigned GhostDepth = 8;
   localparam int unsigned GhostPtrWidth = 3;
