@@ -778,6 +778,12 @@ burst queue are cutpoints), which only adds behaviour.
      - Store
      - ``done_box_bytes``
 
+Together these show that no burst or fill of a command is lost or counted
+twice across the tags. A lost beat, fill or B response leaves its
+command's count short, so it never completes, and a duplicate one lets the
+count reach the box while a burst of the command is still open, which the
+landing checks reject.
+
 The harness computes the box bytes and the in-bounds bytes from each
 request on its own, and the RTL assertions compute them the same way
 without the size limits. The RTL checks run in every Verilator test that
