@@ -778,11 +778,13 @@ burst queue are cutpoints), which only adds behaviour.
      - Store
      - ``done_box_bytes``
 
-Together these show that no burst or fill of a command is lost or counted
-twice across the tags. A lost beat, fill or B response leaves its
-command's count short, so it never completes, and a duplicate one lets the
-count reach the box while a burst of the command is still open, which the
-landing checks reject.
+Together these show that no burst of a command is lost or counted twice
+across the tags. A lost beat, fill or B response leaves its command's
+count short, so it never completes, and a beat counted twice lets the
+count reach the box while its burst is still open, which
+``done_after_bursts`` rejects. A chunk write repeated after its burst has
+ended (from the beat buffer or the zero fill) is ruled out only by the
+byte balance of the ``prove`` task, which has not closed.
 
 The harness computes the box bytes and the in-bounds bytes from each
 request on its own, and the RTL assertions compute them the same way
