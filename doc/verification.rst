@@ -615,7 +615,7 @@ below.
      - Induction
      - 2
      - 1,200 s
-     - Not finished (induction still open after 14 minutes)
+     - Not finished (induction still open after 20 minutes)
    * - Read burst accounting (``ywm_tdma_load``)
      - Induction
      - 3
@@ -631,13 +631,13 @@ below.
      - Bounded
      - 24
      - 2,400 s
-     - Not finished (steps 0 to 16 passed in 23 minutes)
+     - Not finished (steps 0 to 17 passed in 29 minutes)
    * - STORE completion and byte count (``ywm_tdma_store_done``, task
        ``bmc``)
      - Bounded
      - 24
      - 2,400 s
-     - Not finished (steps 0 to 18 passed in 22 minutes)
+     - Not finished (steps 0 to 19 passed in 31 minutes)
    * - LOAD completion and byte count (``ywm_tdma_load_done``, task
        ``prove``)
      - Induction
