@@ -631,13 +631,13 @@ below.
      - Bounded
      - 24
      - 2,400 s
-     - Not finished (steps 0 to 17 passed in 29 minutes)
+     - Not finished (steps 0 to 18 passed in 35 minutes)
    * - STORE completion and byte count (``ywm_tdma_store_done``, task
        ``bmc``)
      - Bounded
      - 24
      - 2,400 s
-     - Not finished (steps 0 to 19 passed in 31 minutes)
+     - Not finished (steps 0 to 20 passed in 38 minutes)
    * - LOAD completion and byte count (``ywm_tdma_load_done``, task
        ``prove``)
      - Induction
@@ -656,7 +656,8 @@ burst-accounting proofs were timed on a lightly loaded machine. The other
 proofs ran while other jobs kept the 8-core machine fully loaded (a load
 average above 30), so their figures are upper ones. The barrier proof and
 the two bounded proofs did not finish in the time we had, so it is not yet
-shown that they pass within their limits.
+shown that they pass within their limits. The bounded runs were stopped
+after 40 minutes.
 
 The barrier proof (``dv/formal/bar``) runs ``ywm_bar`` with two barriers
 against a reference of INIT and arrivals.
