@@ -790,8 +790,8 @@ byte balance of the ``prove`` task, which has not closed.
 The harness computes the box bytes and the in-bounds bytes from each
 request on its own, and the RTL assertions compute them the same way
 without the size limits. The RTL checks run in every Verilator test that
-includes the engines, and all 28 cases of the tdma unit test pass with
-them. They keep their own copies of the request order, the
+includes the engines. All 28 cases of the tdma unit test and the 19 of
+``dv/top/test_top.py`` pass with them. They keep their own copies of the request order, the
 box bytes and the granted chunks, which exist only for the checks and are
 left out of synthesis.
 
