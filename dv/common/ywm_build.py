@@ -14,6 +14,10 @@ REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("YWM_BUILD", REPO / "build"))
 COVERAGE = os.environ.get("YWM_COVERAGE") == "1"
 
+# Modules verilated once per parameter set as hierarchical blocks, listed in HIER_CONFIG.
+HIER_BLOCKS = ("ywm_dot_unit",)
+HIER_CONFIG = REPO / "dv" / "common" / "ywm_hier.vlt"
+
 
 def build_jobs():
     return os.environ.get("YWM_BUILD_JOBS", str(min(os.cpu_count() or 2, 4)))
@@ -54,11 +58,13 @@ class ProjectVerilator(Verilator):
         super().__init__()
         self.ports_only = ports_only
         self.make_args = list(make_args)
+        self.hier_args = []
 
     def _build_command(self):
         commands = super()._build_command()
         if self.ports_only:
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        commands[0][1:1] = self.hier_args
         make = commands[1]
         make[make.index("-j") + 1] = build_jobs()
         make += self.make_args
@@ -97,6 +103,9 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
     sources += [Path(s).resolve() for s in extra_sources]
     if COVERAGE:
         sources.insert(0, REPO / "dv" / "common" / "coverage_waivers.vlt")
+    hierarchical = toplevel not in HIER_BLOCKS and any(s.stem in HIER_BLOCKS for s in sources)
+    if hierarchical:
+        sources.insert(0, HIER_CONFIG)
     parameters = dict(parameters or {})
     defines = dict(defines or {})
     build_args = [
@@ -110,6 +119,7 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
         "--output-split", "20000",
         "--output-split-cfuncs", "2000",
         *(["--coverage-line", "--coverage-user"] if COVERAGE else []),
+        *(["--hierarchical"] if hierarchical else []),
         *extra_args,
     ]
     # overrides the -Os defaults of Verilator's makefile
@@ -123,6 +133,13 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
     with locked(directory.with_suffix(".lock")):
         directory.mkdir(parents=True, exist_ok=True)
         (directory / "config.json").write_text(config + "\n")
+        # Verilator 5.052 verilates every hierarchical block but still inlines it into the
+        # top model unless a parameters file is named, so an empty one is given.
+        if hierarchical:
+            params_file = directory / "hier_params.v"
+            if not params_file.exists():
+                params_file.write_text("")
+            runner.hier_args = ["--hierarchical-params-file", str(params_file)]
         if ports_only:
             control = directory / "public_ports.vlt"
             text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
