@@ -12,6 +12,12 @@ export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR := $(YWM_BUILD)/ccache
 export CCACHE_NOHASHDIR := 1
 
+# JOB COUNTS
+# Every count follows the cores this process may use, which nproc reads from
+# its affinity, so a run under taskset or on a small CI machine scales down.
+CORES := $(shell nproc)
+at_most = $(shell echo $$(( $(1) < $(2) ? $(1) : $(2) )))
+
 TOP_F := rtl/ywm_top.f
 VLT := rtl/lint/ywm_waivers.vlt
 
@@ -28,7 +34,7 @@ all: lint test elab
 
 # The four builds are independent, so they are linted side by side.
 lint:
-	$(MAKE) -j4 $(addprefix lint-,$(BUILDS))
+	$(MAKE) -j$(call at_most,$(CORES),4) $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@echo "lint: $* (verilator)"
@@ -39,7 +45,7 @@ lint-%:
 # Test cases are spread over the workers one by one. Workers that need one
 # simulator build share it, and the top-level build starts at once in the
 # background while the unit tests run.
-TEST_JOBS ?= $(shell nproc)
+TEST_JOBS ?= $(CORES)
 PYTEST_SCHEDULE := -p common.ywm_schedule
 
 test:
@@ -81,7 +87,7 @@ formal:
 
 # Yosys jobs side by side. A build peaks at about 2 GB and an opc run at
 # about 4 GB, so six fit well within the 23 GB of the CI machine.
-ELAB_JOBS ?= 6
+ELAB_JOBS ?= $(call at_most,$(CORES),6)
 
 elab:
 	$(PYTHON) scripts/elab.py --jobs $(ELAB_JOBS)
@@ -94,7 +100,7 @@ synth:
 # but is left out of CI for its run time; run it with MUTANT_UNITS=tdma.
 MUTANT_UNITS ?= seq acc epi opc cmd
 # copies of the tree built and run side by side
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(call at_most,$(CORES),4)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)

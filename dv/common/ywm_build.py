@@ -19,8 +19,13 @@ HIER_BLOCKS = ("ywm_dot_unit",)
 HIER_CONFIG = REPO / "dv" / "common" / "ywm_hier.vlt"
 
 
+def usable_cores():
+    """Cores this process may run on, which taskset and CI containers can limit."""
+    return len(os.sched_getaffinity(0))
+
+
 def build_jobs():
-    return os.environ.get("YWM_BUILD_JOBS", str(min(os.cpu_count() or 2, 4)))
+    return os.environ.get("YWM_BUILD_JOBS", str(min(usable_cores(), 4)))
 
 
 def read_filelist(flist):

@@ -1,4 +1,3 @@
-import os
 import threading
 
 from common import ywm_build
@@ -27,10 +26,17 @@ LONGEST_FIRST = (
 )
 
 # TOP-LEVEL BUILD THREADS
-# Verilator peaks at about 4.3 GB on each build with sparsity and 1.9 GB without it.
-# The build without sparsity is the shortest, so the last build waits for it rather
-# than adding a fourth conversion to the memory peak.
-TOP_BUILD_THREADS = (["default"], ["no_fp4"], ["no_sparse", "no_fp8_out"])
+# The default build serves most top-level tests, so it comes first. One build thread
+# runs per two usable cores, up to one per build, and the builds are dealt out in turn.
+# A conversion peaks at about 2.5 GB with the dot unit verilated on its own, so four
+# of them fit in memory beside the test workers.
+TOP_BUILD_ORDER = ("default", "no_fp4", "no_fp8_out", "no_sparse")
+
+
+def top_build_threads(cores):
+    count = max(1, min(len(TOP_BUILD_ORDER), cores // 2))
+    return [list(TOP_BUILD_ORDER[start::count]) for start in range(count)]
+
 
 _builders = []
 
@@ -59,7 +65,7 @@ def pytest_sessionstart(session):
         return
     # Each build holds a lock that the top-level test files wait on, so they start the
     # moment it is ready. A build that fails here fails again, reported, in those tests.
-    for names in TOP_BUILD_THREADS:
+    for names in top_build_threads(ywm_build.usable_cores()):
         builder = threading.Thread(target=_build_top, args=(names,), daemon=True)
         builder.start()
         _builders.append(builder)
@@ -84,5 +90,7 @@ def pytest_sessionfinish(session):
 
 def pytest_report_header(config):
     if config.getoption("prebuild_top"):
-        return f"top-level builds started in the background, {os.cpu_count()} cores"
+        threads = len(top_build_threads(ywm_build.usable_cores()))
+        return (f"top-level builds started in {threads} background threads, "
+                f"{ywm_build.usable_cores()} usable cores")
     return None
