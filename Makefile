@@ -44,13 +44,15 @@ lint-%:
 
 # Test cases are spread over the workers one by one. Workers that need one
 # simulator build share it, and the top-level build starts at once in the
-# background while the unit tests run.
+# background while the unit tests run. Every build but the reduced top-level
+# ones counts line and branch coverage, and each run leaves its coverage.dat
+# in its own folder under run/ in the build folder for make coverage.
 TEST_JOBS ?= $(CORES)
 PYTEST_SCHEDULE := -p common.ywm_schedule
 
 test:
-	PYTHONPATH=dv $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist load $(PYTEST_SCHEDULE) --prebuild-top \
-	  --durations=15 dv
+	YWM_COVERAGE=1 PYTHONPATH=dv $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist load $(PYTEST_SCHEDULE) \
+	  --prebuild-top --ignore=dv/formal --durations=15 dv
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
@@ -68,19 +70,10 @@ test-top-long:
 test-gemm:
 	$(PYTHON) -m pytest -q -s dv/top -k gemm
 
-# Line and branch coverage of rtl/ over the unit and top-level tests in the
-# default build, and the top-level cover points. Not part of CI yet. The
-# reduced builds only remove logic, so their tests are left out here.
-COVERAGE_BUILD := $(YWM_BUILD)/coverage
-
-# The figures are reported even when a test fails, and the target fails then.
+# Line and branch coverage of rtl/ and the cover points, read from the runs of
+# make test, which must come first.
 coverage:
-	status=0; \
-	YWM_COVERAGE=1 YWM_BUILD=$(COVERAGE_BUILD) PYTHONPATH=dv $(PYTHON) -m pytest -q \
-	  -n $(TEST_JOBS) --dist load $(PYTEST_SCHEDULE) --ignore=dv/top/test_builds.py \
-	  dv/unit dv/top || status=$$?; \
-	$(PYTHON) scripts/coverage.py --build $(COVERAGE_BUILD) || status=1; \
-	exit $$status
+	$(PYTHON) scripts/coverage.py --build $(YWM_BUILD)
 
 formal:
 	$(PYTHON) -m pytest -q dv/formal

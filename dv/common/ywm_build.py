@@ -89,7 +89,8 @@ def locked(path):
 
 
 def build(name, toplevel, filelists, extra_sources=(), parameters=None,
-          defines=None, extra_args=(), ports_only=False, log_file=None, fast_opt="-O1"):
+          defines=None, extra_args=(), ports_only=False, log_file=None, fast_opt="-O1",
+          coverage=COVERAGE):
     """Build toplevel with Verilator and return the runner.
 
     The build directory is named after the configuration (toplevel, sources, parameters
@@ -99,6 +100,9 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
 
     fast_opt is the compiler optimization of the model's evaluation code. The code that
     runs once (constructors, initial and settle) is always compiled without optimization.
+
+    With coverage, the model counts line, branch and cover-point hits of rtl/, and each
+    test run writes them to coverage.dat in its own run directory.
     """
     sources, incdirs = [], []
     for flist in filelists:
@@ -106,7 +110,7 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
         sources += [s for s in file_sources if s not in sources]
         incdirs += [i for i in file_incdirs if i not in incdirs]
     sources += [Path(s).resolve() for s in extra_sources]
-    if COVERAGE:
+    if coverage:
         sources.insert(0, REPO / "dv" / "common" / "coverage_waivers.vlt")
     hierarchical = toplevel not in HIER_BLOCKS and any(s.stem in HIER_BLOCKS for s in sources)
     if hierarchical:
@@ -123,7 +127,7 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
         # Small generated functions keep each compiler run within a few GB.
         "--output-split", "20000",
         "--output-split-cfuncs", "2000",
-        *(["--coverage-line", "--coverage-user"] if COVERAGE else []),
+        *(["--coverage-line", "--coverage-user"] if coverage else []),
         *(["--hierarchical"] if hierarchical else []),
         *extra_args,
     ]
@@ -179,11 +183,13 @@ TOP_BUILDS = {
 def top(configuration="default", log_file=None):
     """The top-level testbench in one of the shipped builds, shared by every top-level test."""
     # Each reduced build serves one test of a few seconds, so its model is compiled
-    # at -O0, which takes about a third off its compile time.
-    fast_opt = "-O1" if configuration == "default" else "-O0"
+    # at -O0, which takes about a third off its compile time. It only removes logic
+    # of the default build, so it is not instrumented for coverage.
+    default = configuration == "default"
     return build(f"top_{configuration}", TOP_TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
                  extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"],
-                 parameters=TOP_BUILDS[configuration], log_file=log_file, fast_opt=fast_opt)
+                 parameters=TOP_BUILDS[configuration], log_file=log_file,
+                 fast_opt="-O1" if default else "-O0", coverage=COVERAGE and default)
 
 
 def run_directory(name, test_module, testcase=None):

@@ -8,10 +8,6 @@ from common import ywm_build
 # so that none of them starts last and holds up the end of the run.
 LATE = ("dv/top/",)
 LONGEST_FIRST = (
-    "test_mutant_equivalence",
-    "test_formal_bar",
-    "test_formal_burst",
-    "test_cmd_mutant_equivalence",
     "accuracy",
     "epilogue_widths",
     "epilogue_formats",
