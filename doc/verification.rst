@@ -790,13 +790,15 @@ Make targets
      - Verilator ``--lint-only -Wall`` and slang on the default and the
        three reduced builds, every waiver with a written reason
    * - ``make test``
-     - Every pytest file under ``dv``: model, unit, top-level and formal
-       tests, with the targets above. The cases are spread one by one over
-       ``TEST_JOBS`` workers (all cores by default). The four shipped
-       top-level builds start in the background at once. The formal proofs,
+     - Every pytest file under ``dv`` but the formal proofs: model, unit and
+       top-level tests, with the targets above. The cases are spread one by
+       one over ``TEST_JOBS`` workers (every usable core by default). The
+       four shipped top-level builds start in the background at once. The
        model and unit tests go out first and the top-level cases follow, in
        each part the longest cases first. The long random streams are left
-       out (see ``make test-top-long``).
+       out (see ``make test-top-long``). Every build but the three reduced
+       top-level builds counts line and branch coverage, and each run writes
+       ``coverage.dat`` to its own folder under ``run/`` in the build folder.
    * - ``make elab``
      - Yosys reads each shipped build with the dot units and opc as black
        boxes, and each of their parameter sets alone, and finds no
@@ -823,12 +825,11 @@ Make targets
      - The model tests, the unit tests or the top-level tests of
        ``make test`` alone
    * - ``make coverage``
-     - The unit and top-level tests of the default build again, built with
-       Verilator line and branch coverage of ``rtl/`` (testbench files are
-       waived in ``dv/common/coverage_waivers.vlt``, every waiver with its
-       reason), then ``scripts/coverage.py`` merges the runs and fails
-       below 90% of lines or branches or on a cover point bin that no test
-       hit. It is not part of CI yet.
+     - ``scripts/coverage.py`` merges the coverage data that ``make test``
+       left in the build folder (testbench files are waived in
+       ``dv/common/coverage_waivers.vlt``, every waiver with its reason) and
+       fails below 90% of lines or branches or on a cover point bin that no
+       test hit. It runs no simulation, so ``make test`` must come first.
    * - ``make synth``
      - Synthesis of every unit once on ASAP7 and timing of the whole block
        in OpenSTA, the 64 dot units as one unit's timing model
@@ -836,7 +837,7 @@ Make targets
      - Synthesis and timing of one unit alone (``UNIT``, by default
        ``ywm_dot_unit``)
 
-CI runs ``make lint test elab mutants``.
+CI runs ``make lint test elab coverage formal mutants``.
 
 Run time
 ~~~~~~~~
@@ -885,10 +886,22 @@ dropping or weakening a check:
 * ``make test`` hands out the longest cases first (the mutant equivalence,
   barrier and burst proofs, then the accuracy runs), so that none of them
   starts late and holds up the end of the run.
-* The default top-level build runs in one thread, the build without FP4
-  in a second, and the builds without sparsity and without FP8 output in
-  a third, so that at most three Verilator conversions (about 4.3 GB
-  each) meet in memory.
+* The dot unit is a hierarchical block (``dv/common/ywm_hier.vlt``). A
+  build that holds the dot array verilates and compiles each parameter
+  set of the unit once, and its 64 instances share that model. Verilator
+  5.052 verilates such a block but still inlines it into the top model
+  unless a parameters file is named, so the build names an empty one.
+  Random initial values follow the seed inside the block as elsewhere,
+  but a register that no reset sets draws a different value than in a
+  flat build, because the draw depends on the instance path.
+* Every job count follows the cores that the run may use (``nproc`` in
+  make, ``os.sched_getaffinity`` in Python), so a run under ``taskset``
+  or on a two-core machine scales down. That covers the pytest workers
+  (``TEST_JOBS``), the compile jobs of one build (at most four), lint (at
+  most four builds at once), ``ELAB_JOBS`` (at most six) and
+  ``MUTANT_JOBS`` (at most four). The shipped top-level builds run in one
+  background thread per two cores, at most one per build, with the
+  default build first.
 * The code that runs once (Verilator's ``__Slow`` files with the
   constructors, initial blocks and settle) is compiled at ``-O0`` in every
   build, and so is the whole model of each reduced build, which serves one

@@ -65,18 +65,18 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and Pyt
 with the packages pinned in `dv/requirements.txt`. CI runs:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
-| `make test` | model tests, unit tests, the formal proofs (barrier, burst accounting, mutant equivalence) and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them |
+| `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of barrier phase and counts and of the tile DMA's burst accounting, and the equivalence proofs of mutants |
 | `make mutants` | the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent), each fault applied to a copy of the tree and run against the test cases named in its row, four copies at once, with the testbench C++ compiled through ccache. CI runs the rows of seq, acc, epi, opc and cmd |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
-| `make coverage` | Verilator line and branch coverage and the cover points over the unit and top-level tests (outside CI) |
+| `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
 
 ## Measured results
