@@ -878,6 +878,10 @@ of the first run, so the table gives the first run's.
        its copy in about 13 minutes.
      - ``make mutants``
 
+CI with ``make coverage`` and ``make formal`` added, the hierarchical dot
+unit and the coverage counters of ``make test`` has not been timed as a
+whole yet, on eight cores or on two.
+
 Most of the time goes into simulator builds: the four top-level
 configurations, the dot array and about twenty unit testbenches. The
 simulations themselves are short. These choices keep CI short without

@@ -147,3 +147,7 @@ make lint test elab coverage formal mutants
   about 270 s), mostly in the simulator builds of the four configurations and the dot array.
   That run stopped on two mutation rows that named a whole test file. They now name their
   cases, and `make mutants` run again alone killed all 17 rows of CI's selection.
+  That run came before the dot unit was verilated as a hierarchical block, before the job
+  counts followed the usable cores and before `make test` counted coverage. CI with
+  `make coverage` and `make formal` has not been timed as a whole, on eight cores or on two,
+  and the cost of the coverage counters in `make test` has not been measured.
