@@ -897,7 +897,12 @@ dropping or weakening a check:
   unless a parameters file is named, so the build names an empty one.
   Random initial values follow the seed inside the block as elsewhere,
   but a register that no reset sets draws a different value than in a
-  flat build, because the draw depends on the instance path.
+  flat build, because the draw depends on the instance path. On a shared
+  machine limited to two cores, the dot array testbench of ``make test``
+  then converted in about 6 minutes instead of 23, at a peak of 2.3 GB
+  instead of 4.8 GB, into 431 C++ files for the top and 15 for the unit
+  instead of 928. The default top-level build of ``make test`` converted
+  in about 8 minutes at a peak of 2.5 GB, against 4.3 GB before.
 * Every job count follows the cores that the run may use (``nproc`` in
   make, ``os.sched_getaffinity`` in Python), so a run under ``taskset``
   or on a two-core machine scales down. That covers the pytest workers
