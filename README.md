@@ -151,3 +151,6 @@ make lint test elab coverage formal mutants
   counts followed the usable cores and before `make test` counted coverage. CI with
   `make coverage` and `make formal` has not been timed as a whole, on eight cores or on two,
   and the cost of the coverage counters in `make test` has not been measured.
+- `make mutants` runs its baseline cases without coverage counters, while `make test` now
+  builds with them, so the baselines build the default top level, the dot array and the unit
+  testbenches again instead of reusing the builds of `make test`.
