@@ -12,6 +12,12 @@ export OBJCACHE := $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR := $(YWM_BUILD)/ccache
 export CCACHE_NOHASHDIR := 1
 
+# JOB COUNTS
+# Every count follows the cores this process may use, which nproc reads from
+# its affinity, so a run under taskset or on a small CI machine scales down.
+CORES := $(shell nproc)
+at_most = $(shell echo $$(( $(1) < $(2) ? $(1) : $(2) )))
+
 TOP_F := rtl/ywm_top.f
 VLT := rtl/lint/ywm_waivers.vlt
 
@@ -28,7 +34,7 @@ all: lint test elab
 
 # The four builds are independent, so they are linted side by side.
 lint:
-	$(MAKE) -j4 $(addprefix lint-,$(BUILDS))
+	$(MAKE) -j$(call at_most,$(CORES),4) $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@echo "lint: $* (verilator)"
@@ -38,13 +44,15 @@ lint-%:
 
 # Test cases are spread over the workers one by one. Workers that need one
 # simulator build share it, and the top-level build starts at once in the
-# background while the unit tests run.
-TEST_JOBS ?= $(shell nproc)
+# background while the unit tests run. Every build but the reduced top-level
+# ones counts line and branch coverage, and each run leaves its coverage.dat
+# in its own folder under run/ in the build folder for make coverage.
+TEST_JOBS ?= $(CORES)
 PYTEST_SCHEDULE := -p common.ywm_schedule
 
 test:
-	PYTHONPATH=dv $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist load $(PYTEST_SCHEDULE) --prebuild-top \
-	  --durations=15 dv
+	YWM_COVERAGE=1 PYTHONPATH=dv $(PYTHON) -m pytest -q -n $(TEST_JOBS) --dist load $(PYTEST_SCHEDULE) \
+	  --prebuild-top --ignore=dv/formal --durations=15 dv
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model
@@ -62,19 +70,10 @@ test-top-long:
 test-gemm:
 	$(PYTHON) -m pytest -q -s dv/top -k gemm
 
-# Line and branch coverage of rtl/ over the unit and top-level tests in the
-# default build, and the top-level cover points. Not part of CI yet. The
-# reduced builds only remove logic, so their tests are left out here.
-COVERAGE_BUILD := $(YWM_BUILD)/coverage
-
-# The figures are reported even when a test fails, and the target fails then.
+# Line and branch coverage of rtl/ and the cover points, read from the runs of
+# make test, which must come first.
 coverage:
-	status=0; \
-	YWM_COVERAGE=1 YWM_BUILD=$(COVERAGE_BUILD) PYTHONPATH=dv $(PYTHON) -m pytest -q \
-	  -n $(TEST_JOBS) --dist load $(PYTEST_SCHEDULE) --ignore=dv/top/test_builds.py \
-	  dv/unit dv/top || status=$$?; \
-	$(PYTHON) scripts/coverage.py --build $(COVERAGE_BUILD) || status=1; \
-	exit $$status
+	$(PYTHON) scripts/coverage.py --build $(YWM_BUILD)
 
 # Proofs side by side, one per core that this process may use. A proof that
 # times out or ends undecided fails the target.
@@ -85,7 +84,7 @@ formal:
 
 # Yosys jobs side by side. A build peaks at about 2 GB and an opc run at
 # about 4 GB, so six fit well within the 23 GB of the CI machine.
-ELAB_JOBS ?= 6
+ELAB_JOBS ?= $(call at_most,$(CORES),6)
 
 elab:
 	$(PYTHON) scripts/elab.py --jobs $(ELAB_JOBS)
@@ -98,7 +97,7 @@ synth:
 # but is left out of CI for its run time; run it with MUTANT_UNITS=tdma.
 MUTANT_UNITS ?= seq acc epi opc cmd
 # copies of the tree built and run side by side
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(call at_most,$(CORES),4)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)

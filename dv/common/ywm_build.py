@@ -14,9 +14,18 @@ REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("YWM_BUILD", REPO / "build"))
 COVERAGE = os.environ.get("YWM_COVERAGE") == "1"
 
+# Modules verilated once per parameter set as hierarchical blocks, listed in HIER_CONFIG.
+HIER_BLOCKS = ("ywm_dot_unit",)
+HIER_CONFIG = REPO / "dv" / "common" / "ywm_hier.vlt"
+
+
+def usable_cores():
+    """Cores this process may run on, which taskset and CI containers can limit."""
+    return len(os.sched_getaffinity(0))
+
 
 def build_jobs():
-    return os.environ.get("YWM_BUILD_JOBS", str(min(os.cpu_count() or 2, 4)))
+    return os.environ.get("YWM_BUILD_JOBS", str(min(usable_cores(), 4)))
 
 
 def read_filelist(flist):
@@ -54,11 +63,13 @@ class ProjectVerilator(Verilator):
         super().__init__()
         self.ports_only = ports_only
         self.make_args = list(make_args)
+        self.hier_args = []
 
     def _build_command(self):
         commands = super()._build_command()
         if self.ports_only:
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        commands[0][1:1] = self.hier_args
         make = commands[1]
         make[make.index("-j") + 1] = build_jobs()
         make += self.make_args
@@ -78,7 +89,8 @@ def locked(path):
 
 
 def build(name, toplevel, filelists, extra_sources=(), parameters=None,
-          defines=None, extra_args=(), ports_only=False, log_file=None, fast_opt="-O1"):
+          defines=None, extra_args=(), ports_only=False, log_file=None, fast_opt="-O1",
+          coverage=COVERAGE):
     """Build toplevel with Verilator and return the runner.
 
     The build directory is named after the configuration (toplevel, sources, parameters
@@ -88,6 +100,9 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
 
     fast_opt is the compiler optimization of the model's evaluation code. The code that
     runs once (constructors, initial and settle) is always compiled without optimization.
+
+    With coverage, the model counts line, branch and cover-point hits of rtl/, and each
+    test run writes them to coverage.dat in its own run directory.
     """
     sources, incdirs = [], []
     for flist in filelists:
@@ -95,8 +110,11 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
         sources += [s for s in file_sources if s not in sources]
         incdirs += [i for i in file_incdirs if i not in incdirs]
     sources += [Path(s).resolve() for s in extra_sources]
-    if COVERAGE:
+    if coverage:
         sources.insert(0, REPO / "dv" / "common" / "coverage_waivers.vlt")
+    hierarchical = toplevel not in HIER_BLOCKS and any(s.stem in HIER_BLOCKS for s in sources)
+    if hierarchical:
+        sources.insert(0, HIER_CONFIG)
     parameters = dict(parameters or {})
     defines = dict(defines or {})
     build_args = [
@@ -109,7 +127,8 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
         # Small generated functions keep each compiler run within a few GB.
         "--output-split", "20000",
         "--output-split-cfuncs", "2000",
-        *(["--coverage-line", "--coverage-user"] if COVERAGE else []),
+        *(["--coverage-line", "--coverage-user"] if coverage else []),
+        *(["--hierarchical"] if hierarchical else []),
         *extra_args,
     ]
     # overrides the -Os defaults of Verilator's makefile
@@ -123,6 +142,13 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
     with locked(directory.with_suffix(".lock")):
         directory.mkdir(parents=True, exist_ok=True)
         (directory / "config.json").write_text(config + "\n")
+        # Verilator 5.052 verilates every hierarchical block but still inlines it into the
+        # top model unless a parameters file is named, so an empty one is given.
+        if hierarchical:
+            params_file = directory / "hier_params.v"
+            if not params_file.exists():
+                params_file.write_text("")
+            runner.hier_args = ["--hierarchical-params-file", str(params_file)]
         if ports_only:
             control = directory / "public_ports.vlt"
             text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
@@ -157,11 +183,13 @@ TOP_BUILDS = {
 def top(configuration="default", log_file=None):
     """The top-level testbench in one of the shipped builds, shared by every top-level test."""
     # Each reduced build serves one test of a few seconds, so its model is compiled
-    # at -O0, which takes about a third off its compile time.
-    fast_opt = "-O1" if configuration == "default" else "-O0"
+    # at -O0, which takes about a third off its compile time. It only removes logic
+    # of the default build, so it is not instrumented for coverage.
+    default = configuration == "default"
     return build(f"top_{configuration}", TOP_TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
                  extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"],
-                 parameters=TOP_BUILDS[configuration], log_file=log_file, fast_opt=fast_opt)
+                 parameters=TOP_BUILDS[configuration], log_file=log_file,
+                 fast_opt="-O1" if default else "-O0", coverage=COVERAGE and default)
 
 
 def run_directory(name, test_module, testcase=None):

@@ -65,18 +65,18 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, and Pyt
 with the packages pinned in `dv/requirements.txt`. CI runs:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
-| `make test` | model tests, unit tests, the formal proofs (barrier, burst accounting, mutant equivalence) and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them |
+| `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting and of LOAD and STORE completion and byte counts, and the equivalence proofs of mutants, side by side, failing on any proof that is undecided or times out |
 | `make mutants` | the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent), each fault applied to a copy of the tree and run against the test cases named in its row, four copies at once, with the testbench C++ compiled through ccache. CI runs the rows of seq, acc, epi, opc and cmd |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
-| `make coverage` | Verilator line and branch coverage and the cover points over the unit and top-level tests (outside CI) |
+| `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
 | `make -C syn seq-breakdown` | a quick area estimate of seq in generic Yosys gates, by submodule, register and RTL section (about 6 to 9 minutes) |
 
@@ -168,3 +168,10 @@ make lint test elab mutants
   about 270 s), mostly in the simulator builds of the four configurations and the dot array.
   That run stopped on two mutation rows that named a whole test file. They now name their
   cases, and `make mutants` run again alone killed all 17 rows of CI's selection.
+  That run came before the dot unit was verilated as a hierarchical block, before the job
+  counts followed the usable cores and before `make test` counted coverage. CI with
+  `make coverage` and `make formal` has not been timed as a whole, on eight cores or on two,
+  and the cost of the coverage counters in `make test` has not been measured.
+- `make mutants` runs its baseline cases without coverage counters, while `make test` now
+  builds with them, so the baselines build the default top level, the dot array and the unit
+  testbenches again instead of reusing the builds of `make test`.
