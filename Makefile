@@ -79,25 +79,16 @@ coverage:
 formal:
 	$(PYTHON) -m pytest -q dv/formal
 
-# Yosys jobs side by side. A build peaks at about 2 GB and an opc run at
-# about 4 GB, so six fit well within the 23 GB of the CI machine.
-ELAB_JOBS ?= 6
-
+# Job counts of elab and mutants follow the cores and memory of the machine
+# unless ELAB_JOBS or MUTANT_JOBS is given.
 elab:
-	$(PYTHON) scripts/elab.py --jobs $(ELAB_JOBS)
+	$(PYTHON) scripts/elab.py $(if $(ELAB_JOBS),--jobs $(ELAB_JOBS))
 
 synth:
 	$(MAKE) -C syn synth
 
-# Units whose share of the mutation table joins CI. A unit joins once every
-# one of its mutants is killed or proved equivalent. The tdma share qualifies
-# but is left out of CI for its run time; run it with MUTANT_UNITS=tdma.
-MUTANT_UNITS ?= seq acc epi opc cmd
-# copies of the tree built and run side by side
-MUTANT_JOBS ?= 4
-
 mutants:
-	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 clean:
 	rm -rf $(BUILD)
