@@ -177,18 +177,21 @@ def run_mutant(copy, row, env, timeout):
     build = copy / "build"
     shutil.rmtree(build, ignore_errors=True)
     build.mkdir()
+    log = BUILD / "mutants" / f"mutant_{row['id']}.log"
     try:
-        code = pytest(copy, row["test"].split(), dict(env, YWM_BUILD=str(build)), timeout,
-                      BUILD / "mutants" / f"mutant_{row['id']}.log", ["-x"])
+        code = pytest(copy, row["test"].split(), dict(env, YWM_BUILD=str(build)), timeout, log,
+                      ["-x"])
     finally:
         path.write_text(original)
 
-    # A kill is a failed cocotb check or the testbench's cycle watchdog. A build error or a
-    # crash leaves no failed case in the cocotb results.
-    failed = [case for results in build.rglob("results.xml")
-              for case in ElementTree.parse(results).getroot().iter("testcase")
-              if any(child.tag in ("failure", "error") for child in case)]
-    if code == 1 and failed:
+    # A kill is a failed testbench check, the testbench's cycle watchdog or an RTL assertion.
+    # The simulator ends early on an assertion and on a crash alike (SimFailure), so only an
+    # assertion message in the log makes such a failure a kill. A build error fails no case.
+    failures = [child.get("type") for results in build.rglob("results.xml")
+                for child in ElementTree.parse(results).getroot().iter()
+                if child.tag in ("failure", "error")]
+    asserted = "Assertion failed in" in log.read_text(errors="replace")
+    if code == 1 and any(kind != "SimFailure" or asserted for kind in failures):
         return "killed"
     return {None: "timed out", 0: "survived"}.get(code, "not run (build error or crash)")
 
