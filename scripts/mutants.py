@@ -200,10 +200,12 @@ def run(args):
     rows = [row for row in read_table() if not args.ids or int(row["id"]) in args.ids]
     for row in rows:
         row["test"] = " ".join(args.tests) if args.tests else row["test"]
-        whole = [test for test in row["test"].split() if "::" not in test]
-        if not args.tests and (whole or row["status"] not in ("killed", "equivalent")):
-            raise SystemExit(f"mutant {row['id']} has status {row['status']} or names a "
-                             f"whole test file")
+        # A row names test cases, never a whole file, and an equivalent row names its proofs.
+        proof = row["status"] == "equivalent"
+        wrong = [test for test in row["test"].split()
+                 if "::" not in test or proof != test.startswith("dv/formal/mutants/")]
+        if not args.tests and (wrong or row["status"] not in ("killed", "equivalent")):
+            raise SystemExit(f"mutant {row['id']}: status {row['status']}, tests {wrong}")
     if not rows:
         raise SystemExit("no mutants selected")
 
