@@ -725,6 +725,89 @@ unit would have carried it as an undriven net. A net that feeds only a unit
 input which the unit leaves unused is reported as undriven, although a
 flattened read would have removed it.
 
+Each check is an assertion in the Yosys script (``select -assert-none``
+and ``check -assert``), so Yosys stops on the first one that fails and
+prints what it found. ``scripts/elab.py`` writes the scripts, runs the
+four builds side by side and then the unit runs, and compares the unit
+ports with the connections of every black-box instance. It runs one job
+per core, but no more than one per 4 GB of memory, because an opc run
+peaks at 3.9 GB (``ELAB_JOBS`` sets the count). A job that exits with an
+error, runs past 900 s or leaves no output fails the check, and so does a
+run that finds no black-box instance.
+
+Mutation testing
+~~~~~~~~~~~~~~~~
+
+The mutation table ``dv/mutants/mutants.tsv`` holds deliberate test bugs,
+one RTL line each. A row gives the unit, file and line, the old and new
+text, the pytest cases that catch the fault and its status, which is
+``killed`` or ``equivalent``. The lines were drawn with ``shuf`` by
+``scripts/mutants.py draw``, half of them in control logic, and each fault
+was picked from a fixed list of operators (comparison, arithmetic and
+logic operators swapped, a reset value or a bit constant flipped, a
+constant raised by one, a condition inverted). A draw only adds rows. A row
+leaves the table only if its line is gone or its fault does not build.
+
+``make mutants`` runs every row in three steps:
+
+* Every named case and every equivalence proof runs on the unchanged tree,
+  with ``--runxfail`` and the build folder of ``make test``. If any of them
+  fails, the run stops and fails, because a failure on a fault would not
+  then show a kill.
+* Each ``killed`` row is applied to one of several copies of the tree under
+  ``build/mutants``, which then runs the row's cases with ``pytest -x`` in
+  an empty build folder of its own. The file is restored afterwards.
+* A fault counts as killed only when a cocotb case failed on a testbench
+  check, on the cycle watchdog of the testbench or on an RTL assertion. An
+  assertion stops the simulator early, which cocotb reports as
+  ``SimFailure``, as it does a crash. Such a failure therefore counts only
+  when the log holds Verilator's assertion message. A build error, a
+  crash, a case that passes or a run past 3,600 s leaves the fault not
+  killed, and ``make mutants`` then fails.
+
+The run uses half as many copies as the process has cores, and no more
+than one per 4 GB of memory less one, because a dot array or top-level
+build peaks at about 4 GB. The compiler jobs of each copy share the cores
+evenly. ``MUTANT_JOBS`` sets the number of copies. The three opc rows that
+run dot unit cases go first, since opc is inlined into every slot of the
+dot array, so the whole array is compiled again in its copy.
+
+A fault that no test can catch is proved equivalent, and no row is waived.
+The proofs are in ``dv/formal/mutants`` and run in ``make test`` and
+``make formal`` as well:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Rows
+     - Proof
+   * - 1, 8, 15
+     - eqy compares the tile DMA walker (row 1) or cutter (rows 8 and 15)
+       with its faulty copy, and proves every partition by SAT induction
+       of up to five steps. An undecided partition fails the proof. Row 1
+       is the longest proof, because two of the walker's 300 partitions
+       hold the digit-serial multiply of the tile memory range, and
+       SAT gets no help from their being the same in both copies.
+   * - 22, 23, 25
+     - Each fault changes the reset value of a register of the command
+       decoder that is loaded before anything reads it. A miter of the
+       decoder and its faulty copy asserts every other register and every
+       output equal, and the changed register equal once it has been
+       loaded, and ``abc pdr`` proves it without a bound. Outputs that the
+       queue reads only while it holds a command are compared only then.
+       The same miter with the head outputs compared in every cycle must
+       fail on row 23, which shows that it can fail.
+
+To find the cases that catch a new row, ``scripts/mutants.py run --ids N
+--tests FILE`` runs the fault against a whole test file without ``-x``,
+and ``build/mutants/mutant_N.log`` lists every case that failed. The row
+then names a case whose failure is a check failure and whose testbench
+builds fastest. Rows 4, 10 and 28 are caught by assertions of the tile DMA
+(``r_last_matches_len``, ``write_within_expected`` and
+``out_beats_cover``), and rows 9 and 31 by the watchdog, because the load
+never finishes.
+
 Targets
 -------
 
@@ -807,13 +890,9 @@ Make targets
        the burst accounting of the load and store engines (see Formal
        proofs) and the mutant equivalence proofs
    * - ``make mutants``
-     - The one-line RTL faults of ``dv/mutants/mutants.tsv``, each applied
-       to a copy of the tree and run against the test cases named in its
-       row. Each named case first runs on the unchanged tree, with the
-       build folder of ``make test``, and must pass. A mutant is killed
-       when a named case fails a testbench check or its cycle watchdog. A
-       build error, a simulator crash without results or a time-out is not
-       a kill. The table records the result of each mutant.
+     - Every row of the mutation table: the named cases and the
+       equivalence proofs on the unchanged tree, then each fault on a copy
+       of the tree against its named cases (see Mutation testing)
    * - ``make test-top-long``
      - Every top-level test, including ``random_stream_seed_11`` and
        ``random_stream_seed_12``, which take over 100 s of simulation each
@@ -901,19 +980,18 @@ dropping or weakening a check:
   its headers and the compiler options, so a file that a mutant changes
   is always compiled again, and a kill shows that the mutated model ran.
 * Each row of the mutation table names the test cases that catch its
-  mutant, found by running the mutant once against its whole test file
-  and taking the failing case with the smallest testbench build and then
-  the shortest run. The named cases first run on the unchanged tree with
-  the builds of ``make test`` and must pass. Eight tdma rows still name
-  their whole test file, which then runs until its first failure.
-* ``make mutants`` runs four copies at once (``MUTANT_JOBS``). An opc
-  mutant still changes 385 of the 928 generated C++ files of the dot
-  array, because Verilator inlines opc's unpack functions into the code
-  of every slot.
+  fault, chosen among the failing ones by the smallest testbench build
+  and then the shortest run, so that no row runs a whole test file.
+  ``make mutants`` refuses a row that names one. The named cases first
+  run on the unchanged tree with the builds of ``make test``.
+* ``make mutants`` runs four copies at once on an 8-core, 24 GB machine.
+  An opc mutant still changes 385 of the 928 generated C++ files of the
+  dot array, because Verilator inlines opc's unpack functions into the
+  code of every slot.
 * ``make elab`` reads opc and the dot units as black boxes (see
-  Elaboration check) and runs six Yosys jobs side by side (``ELAB_JOBS``).
-  Read whole, a full-size build took 616 to 660 s and 11.5 GB, so the
-  builds had to run one after another.
+  Elaboration check) and runs five Yosys jobs side by side on the same
+  machine. Read whole, a full-size build took 616 to 660 s and 11.5 GB,
+  so the builds had to run one after another.
 
 Known issues
 ------------

@@ -72,9 +72,9 @@ make lint test elab mutants
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
 | `make test` | model tests, unit tests, the formal proofs (barrier, burst accounting, mutant equivalence) and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them |
-| `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
 | `make formal` | SymbiYosys proofs of barrier phase and counts and of the tile DMA's burst accounting, and the equivalence proofs of mutants |
-| `make mutants` | the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent), each fault applied to a copy of the tree and run against the test cases named in its row, four copies at once, with the testbench C++ compiled through ccache. CI runs the rows of seq, acc, epi, opc and cmd |
+| `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count) |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | Verilator line and branch coverage and the cover points over the unit and top-level tests (outside CI) |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
@@ -136,9 +136,6 @@ make lint test elab mutants
   softfloat FP32 rounding at the FP8 quantum and against ml-dtypes.
 - The top level supports only the 8 x 8 array; the array parameters serve the dot array's own
   builds.
-- The tdma rows of the mutation table (10 killed, 3 proved equivalent when last run) are not
-  part of CI's `make mutants`. Only two of them name their catching case so far, so the others
-  still run the whole tdma unit test. `make mutants MUTANT_UNITS=tdma` runs them.
 - The three opc mutants that need the full dot array (33, 38 and 39) each verilate and compile
   the whole array again, because opc's unpack code is inlined into every slot of the array.
   They are the longest part of `make mutants`.
