@@ -35,17 +35,9 @@ CONTROL = re.compile(
 # FAULT OPERATORS
 # Each changes the first match on the line.
 OPERATORS = [
-    (r"==", "!="),
-    (r"!=", "=="),
-    (r"(?<=\s)<(?=\s)", "<="),
-    (r"(?<=\s)>(?=\s)", ">="),
-    (r"(?<=\s)\+(?=\s)", "-"),
-    (r"(?<=\s)-(?=\s)", "+"),
-    (r"&&", "||"),
-    (r"\|\|", "&&"),
-    (r"(?<=\s)&(?=\s)", "|"),
-    (r"(?<=\s)\|(?=\s)", "&"),
-    (r"(?<=<= )'0(?=;)", "'1"),
+    (r"==", "!="), (r"!=", "=="), (r"(?<=\s)<(?=\s)", "<="), (r"(?<=\s)>(?=\s)", ">="),
+    (r"(?<=\s)\+(?=\s)", "-"), (r"(?<=\s)-(?=\s)", "+"), (r"&&", "||"), (r"\|\|", "&&"),
+    (r"(?<=\s)&(?=\s)", "|"), (r"(?<=\s)\|(?=\s)", "&"), (r"(?<=<= )'0(?=;)", "'1"),
     (r"1'b([01])", lambda match: "1'b0" if match[1] == "1" else "1'b1"),
     (r"(\d+)'d(\d+)", lambda match: None if (int(match[2]) + 1) >> int(match[1])
      else f"{match[1]}'d{int(match[2]) + 1}"),
@@ -263,18 +255,17 @@ def run(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="mutation table of one-line RTL faults")
-    commands = parser.add_subparsers(dest="command", required=True)
-    draw_parser = commands.add_parser("draw", help="add rows for newly drawn lines")
-    draw_parser.add_argument("--count", type=int, default=30)
-    draw_parser.add_argument("--units", nargs="*")
-    draw_parser.add_argument("--seed", type=int, default=1)
-    run_parser = commands.add_parser("run", help="run each fault on a copy of the tree")
-    run_parser.add_argument("--ids", type=int, nargs="*")
-    run_parser.add_argument("--jobs", type=int, help="copies side by side")
-    run_parser.add_argument("--timeout", type=float, default=3600.0)
-    run_parser.add_argument("--tests", nargs="*",
-                            help="run these tests instead of the named cases, to find one that fails")
+    parser = argparse.ArgumentParser(description="one-line RTL faults of the mutation table")
+    parser.add_argument("command", choices=["draw", "run"],
+                        help="add newly drawn rows, or run each row on a copy of the tree")
+    parser.add_argument("--count", type=int, default=30, help="rows to draw")
+    parser.add_argument("--units", nargs="*", help="units to draw from")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ids", type=int, nargs="*", help="rows to run")
+    parser.add_argument("--jobs", type=int, help="copies of the tree side by side")
+    parser.add_argument("--timeout", type=float, default=3600.0)
+    parser.add_argument("--tests", nargs="*",
+                        help="run these tests instead of the named cases, to find one that fails")
     args = parser.parse_args()
     signal.signal(signal.SIGINT, stop)
     signal.signal(signal.SIGTERM, stop)
