@@ -2,6 +2,7 @@
 import argparse
 import json
 import os
+import shutil
 import subprocess
 import sys
 import time
@@ -85,7 +86,8 @@ def read_boxes(name):
     for module in json.loads((OUT / f"{name}_boxes.json").read_text())["modules"].values():
         for instance, cell in module["cells"].items():
             driven = {port for port, bits in cell["connections"].items()
-                      if cell["port_directions"].get(port) == "input" and not {"x", "z"} & set(bits)}
+                      if cell["port_directions"].get(port) == "input"
+                      and not {"x", "z"} & set(bits)}
             key = (cell["type"], tuple(sorted(cell["parameters"].items())))
             boxes.setdefault(key, {})[instance] = driven
     return boxes
@@ -96,7 +98,8 @@ def main():
     parser.add_argument("--jobs", type=int)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
-    OUT.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(OUT, ignore_errors=True)
+    OUT.mkdir(parents=True)
     memory = os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES")
     jobs = args.jobs or max(1, min(len(os.sched_getaffinity(0)), memory // JOB_MEMORY))
     print(f"elab: {jobs} Yosys jobs", flush=True)
