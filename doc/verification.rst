@@ -768,9 +768,9 @@ leaves the table only if its line is gone or its fault does not build.
 The run uses half as many copies as the process has cores, and no more
 than one per 4 GB of memory less one, because a dot array or top-level
 build peaks at about 4 GB. The compiler jobs of each copy share the cores
-evenly. ``MUTANT_JOBS`` sets the number of copies. The three opc rows that
-run dot unit cases go first, since opc is inlined into every slot of the
-dot array, so the whole array is compiled again in its copy.
+evenly. ``MUTANT_JOBS`` sets the number of copies. The four opc rows go
+first. They run dot unit cases, and opc is inlined into every slot of the
+dot array, so the whole array is compiled again in their copy.
 
 A fault that no test can catch is proved equivalent, and no row is waived.
 The proofs are in ``dv/formal/mutants`` and run in ``make test`` and
@@ -799,11 +799,10 @@ The proofs are in ``dv/formal/mutants`` and run in ``make test`` and
        The same miter with the head outputs compared in every cycle must
        fail on row 23, which shows that it can fail.
 
-To find the cases that catch a new row, ``scripts/mutants.py run --ids N
---tests FILE`` runs the fault against a whole test file without ``-x``,
-and ``build/mutants/mutant_N.log`` lists every case that failed. The row
-then names a case whose failure is a check failure and whose testbench
-builds fastest. Rows 4, 10 and 28 are caught by assertions of the tile DMA
+To find the case that catches a new row, ``scripts/mutants.py run --ids N
+--tests CASES`` runs the fault against the given cases in turn until one
+fails, and ``build/mutants/mutant_N.log`` names it. Short cases of the
+testbench that builds fastest are given first. Rows 4, 10 and 28 are caught by assertions of the tile DMA
 (``r_last_matches_len``, ``write_within_expected`` and
 ``out_beats_cover``), and rows 9 and 31 by the watchdog, because the load
 never finishes.
