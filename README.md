@@ -136,9 +136,18 @@ make lint test elab mutants
   softfloat FP32 rounding at the FP8 quantum and against ml-dtypes.
 - The top level supports only the 8 x 8 array; the array parameters serve the dot array's own
   builds.
-- The three opc mutants that need the full dot array (33, 38 and 39) each verilate and compile
-  the whole array again, because opc's unpack code is inlined into every slot of the array.
-  They are the longest part of `make mutants`.
+- The four opc mutants (30, 33, 38 and 39) each verilate and compile the whole dot array again,
+  because opc's unpack code is inlined into every slot of the array. They are the longest
+  part of `make mutants` after its baseline.
+- Mutation rows 4, 10 and 28 name a tdma case that fails on an RTL assertion of the tile DMA
+  (`r_last_matches_len`, `write_within_expected`, `out_beats_cover`), not on a check of the
+  testbench. Rows 9 and 31 are caught by the testbench's 200,000-cycle watchdog, because the
+  load never finishes, which makes them the slowest tdma rows.
+- The equivalence proof of mutation row 1 (eqy on the tile DMA walker) is the longest proof.
+  Two of its 300 partitions hold the walker's digit-serial multiply, and SAT induction takes
+  minutes on each. A SAT time limit with `abc pdr` after it, and `smtbmc` with yices or
+  bitwuzla, did not finish those partitions sooner, so the proof is unchanged. The
+  equivalence proofs run in `make test` and again in the baseline of `make mutants`.
 - CI takes longer than its half-hour aim. The last full run took 3,031 s on an idle 8-core
   machine (`make test` 1,554 s, `make mutants` 836 s, `make elab` about 345 s, `make lint`
   about 270 s), mostly in the simulator builds of the four configurations and the dot array.
