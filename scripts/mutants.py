@@ -229,7 +229,8 @@ def run(args):
     for index in range(copies):
         copy = BUILD / "mutants" / f"copy{index}"
         shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(REPO, copy, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
+        shutil.copytree(REPO, copy, ignore=shutil.ignore_patterns(
+            ".git", "build", "work", "__pycache__", ".pytest_cache"))
         free.put(copy)
 
     def task(row):
