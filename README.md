@@ -152,4 +152,6 @@ make lint test elab mutants
   machine (`make test` 1,554 s, `make mutants` 836 s, `make elab` about 345 s, `make lint`
   about 270 s), mostly in the simulator builds of the four configurations and the dot array.
   That run stopped on two mutation rows that named a whole test file. They now name their
-  cases, and `make mutants` run again alone killed all 17 rows of CI's selection.
+  cases, and `make mutants` run again alone killed all 17 rows of CI's selection. `make mutants`
+  now runs all 33 rows, the tdma rows and the equivalence proofs included, and a whole run of
+  it has not been timed (see the verification notes, Run time).
