@@ -992,6 +992,30 @@ dropping or weakening a check:
   machine. Read whole, a full-size build took 616 to 660 s and 11.5 GB,
   so the builds had to run one after another.
 
+The present mutation and elaboration scripts have been timed only on the
+same 8-core machine while other work kept its load average between 25 and
+40, so their figures are far above those of an idle machine:
+
+* The elaboration check with two jobs (``ELAB_JOBS=2``) read each build in
+  529 to 639 s, each opc run in 389 to 653 s and each dot unit run in 13 to 18 s.
+  In a first run two builds passed the 900 s limit of a job and failed,
+  so a second run was given 3,000 s (``scripts/elab.py --timeout 3000``).
+  The second run passed all ten jobs in 2,219 s. An opc run took about
+  335 s of CPU, and Yosys peaked at 1.9 GB per build and 3.9 GB per opc
+  run.
+* ``make mutants`` with two copies (``MUTANT_JOBS=2``), started on an empty
+  build folder, had not finished its baseline after 52 minutes. The dot
+  array build and the proof of row 1 were still running, so no time of a
+  whole run is given. The proofs of rows 8, 15, 22, 23 and 25 had passed
+  within its first three minutes.
+* The 23 rows on the tdma, seq, acc, epi and cmd testbenches were run on
+  two copies in parts (``scripts/mutants.py run --ids``), and all were
+  killed. Each fault took 9
+  to 115 s on its copy, the build of its testbench included, except rows
+  9 and 31, which the watchdog ended after about 850 s.
+  The four opc rows, which compile the dot array again, have not been run
+  with the present script.
+
 Known issues
 ------------
 
