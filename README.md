@@ -72,9 +72,9 @@ make lint test elab coverage formal mutants
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
 | `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
-| `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting and of LOAD and STORE completion and byte counts, and the equivalence proofs of mutants, side by side, failing on any proof that is undecided or times out |
-| `make mutants` | the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent), each fault applied to a copy of the tree and run against the test cases named in its row, four copies at once, with the testbench C++ compiled through ccache. CI runs the rows of seq, acc, epi, opc and cmd |
+| `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
+| `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting and and of LOAD and STORE completion and byte counts, side by side, failing on any proof that is undecided or times out |
+| `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count) |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
@@ -157,21 +157,22 @@ make lint test elab coverage formal mutants
   softfloat FP32 rounding at the FP8 quantum and against ml-dtypes.
 - The top level supports only the 8 x 8 array; the array parameters serve the dot array's own
   builds.
-- The tdma rows of the mutation table (10 killed, 3 proved equivalent when last run) are not
-  part of CI's `make mutants`. Only two of them name their catching case so far, so the others
-  still run the whole tdma unit test. `make mutants MUTANT_UNITS=tdma` runs them.
-- The three opc mutants that need the full dot array (33, 38 and 39) each verilate and compile
-  the whole array again, because opc's unpack code is inlined into every slot of the array.
-  They are the longest part of `make mutants`.
+- The four opc mutants (30, 33, 38 and 39) each verilate and compile the whole dot array again,
+  because opc's unpack code is inlined into every slot of the array. They are the longest
+  part of `make mutants` after its baseline.
+- Mutation rows 4, 10 and 28 name a tdma case that fails on an RTL assertion of the tile DMA
+  (`r_last_matches_len`, `write_within_expected`, `out_beats_cover`), not on a check of the
+  testbench. Rows 9 and 31 are caught by the testbench's 200,000-cycle watchdog, because the
+  load never finishes, which makes them the slowest tdma rows.
+- The equivalence proof of mutation row 1 (eqy on the tile DMA walker) is the longest proof.
+  Two of its 300 partitions hold the walker's digit-serial multiply, and SAT induction takes
+  minutes on each. A SAT time limit with `abc pdr` after it, and `smtbmc` with yices or
+  bitwuzla, did not finish those partitions sooner, so the proof is unchanged. The
+  equivalence proofs run in `make test` and again in the baseline of `make mutants`.
 - CI takes longer than its half-hour aim. The last full run took 3,031 s on an idle 8-core
   machine (`make test` 1,554 s, `make mutants` 836 s, `make elab` about 345 s, `make lint`
   about 270 s), mostly in the simulator builds of the four configurations and the dot array.
   That run stopped on two mutation rows that named a whole test file. They now name their
-  cases, and `make mutants` run again alone killed all 17 rows of CI's selection.
-  That run came before the dot unit was verilated as a hierarchical block, before the job
-  counts followed the usable cores and before `make test` counted coverage. CI with
-  `make coverage` and `make formal` has not been timed as a whole, on eight cores or on two,
-  and the cost of the coverage counters in `make test` has not been measured.
-- `make mutants` runs its baseline cases without coverage counters, while `make test` now
-  builds with them, so the baselines build the default top level, the dot array and the unit
-  testbenches again instead of reusing the builds of `make test`.
+  cases, and `make mutants` run again alone killed all 17 rows of CI's selection. `make mutants`
+  now runs all 33 rows, the tdma rows and the equivalence proofs included, and a whole run of
+  it has not been timed (see the verification notes, Run time).
