@@ -92,8 +92,10 @@ elab:
 synth:
 	$(MAKE) -C syn synth
 
+# The baseline runs with the coverage counters of make test, so that it finds
+# its builds ready and the copies find their objects in the compiler cache.
 mutants:
-	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+	YWM_COVERAGE=1 $(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 clean:
 	rm -rf $(BUILD)

@@ -388,8 +388,8 @@ Line and branch coverage
 With ``YWM_COVERAGE=1``, ``dv/common/ywm_build.py`` builds every
 testbench with Verilator's ``--coverage-line`` and ``--coverage-user``, and
 each run writes ``coverage.dat`` in its run folder.
-``scripts/coverage.py --build DIR`` finds every ``coverage*.dat`` under
-``DIR``, merges them with ``verilator_coverage --write`` and counts the
+``scripts/coverage.py --build DIR`` finds every ``coverage*.dat`` in the
+run folders under ``DIR/run``, merges them with ``verilator_coverage --write`` and counts the
 bins itself, because Verilator's ``get_coverage()`` returns 0. It reports
 line and branch points (Verilator's ``line`` and ``branch`` types) per
 unit and for the whole RTL, and fails below 90% of lines or of branches

@@ -224,8 +224,9 @@ def main():
     out = args.build / "coverage_report"
     out.mkdir(parents=True, exist_ok=True)
 
+    # Only the test runs count, not the mutant copies that share the build folder.
     def found(pattern):
-        return sorted(path for path in args.build.rglob(pattern) if out not in path.parents)
+        return sorted((args.build / "run").rglob(pattern))
 
     try:
         data = found("coverage*.dat")
