@@ -22,7 +22,7 @@ PARAMS_no_sparse := -GEnSparse=0
 PARAMS_no_fp4 := -GEnFp4=0
 PARAMS_no_fp8_out := -GEnFp8Out=0
 
-.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm coverage formal elab synth mutants clean
+.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm coverage formal elab synth pnr netlist-xcheck mutants clean
 
 all: lint test elab
 
@@ -88,6 +88,36 @@ elab:
 
 synth:
 	$(MAKE) -C syn synth
+
+# Layout of every unit in the order of syn/Makefile, or of one unit
+# (make pnr-bar). Outside CI.
+pnr:
+	$(MAKE) -C syn pnr
+
+pnr-%:
+	$(MAKE) -C syn $@
+
+# The synthesized netlist of each layout build below is simulated in Icarus
+# with the platform's cell models, from unknown state through reset.
+NETLIST_UNITS ?= bar
+ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_BUILD := $(YWM_BUILD)/netlist
+
+netlist-xcheck:
+	@test -d "$(ASAP7_CELLS)" || { echo "netlist-xcheck: no ASAP7 cell models, FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(NETLIST_BUILD)
+	@status=0; \
+	for unit in $(NETLIST_UNITS); do \
+	  log=$(NETLIST_BUILD)/$$unit.log; \
+	  $(MAKE) --no-print-directory -C syn pnr-netlist-$$unit && \
+	  iverilog -g2012 -o $(NETLIST_BUILD)/$$unit.vvp -I rtl/include rtl/pkg/ywm_pkg.sv \
+	    dv/netlist/ywm_$${unit}_xcheck_tb.sv syn/work/results/asap7/ywm_$$unit/pnr/1_2_yosys.v \
+	    $(ASAP7_CELLS)/*RVT*.v $(ASAP7_CELLS)/empty.v > $$log 2>&1 && \
+	  vvp -n $(NETLIST_BUILD)/$$unit.vvp >> $$log 2>&1; \
+	  grep "^netlist-xcheck:" $$log; \
+	  grep -q "^netlist-xcheck: ywm_$$unit pass" $$log || { tail -5 $$log; status=1; }; \
+	done; \
+	exit $$status
 
 # Units whose share of the mutation table joins CI. A unit joins once every
 # one of its mutants is killed or proved equivalent. The tdma share qualifies

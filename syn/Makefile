@@ -6,6 +6,7 @@ $(error FLOW_HOME must point at the OpenROAD flow scripts)
 endif
 
 NUM_CORES ?= 3
+PYTHON ?= python3
 WORK := $(CURDIR)/work
 RESULTS := $(WORK)/results/asap7
 LOGS := $(WORK)/logs
@@ -50,7 +51,7 @@ STA = /usr/bin/time -f "timer peak memory %M KiB, run time %e s" \
 # One unit alone, for quick turnaround on its own timing
 UNIT ?= ywm_dot_unit
 
-.PHONY: synth netlists timing synth-unit clean FORCE
+.PHONY: synth netlists timing synth-unit pnr clean FORCE
 .PRECIOUS: $(RESULTS)/%/base/1_2_yosys.v
 
 synth:
@@ -112,6 +113,33 @@ synth-unit:
 	@$(STA_ENV) DESIGN_NAME=$(UNIT) BLOCK_NETLIST=$(RESULTS)/$(UNIT)/base/1_2_yosys.v \
 		TIMING_REPORT=$(REPORTS)/$(UNIT)_timing.rpt $(call STA,$(NUM_CORES)) > $(LOGS)/$(UNIT)_timing.log 2>&1; \
 	status=$$?; cat $(REPORTS)/$(UNIT)_timing.rpt; exit $$status
+
+# LAYOUT
+# Units in layout order, each at its size in config.mk. The dot array is
+# laid out as a single dot unit.
+PNR_UNITS := dot cmd bar tdma tmem acc epi opc seq
+pnr_design = ywm_$(if $(filter dot,$(1)),dot_array,$(1))
+PNR_CORES ?= 2
+PNR_FLOW = $(FLOW) DESIGN_NAME=$(call pnr_design,$(1)) FLOW_VARIANT=pnr NUM_CORES=$(PNR_CORES)
+
+# Every unit is run even when an earlier one fails.
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	exit $$status
+
+pnr-%:
+	@mkdir -p $(LOGS)
+	@echo "laying out $(call pnr_design,$*)"
+	@/usr/bin/time -v -o $(LOGS)/pnr_$*.time $(call PNR_FLOW,$*) finish > $(LOGS)/pnr_$*.log 2>&1 || \
+		{ tail -20 $(LOGS)/pnr_$*.log; exit 1; }
+	@$(PYTHON) pnr_report.py --design $(call pnr_design,$*) --work $(WORK) --time $(LOGS)/pnr_$*.time
+
+# Synthesis alone of a layout build, for the netlist check
+pnr-netlist-%:
+	@mkdir -p $(LOGS)
+	@$(call PNR_FLOW,$*) synth > $(LOGS)/pnr_synth_$*.log 2>&1 || \
+		{ tail -20 $(LOGS)/pnr_synth_$*.log; exit 1; }
 
 clean:
 	rm -rf $(WORK)

@@ -27,7 +27,17 @@ SOURCES := $(shell sed -n -e 's/^-f //p' $(REPO_ROOT)/rtl/ywm_top.f | \
 endif
 export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(SOURCES))
 export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
+
+# Layout builds (FLOW_VARIANT=pnr) take each unit at the size below. A
+# unit without an entry is laid out at full size.
+PNR_PARAMS_ywm_dot_array := Rows 1 Cols 1
+PNR_PARAMS_ywm_bar := Barriers 4
+
+ifeq ($(FLOW_VARIANT),pnr)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(DESIGN_NAME))
+else
 export VERILOG_TOP_PARAMS ?=
+endif
 export SDC_FILE = $(REPO_ROOT)/syn/constraint.sdc
 
 # Tile memory and accumulator banks
@@ -49,8 +59,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement for the reduced layout builds
+# Floorplan and placement for the layout builds
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# Hold is repaired to a margin at both corners, so that the routed wires
+# that replace the global route estimate do not bring a path below zero.
+export HOLD_SLACK_MARGIN ?= 20
+
+# The flow's own reports give one figure over all corners, so each corner
+# is reported on its own after the final timing.
+export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/pnr_corners.tcl
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*

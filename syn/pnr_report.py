@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text().splitlines()
+
+
+def corner_figures(path):
+    figures = {}
+    for line in read(path):
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"(cells|macros|unrouted_nets) (\d+)", line)
+        if match:
+            figures[match[1]] = int(match[2])
+            continue
+        match = re.fullmatch(r"area (\d+\.\d+)", line)
+        if match:
+            figures["area"] = float(match[1])
+            continue
+        match = re.fullmatch(
+            r"(WC|BC) (setup|hold) (worst_slack|total_negative_slack) (-?\d+\.\d+)", line
+        )
+        if match:
+            figures[(match[1], match[2], match[3])] = float(match[4])
+            continue
+        raise ReportError(f"{path}: unparsed line: {line}")
+
+    wanted = ["cells", "macros", "area", "unrouted_nets"]
+    wanted += [
+        (corner, check, figure)
+        for corner in CORNERS
+        for check in CHECKS
+        for figure in ("worst_slack", "total_negative_slack")
+    ]
+    missing = [str(key) for key in wanted if key not in figures]
+    if missing:
+        raise ReportError(f"{path}: missing {', '.join(missing)}")
+    return figures
+
+
+def drc_violations(path):
+    # The router's report lists each violation as a type line, its sources
+    # and its box. A clean route leaves the report empty.
+    count = 0
+    for line in read(path):
+        if line.startswith("violation type:"):
+            count += 1
+        elif not re.fullmatch(r"\s*(srcs:.*|bbox = .*|)", line):
+            raise ReportError(f"{path}: unparsed line: {line}")
+    return count
+
+
+def router_violations(path):
+    counts = re.findall(r"Number of violations = (\d+)", "\n".join(read(path)))
+    if not counts:
+        raise ReportError(f"{path}: no violation count from the router")
+    return int(counts[-1])
+
+
+def run_figures(path):
+    text = "\n".join(read(path))
+    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not wall or not peak:
+        raise ReportError(f"{path}: no wall time or peak memory")
+    seconds = 0.0
+    for part in wall[1].split(":"):
+        seconds = seconds * 60 + float(part)
+    return seconds, int(peak[1]) / 1024 / 1024
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--work", required=True, type=Path)
+    parser.add_argument("--variant", default="pnr")
+    parser.add_argument("--time", type=Path, help="output of /usr/bin/time -v")
+    args = parser.parse_args()
+
+    reports = args.work / "reports/asap7" / args.design / args.variant
+    logs = args.work / "logs/asap7" / args.design / args.variant
+    try:
+        figures = corner_figures(reports / "6_corners.rpt")
+        drc = drc_violations(reports / "5_route_drc.rpt")
+        router = router_violations(logs / "5_2_route.log")
+        run = run_figures(args.time) if args.time else None
+    except ReportError as error:
+        print(f"{args.design}: {error}")
+        return 1
+
+    # figure, value, pass
+    rows = [
+        ("cells", f"{figures['cells']}", True),
+        ("macros", f"{figures['macros']}", True),
+        ("area (um2)", f"{figures['area']:.1f}", True),
+    ]
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst = figures[(corner, check, "worst_slack")]
+            total = figures[(corner, check, "total_negative_slack")]
+            rows.append((f"{corner} {check} worst slack (ps)", f"{worst:.1f}", worst >= 0))
+            rows.append((f"{corner} {check} total negative slack (ps)", f"{total:.1f}", total >= 0))
+    rows.append(("unrouted nets", str(figures["unrouted_nets"]), figures["unrouted_nets"] == 0))
+    rows.append(("router DRC violations", str(max(drc, router)), drc == 0 and router == 0))
+    if run:
+        rows.append(("wall time (s)", f"{run[0]:.0f}", True))
+        rows.append(("peak memory (GB)", f"{run[1]:.2f}", True))
+
+    print(f"{args.design} ({args.variant})")
+    print(f"  {'figure':<34} {'value':>10}  result")
+    for name, value, passed in rows:
+        print(f"  {name:<34} {value:>10}  {'ok' if passed else 'FAIL'}")
+    failed = [name for name, _, passed in rows if not passed]
+    print(f"  {'FAIL' if failed else 'pass'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
