@@ -120,7 +120,14 @@ synth-unit:
 PNR_UNITS := dot cmd bar tdma tmem acc epi opc seq
 pnr_design = ywm_$(if $(filter dot,$(1)),dot_array,$(1))
 PNR_CORES ?= 2
-PNR_FLOW = $(FLOW) DESIGN_NAME=$(call pnr_design,$(1)) FLOW_VARIANT=pnr NUM_CORES=$(PNR_CORES)
+
+# The layout builds map as make synth does, except that bar at its reduced
+# size keeps the speed script, which maps it in about a minute.
+PNR_AREA_UNITS := $(filter-out ywm_bar,$(AREA_UNITS))
+pnr_abc_area = $(if $(filter $(1),$(PNR_AREA_UNITS)),1,0)
+PNR_FLOW = $(FLOW) DESIGN_NAME=$(call pnr_design,$(1)) FLOW_VARIANT=pnr NUM_CORES=$(PNR_CORES) \
+	ABC_AREA=$(call pnr_abc_area,$(call pnr_design,$(1))) \
+	SYNTH_ARGS="$(call synth_args,$(call pnr_design,$(1)))"
 
 # Every unit is run even when an earlier one fails.
 pnr:
