@@ -99,7 +99,7 @@ pnr-%:
 
 # The synthesized netlist of each layout build below is simulated in Icarus
 # with the platform's cell models, from unknown state through reset.
-NETLIST_UNITS ?= bar
+NETLIST_UNITS ?= bar cmd
 ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_BUILD := $(YWM_BUILD)/netlist
 

@@ -458,8 +458,9 @@ FP4 with block scales and FP8 epilogue output. The default build and each
 reduced build are shipped, linted and tested. ``Rows`` and ``Cols`` size the
 dot array. The top supports 8 × 8 only, while ``ywm_dot_array`` itself also
 builds smaller arrays, and the dot unit test runs a 2 × 2 array without
-sparsity. ``make synth`` synthesizes and times the full size. No layout flow
-is set up, so the 2 × 2 array has not been placed or routed.
+sparsity. ``make synth`` synthesizes and times the full size. ``make pnr``
+lays the units out one at a time, the dot array as a single dot unit, so
+the 2 × 2 array has not been placed or routed.
 
 Budgets
 -------

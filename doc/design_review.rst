@@ -110,8 +110,8 @@ Plan review
        have their own place before alignment.
      - ``make synth`` times the whole block after synthesis with a worst
        setup slack of 265 ps at 3,125 ps at the slow corner. One dot unit
-       alone (``make -C syn synth-unit``) has 656 ps, in stage 2. No layout
-       has been run.
+       alone (``make -C syn synth-unit``) has 656 ps, in stage 2. The dot
+       unit has not been laid out.
    * - R9
      - FP4 with C = 2\ :sup:`20`, one product of 2\ :sup:`−4` in one block and
        32 products of 2\ :sup:`−29` in another. Exact block sums give

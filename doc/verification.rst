@@ -835,6 +835,14 @@ Make targets
    * - ``make -C syn synth-unit``
      - Synthesis and timing of one unit alone (``UNIT``, by default
        ``ywm_dot_unit``)
+   * - ``make pnr``, ``make pnr-UNIT``
+     - Layout of every unit, or of one, in the stock OpenROAD flow on
+       ASAP7, each at the size in ``syn/config.mk``, and the table of
+       ``syn/pnr_report.py`` for each run. It is not part of CI.
+   * - ``make netlist-xcheck``
+     - The synthesized netlist of each unit in ``NETLIST_UNITS`` (bar and
+       cmd by default) in Icarus with the ASAP7 cell models, from unknown state
+       through reset, failing on an output that is unknown after reset
 
 CI runs ``make lint test elab mutants``.
 
@@ -964,5 +972,9 @@ Not covered yet
 * ``make synth`` times the block after synthesis only. Wires, placement
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
-  of one unit. No layout has been run and the synthesized netlist has not
-  been simulated.
+  of one unit. Only bar has been put through the layout flow (``make
+  pnr-bar``, at 4 barriers), and its detailed routing has not finished.
+  Only the synthesized netlists of bar and cmd have been simulated, from
+  unknown state through reset (``make netlist-xcheck``), and cmd fails
+  that check on its APB slave error output. No top-level test has been run
+  on a synthesized netlist.

@@ -78,6 +78,47 @@ make lint test elab mutants
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | Verilator line and branch coverage and the cover points over the unit and top-level tests (outside CI) |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
+| `make pnr`, `make pnr-UNIT` | ASAP7 layout of every unit in turn, or of one (`make pnr-bar`), with the stock OpenROAD flow (outside CI, see Layout) |
+| `make netlist-xcheck` | the synthesized netlist of a layout build in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output (bar at 4 barriers and cmd at full size) |
+
+## Layout
+
+`make pnr` takes the units through the stock OpenROAD flow scripts (`FLOW_HOME`, platform asap7)
+one at a time, from the one configuration in `syn/config.mk` and the one constraint file
+`syn/constraint.sdc`. The block is far past the 40,000 cells at which the requirements allow
+reduced sizes, so it is laid out unit by unit, in this order: the dot array as a single dot unit,
+cmd, bar, tdma, tmem and acc with their RAM macros, epi, opc and seq. A unit with a size
+parameter is laid out at the reduced size set in `syn/config.mk`.
+
+| Unit | Layout build |
+|---|---|
+| dot | `ywm_dot_array` with `Rows` = `Cols` = 1 |
+| cmd | full size, no queue-depth parameter yet |
+| bar | `Barriers` = 4 (of 32) |
+| tdma | full size, no tag-count parameter yet |
+| tmem, acc | full size, with the RAMs as platform macros through `ywm_ram_1p` and `ywm_ram_1r1w` |
+| epi, opc, seq | full size |
+
+Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a minimum of 20 ps,
+and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port meets a register of
+a neighbouring unit. A unit's reset is timed like any input, with recovery and removal checks.
+The only exception is the false path from the block's own `rst_ni`, which enters the reset
+synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
+
+After the flow, `syn/pnr_report.py` prints a table of the run: cells, area, worst setup and hold
+slack and total negative slack at the WC and BC corners, unrouted nets, router DRC violations,
+wall time and peak memory. A run passes when every net is routed, the router reports no DRC
+violation and no slack is negative at either corner. A missing report, a missing figure or a line
+that the script cannot read fails the run.
+
+`make netlist-xcheck` simulates the synthesized netlists of the layout builds of bar and cmd in
+Icarus with the platform's RVT cell models. The flip-flops start unknown, the inputs stay unknown
+while reset is asserted and go idle when it is released, and every control output must be known
+from the last cycle of reset through the eighth cycle after it. For bar these are all its outputs.
+For cmd they are the command ready and free counts, APB ready and slave error, the three engine
+request valids, the aborts, the barrier init and arrival valids and the interrupt. The check also
+fails if bar's status or cmd's free counts are already known before reset, because the netlist
+would then not have started from unknown state.
 
 ## Measured results
 
@@ -103,6 +144,9 @@ make lint test elab mutants
 | Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 656 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
 | Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 265 ps at the slow corner (dot array output into the acc banks), worst hold slack 20 ps at the fast corner | 0 ps or more | `make synth` |
 | Cells of the whole block after synthesis, ASAP7 | 6,461,797 and 192 RAM macros: 64 dot units 3,654,208, seq 1,228,290, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473 | | `make synth` |
+| bar at 4 barriers in the layout flow after global routing, ASAP7, 3,125 ps, WC and BC corners | 7,513 cells after synthesis, no setup or hold violation, worst setup slack 5.4 ps | 0 ps or more | `make pnr-bar` (stopped in detailed routing, see Known issues) |
+| Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
+| Synthesized cmd at full size, from unknown state through reset | APB slave error unknown in the last cycle of reset, every control output known after it | every control output known | `make netlist-xcheck` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
@@ -122,8 +166,20 @@ make lint test elab mutants
   337 s. A run from an empty work folder has not been timed as one.
 - seq is 1,228,290 cells after synthesis, a fifth of the block, and 84,559 of its flops are in
   its operand buffer. Its area has not been reduced yet.
-- `make pnr` is not set up. The 2 x 2 array is beyond what the layout flow can route on the
-  available machines.
+- No unit has passed `make pnr` yet. Only bar (4 barriers) has been run. It met setup and hold
+  at both corners after clock tree synthesis and global routing, but its detailed routing had not
+  converged (3,464 violations after the first of its iterations, on two cores of a heavily loaded
+  machine), so no routed result exists yet. The setup slack after global routing (5.4 ps) is
+  small, so the routed wires may still bring a path below zero. The dot unit, the 2 x 2 array
+  that the requirements name (four dot units, about 228,000 cells), cmd, tdma, tmem, acc, epi, opc
+  and seq (cells under Measured results) have not been run, because each needs more memory than
+  the shared machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma
+  have no queue-depth or tag-count parameter yet, so `make pnr` takes them at full size.
+- `make netlist-xcheck` fails on cmd. The APB slave error output is formed from `psel` and
+  `penable` without a register, so it is unknown while reset holds those inputs unknown, although
+  APB ready is low. Every control output is known once reset is released. The check covers bar
+  and cmd only. The synthesized whole block has not been simulated, neither from unknown state
+  (command ready, APB ready, the AXI valids and readys and the interrupt) nor in a top-level test.
 - `make coverage` is built but has been run on the barrier unit alone, so no line or branch
   figure is claimed.
 - The burst-accounting proofs cover the load and store engines' burst and tag bookkeeping
