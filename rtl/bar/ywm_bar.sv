@@ -2,7 +2,7 @@
 module ywm_bar
   import ywm_pkg::*;
 #(
-    parameter int unsigned Barriers = NumBarriers  // reduced only for formal runs
+    parameter int unsigned Barriers = NumBarriers  // reduced for formal runs and layout
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
