@@ -168,13 +168,14 @@ would then not have started from unknown state.
   its operand buffer. Its area has not been reduced yet.
 - No unit has passed `make pnr` yet. Only bar (4 barriers) has been run. It met setup and hold
   at both corners after clock tree synthesis and global routing, but its detailed routing had not
-  converged (3,464 violations after the first of its iterations, on two cores of a heavily loaded
-  machine), so no routed result exists yet. The setup slack after global routing (5.4 ps) is
-  small, so the routed wires may still bring a path below zero. The dot unit, the 2 x 2 array
-  that the requirements name (four dot units, about 228,000 cells), cmd, tdma, tmem, acc, epi, opc
-  and seq (cells under Measured results) have not been run, because each needs more memory than
-  the shared machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma
-  have no queue-depth or tag-count parameter yet, so `make pnr` takes them at full size.
+  converged after about 95 minutes on two cores of a heavily loaded machine (3,464 violations
+  after the first iteration, 718 after the second and 627 after the third), so no routed result
+  exists yet. The setup slack after global routing (5.4 ps) is small, so the routed wires may
+  still bring a path below zero. The dot unit, the 2 x 2 array that the requirements name (four
+  dot units, about 228,000 cells), cmd, tdma, tmem, acc, epi, opc and seq (cells under Measured
+  results) have not been run, because each needs more memory than the shared machines had free.
+  The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma have no queue-depth or
+  tag-count parameter yet, so `make pnr` takes them at full size.
 - `make netlist-xcheck` fails on cmd. The APB slave error output is formed from `psel` and
   `penable` without a register, so it is unknown while reset holds those inputs unknown, although
   APB ready is low. Every control output is known once reset is released. The check covers bar
