@@ -166,16 +166,16 @@ would then not have started from unknown state.
   337 s. A run from an empty work folder has not been timed as one.
 - seq is 1,228,290 cells after synthesis, a fifth of the block, and 84,559 of its flops are in
   its operand buffer. Its area has not been reduced yet.
-- No unit has passed `make pnr` yet. Only bar (4 barriers) has been run. It met setup and hold
-  at both corners after clock tree synthesis and global routing, but its detailed routing had not
-  converged after about 95 minutes on two cores of a heavily loaded machine (3,464 violations
-  after the first iteration, 718 after the second and 627 after the third), so no routed result
-  exists yet. The setup slack after global routing (5.4 ps) is small, so the routed wires may
-  still bring a path below zero. The dot unit, the 2 x 2 array that the requirements name (four
-  dot units, about 228,000 cells), cmd, tdma, tmem, acc, epi, opc and seq (cells under Measured
-  results) have not been run, because each needs more memory than the shared machines had free.
-  The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma have no queue-depth or
-  tag-count parameter yet, so `make pnr` takes them at full size.
+- No unit has passed `make pnr` yet. Only bar (4 barriers) has been run. It met setup and hold at
+  both corners after clock tree synthesis and global routing, but its detailed routing had not
+  converged after about 110 minutes on two cores of a heavily loaded machine (3,464 violations
+  after the first iteration, then 718, 627, 46, 2 and 1), so no routed result exists yet. The
+  setup slack after global routing (5.4 ps) is small, so the routed wires may still bring a path
+  below zero. The dot unit, the 2 x 2 array that the requirements name (four dot units, about
+  228,000 cells), cmd, tdma, tmem, acc, epi, opc and seq (cells under Measured results) have not
+  been run, because each needs more memory than the shared machines had free. The flow takes about
+  18 GB for 60,000 ASAP7 cells. cmd and tdma have no queue-depth or tag-count parameter yet, so
+  `make pnr` takes them at full size.
 - `make netlist-xcheck` fails on cmd. The APB slave error output is formed from `psel` and
   `penable` without a register, so it is unknown while reset holds those inputs unknown, although
   APB ready is low. Every control output is known once reset is released. The check covers bar
