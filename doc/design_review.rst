@@ -116,7 +116,7 @@ Plan review
      - ``make synth`` times the whole block after synthesis with a worst
        setup slack of 265 ps at 3,125 ps at the slow corner. One dot unit
        alone (``make -C syn synth-unit``) has 656 ps, in stage 2. Neither
-       run is part of CI, and no layout has been run.
+       run is part of CI, and the dot unit has not been laid out.
    * - R9
      - FP4 with C = 2\ :sup:`20`, one product of 2\ :sup:`−4` in one block and
        32 products of 2\ :sup:`−29` in another. Exact block sums give

@@ -9,6 +9,7 @@ endif
 endif
 
 NUM_CORES ?= 3
+PYTHON ?= python3
 WORK := $(CURDIR)/work
 RESULTS := $(WORK)/results/asap7
 LOGS := $(WORK)/logs
@@ -53,7 +54,7 @@ STA = /usr/bin/time -f "timer peak memory %M KiB, run time %e s" \
 # One unit alone, for quick turnaround on its own timing
 UNIT ?= ywm_dot_unit
 
-.PHONY: synth netlists timing synth-unit seq-breakdown clean FORCE
+.PHONY: synth netlists timing synth-unit seq-breakdown pnr clean FORCE
 .PRECIOUS: $(RESULTS)/%/base/1_2_yosys.v
 
 synth:
@@ -134,6 +135,40 @@ seq-breakdown:
 	python3 $(CURDIR)/seq_breakdown.py $(BREAKDOWN)/ywm_seq.json > $(BREAKDOWN)/breakdown.rpt && \
 	echo "make -C syn seq-breakdown run time: $$(( $$(date +%s) - start )) s" >> $(BREAKDOWN)/breakdown.rpt && \
 	cat $(BREAKDOWN)/breakdown.rpt
+
+# LAYOUT
+# Units in layout order, each at its size in config.mk. The dot array is
+# laid out as a single dot unit.
+PNR_UNITS := dot cmd bar tdma tmem acc epi opc seq
+pnr_design = ywm_$(if $(filter dot,$(1)),dot_array,$(1))
+PNR_CORES ?= 2
+
+# The layout builds map as make synth does, except that bar at its reduced
+# size keeps the speed script, which maps it in about a minute.
+PNR_AREA_UNITS := $(filter-out ywm_bar,$(AREA_UNITS))
+pnr_abc_area = $(if $(filter $(1),$(PNR_AREA_UNITS)),1,0)
+PNR_FLOW = $(FLOW) DESIGN_NAME=$(call pnr_design,$(1)) FLOW_VARIANT=pnr NUM_CORES=$(PNR_CORES) \
+	ABC_AREA=$(call pnr_abc_area,$(call pnr_design,$(1))) \
+	SYNTH_ARGS="$(call synth_args,$(call pnr_design,$(1)))"
+
+# Every unit is run even when an earlier one fails.
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	exit $$status
+
+pnr-%:
+	@mkdir -p $(LOGS)
+	@echo "laying out $(call pnr_design,$*)"
+	@/usr/bin/time -v -o $(LOGS)/pnr_$*.time $(call PNR_FLOW,$*) finish > $(LOGS)/pnr_$*.log 2>&1 || \
+		{ tail -20 $(LOGS)/pnr_$*.log; exit 1; }
+	@$(PYTHON) pnr_report.py --design $(call pnr_design,$*) --work $(WORK) --time $(LOGS)/pnr_$*.time
+
+# Synthesis alone of a layout build, for the netlist check
+pnr-netlist-%:
+	@mkdir -p $(LOGS)
+	@$(call PNR_FLOW,$*) synth > $(LOGS)/pnr_synth_$*.log 2>&1 || \
+		{ tail -20 $(LOGS)/pnr_synth_$*.log; exit 1; }
 
 clean:
 	rm -rf $(WORK)

@@ -12,8 +12,8 @@ HERE = Path(__file__).resolve().parent
 PROOFS = {
     "load": ("ywm_tdma_load", None, 600),
     "store": ("ywm_tdma_store", None, 600),
-    "load_done_bmc": ("ywm_tdma_load_done", "bmc", 2400),
-    "store_done_bmc": ("ywm_tdma_store_done", "bmc", 2400),
+    "load_done_bmc": ("ywm_tdma_load_done", "bmc", 1200),
+    "store_done_bmc": ("ywm_tdma_store_done", "bmc", 1200),
     "load_done_induction": ("ywm_tdma_load_done", "prove", 900),
     "store_done_induction": ("ywm_tdma_store_done", "prove", 900),
 }

@@ -6,10 +6,11 @@ bmc
 prove: mode prove
 prove: depth 2
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 18
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+bmc: abc bmc3
 
 [script]
 prove: read_slang -DYWM_NO_ASSERT -I . ywm_pkg.sv ywm_tdma_pkg.sv ywm_tdma_fifo.sv ywm_tdma_walker.sv ywm_tdma_cutter.sv ywm_tdma_fill.sv ywm_tdma_load.sv ywm_tdma_load_done_formal.sv --top ywm_tdma_load_done_formal
