@@ -972,8 +972,8 @@ Not covered yet
 * ``make synth`` times the block after synthesis only. Wires, placement
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
-  of one unit. Only bar has been put through the layout flow (``make
-  pnr-bar``, at 4 barriers), and its detailed routing has not finished.
+  of one unit. Only bar has been laid out (``make pnr-bar``, at 4
+  barriers), and it passed.
   Only the synthesized netlists of bar and cmd have been simulated, from
   unknown state through reset (``make netlist-xcheck``), and cmd fails
   that check on its APB slave error output. No top-level test has been run

@@ -144,7 +144,8 @@ would then not have started from unknown state.
 | Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 656 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
 | Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 265 ps at the slow corner (dot array output into the acc banks), worst hold slack 20 ps at the fast corner | 0 ps or more | `make synth` |
 | Cells of the whole block after synthesis, ASAP7 | 6,461,797 and 192 RAM macros: 64 dot units 3,654,208, seq 1,228,290, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473 | | `make synth` |
-| bar at 4 barriers in the layout flow after global routing, ASAP7, 3,125 ps, WC and BC corners | 7,513 cells after synthesis, no setup or hold violation, worst setup slack 5.4 ps | 0 ps or more | `make pnr-bar` (stopped in detailed routing, see Known issues) |
+| bar at 4 barriers laid out, ASAP7, 3,125 ps | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
+| bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
 | Synthesized cmd at full size, from unknown state through reset | APB slave error unknown in the last cycle of reset, every control output known after it | every control output known | `make netlist-xcheck` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
@@ -166,16 +167,11 @@ would then not have started from unknown state.
   337 s. A run from an empty work folder has not been timed as one.
 - seq is 1,228,290 cells after synthesis, a fifth of the block, and 84,559 of its flops are in
   its operand buffer. Its area has not been reduced yet.
-- No unit has passed `make pnr` yet. Only bar (4 barriers) has been run. It met setup and hold at
-  both corners after clock tree synthesis and global routing, but its detailed routing had not
-  converged after about 110 minutes on two cores of a heavily loaded machine (3,464 violations
-  after the first iteration, then 718, 627, 46, 2 and 1), so no routed result exists yet. The
-  setup slack after global routing (5.4 ps) is small, so the routed wires may still bring a path
-  below zero. The dot unit, the 2 x 2 array that the requirements name (four dot units, about
-  228,000 cells), cmd, tdma, tmem, acc, epi, opc and seq (cells under Measured results) have not
-  been run, because each needs more memory than the shared machines had free. The flow takes about
-  18 GB for 60,000 ASAP7 cells. cmd and tdma have no queue-depth or tag-count parameter yet, so
-  `make pnr` takes them at full size.
+- Only bar (4 barriers) has passed `make pnr` so far. The dot unit, the 2 x 2 array that the
+  requirements name (four dot units, about 228,000 cells), cmd, tdma, tmem, acc, epi, opc and seq
+  (cells under Measured results) have not been run, because each needs more memory than the shared
+  machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma have no
+  queue-depth or tag-count parameter yet, so `make pnr` takes them at full size.
 - `make netlist-xcheck` fails on cmd. The APB slave error output is formed from `psel` and
   `penable` without a register, so it is unknown while reset holds those inputs unknown, although
   APB ready is low. Every control output is known once reset is released. The check covers bar
