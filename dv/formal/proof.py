@@ -39,7 +39,8 @@ def prove(folder, sby_file, name, time_limit, task=None):
     assert process.returncode == 0, log[-4000:]
     assert "DONE (PASS, rc=0)" in log, log[-4000:]
     if task == "bmc":
-        assert "returned pass" in log, log[-4000:]
+        # smtbmc reports "pass", abc "PASS"
+        assert "returned pass" in log.lower(), log[-4000:]
     else:
         assert "successful proof by k-induction" in log, log[-4000:]
     print(f"{sby_file} {task or ''}: passed in {seconds:.0f} s")
