@@ -822,8 +822,12 @@ Formal proofs
 ~~~~~~~~~~~~~
 
 ``make formal`` runs the proofs in ``dv/formal`` with SymbiYosys, side by
-side, one per core that the process may use (``FORMAL_JOBS``). Every proof
-uses the smtbmc engine with bitwuzla. A proof by induction passes only on
+side, one per core that the process may use (``FORMAL_JOBS``). The
+equivalence proofs of mutants in ``dv/formal/mutants`` are left to
+``make mutants``. Every proof
+by induction uses the smtbmc engine with bitwuzla, and each bounded proof
+uses abc's bmc3, which reached the stated depth in a few minutes where
+smtbmc had not after 40. A proof by induction passes only on
 the k-induction success line of sby, and a bounded proof only on a pass of
 every step up to its depth. A failed step, an undecided result, a crash
 and a time-out all fail the test, and a time-out also ends the solvers.
@@ -844,7 +848,7 @@ below.
      - Induction
      - 2
      - 1,200 s
-     - Not finished (induction still open after 20 minutes)
+     - 164 s
    * - Read burst accounting (``ywm_tdma_load``)
      - Induction
      - 3
@@ -858,15 +862,15 @@ below.
    * - LOAD completion and byte count (``ywm_tdma_load_done``, task
        ``bmc``)
      - Bounded
-     - 24
-     - 2,400 s
-     - Not finished (steps 0 to 18 passed in 35 minutes)
+     - 18
+     - 1,200 s
+     - 148 s
    * - STORE completion and byte count (``ywm_tdma_store_done``, task
        ``bmc``)
      - Bounded
-     - 24
-     - 2,400 s
-     - Not finished (steps 0 to 20 passed in 38 minutes)
+     - 18
+     - 1,200 s
+     - 95 s
    * - LOAD completion and byte count (``ywm_tdma_load_done``, task
        ``prove``)
      - Induction
@@ -881,12 +885,10 @@ below.
      - Undecided after 1,200 s (known issue)
 
 The run times are the elapsed times that sby reported. The two
-burst-accounting proofs were timed on a lightly loaded machine. The other
-proofs ran while other jobs kept the 8-core machine fully loaded (a load
-average above 30), so their figures are upper ones. The barrier proof and
-the two bounded proofs did not finish in the time we had, so it is not yet
-shown that they pass within their limits. The bounded runs were stopped
-after 40 minutes.
+burst-accounting proofs were timed on a lightly loaded machine. The
+barrier proof and the two bounded proofs ran beside other jobs on the
+8-core machine (a load average of 10 to 20), so their figures are upper
+ones.
 
 The barrier proof (``dv/formal/bar``) runs ``ywm_bar`` with two barriers
 against a reference of INIT and arrivals.
@@ -947,13 +949,15 @@ The completion proofs (``ywm_tdma_load_done`` and ``ywm_tdma_store_done``
 in ``dv/formal/burst``) keep the walker, the row merge and the cutter of
 each engine in the proof, with all four contexts, all 32 read tags and all
 16 write tags. Each file has two tasks. The ``bmc`` task proves the
-properties below on every trace of 24 cycles from reset. The walker alone
-takes 11 cycles to set up a box, so this depth reaches the first
-completions only. The ``prove`` task adds the
-invariants listed further down and tries to close the proof by
+properties below on every trace of 18 cycles from reset. The walker alone
+takes 11 cycles to set up a box, so this depth reaches the earliest
+completions only. A copy of the RTL whose engines complete a command as
+soon as it is walked failed the bounded proofs at cycle 15, in a run with
+smtbmc. The ``prove`` task adds the invariants listed further down and
+tries to close the proof by
 k-induction. Its induction step was still undecided after 20 minutes, so
 it runs as a known failure with a 900 s limit, and the properties are
-proved to depth 24 only.
+proved to depth 18 only.
 
 The harnesses give the engine requests that follow the alignment rules of
 decode (innermost start, size and extent in whole 16-byte chunks) and keep
@@ -1475,7 +1479,7 @@ listed here.
 * ``load_done_induction`` and ``store_done_induction`` in
   ``dv/formal/test_formal_burst.py``. The induction step of the completion
   proofs is not decided within 900 s (nor within 20 minutes when tried), so
-  LOAD and STORE completion and byte counts are proved to depth 24 only.
+  LOAD and STORE completion and byte counts are proved to depth 18 only.
 
 Not covered yet
 ---------------

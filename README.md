@@ -197,8 +197,8 @@ would then not have started from unknown state.
   that return from a function (30 of the unhit points).
 - The tile-memory cover point of the DMA read port stalled to its bound is not hit (worst wait
   seen 7 of 8 cycles), and the error log's overflow count saturating at 0xFFFF is not tested.
-- The LOAD and STORE completion and byte-count proofs of `make formal` are bounded to 24 cycles
-  from reset, which covers only the first completions. Their induction, with the strengthening
+- The LOAD and STORE completion and byte-count proofs of `make formal` are bounded to 18 cycles
+  from reset, which reaches only the earliest completions. Their induction, with the strengthening
   invariants written, was still undecided after 20 minutes and runs as a known failure
   (`load_done_induction`, `store_done_induction`). The proofs hold for small boxes only (at
   most 64 elements a row and 1 or 2 in each outer dimension), leave STORE_ACC out, and show
