@@ -1013,9 +1013,11 @@ same 8-core machine while other work kept its load average between 25 and
   killed. Each fault took 9
   to 115 s on its copy, the build of its testbench included, except rows
   9 and 31, which the watchdog ended after about 850 s.
-  The four opc rows, which compile the dot array again, have not finished
-  a run with the present script. Their baseline alone, which builds the
-  two dot array testbenches in an empty build folder, took 1,623 s.
+  The baseline of the four opc rows, which builds the two dot array
+  testbenches in an empty build folder, took 1,623 s. Rows 30 and 33 were
+  then killed in about 305 s each, the dot array compiled again through
+  the compiler cache. Rows 38 and 39 have not finished a run with the
+  present script.
 
 Known issues
 ------------
