@@ -417,7 +417,11 @@ fail the run on its own.
 
 The cover point files (``coverage_*.yml``) under the same folder are
 merged with cocotb-coverage. The script prints every cover point with its
-hit and total bins and each unhit bin, and fails on any unhit bin.
+hit and total bins and each unhit bin, and fails on any unhit bin. A bin
+that no test reaches yet is listed, with its reason, in
+``dv/common/cover_points_unhit.yml`` and in the README's known issues, the
+same way as a known test failure. It is reported but does not fail the
+run, and once a run hits it the script fails until the entry is removed.
 
 Only the unit tests have run with coverage so far. The top-level build
 with coverage is about 1,060 C++ files (846 MB). On a machine shared with

@@ -15,6 +15,7 @@ from cocotb_coverage.coverage import merge_coverage
 
 REPO = Path(__file__).resolve().parents[1]
 WAIVERS = REPO / "dv" / "common" / "coverage_waivers.vlt"
+KNOWN_UNHIT = REPO / "dv" / "common" / "cover_points_unhit.yml"
 TARGET = 90.0
 KINDS = ("line", "branch")
 UNITS = ("cmd", "bar", "tdma", "tmem", "seq", "opc", "dot", "acc", "epi", "top", "common")
@@ -202,15 +203,30 @@ def report_points(files, out):
     items = {name: item for name, item in database.items() if "bins:_hits" in item}
     if not items:
         raise ReportError(f"no cover points in {merged}")
-    missed = 0
+    known = yaml.safe_load(KNOWN_UNHIT.read_text()) or {}
+    missed, excused, stale = 0, 0, []
     for name, item in sorted(items.items()):
-        unhit = [bin_ for bin_, count in item["bins:_hits"].items() if count == 0]
-        missed += len(unhit)
         print(f"{name}: {item['coverage']} of {item['size']} bins")
-        for bin_ in unhit:
-            print(f"    unhit: {bin_}")
-    print(f"{len(items)} cover points, {missed} bins unhit, from {len(files)} runs")
-    return missed > 0
+        for bin_, count in item["bins:_hits"].items():
+            reason = known.get(name, {}).get(str(bin_))
+            if count and reason:
+                stale.append(f"{name} {bin_}")
+            elif not count and reason:
+                excused += 1
+                print(f"    unhit, known issue: {bin_} ({reason})")
+            elif not count:
+                missed += 1
+                print(f"    unhit: {bin_}")
+    listed = {(name, str(bin_)) for name, bins in known.items() for bin_ in bins}
+    absent = sorted(f"{name} {bin_}" for name, bin_ in listed
+                    if str(bin_) not in map(str, items.get(name, {}).get("bins:_hits", {})))
+    for entry in stale:
+        print(f"known unhit bin is now hit, remove it from {KNOWN_UNHIT.name}: {entry}")
+    for entry in absent:
+        print(f"{KNOWN_UNHIT.name} names a bin that no cover point has: {entry}")
+    print(f"{len(items)} cover points, {missed} bins unhit and {excused} more listed as known "
+          f"issues, from {len(files)} runs")
+    return bool(missed or stale or absent)
 
 
 def main():
