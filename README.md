@@ -186,17 +186,17 @@ would then not have started from unknown state.
   APB ready is low. Every control output is known once reset is released. The check covers bar
   and cmd only. The synthesized whole block has not been simulated, neither from unknown state
   (command ready, APB ready, the AXI valids and readys and the interrupt) nor in a top-level test.
-- `make coverage` has run on the unit tests only, without the full dot array: 93.1% of lines
-  (689 of 740) and 97.5% of branches (915 of 938) of the modules they elaborate, with cmd at
-  89.1% of lines, opc at 74.3% of lines and 71.1% of branches, and the shared modules with the
-  package at 81.8% of lines (per unit in Verification). `ywm_top` and the sparse dot paths are
-  not in these figures. The top-level build with coverage (about 1,060 C++ files) was stopped
-  after 30 minutes on a shared machine with almost nothing compiled, so no top-level test has
-  run with coverage, the top-level cover points have not been collected, and the tests of
-  `dv/top/tb_coverage.py` have not run. Verilator does not count case items and if branches
-  that return from a function (30 of the unhit points).
-- The tile-memory cover point of the DMA read port stalled to its bound is not hit (worst wait
-  seen 7 of 8 cycles), and the error log's overflow count saturating at 0xFFFF is not tested.
+- `make coverage` over the runs of `make test` gives 94.8% of lines (724 of 764) and 98.4% of
+  branches (958 of 974) of the RTL, above the 90% targets, but three units are below 90% of
+  lines: cmd 89.1%, opc 89.7% and the package with the assertion macros 81.8% (per unit in
+  Verification). Of the 40 unhit line points, 35 are case items and if branches that return
+  from a function, which Verilator 5.052 does not count although they run. The error log's
+  overflow count saturating at 0xFFFF is not tested.
+- Eight cover point bins of the test plan are not hit by any test yet and are listed, each with
+  its reason, in `dv/common/cover_points_unhit.yml`: a read of the version register, an APB
+  slave error, ERR_BAR_COUNT in the load queue and in the store queue, a duplicate 2:4 index in
+  row blocks 4, 5 and 6, and the tile-memory DMA read port stalled to its bound (worst wait seen
+  7 of its 8 cycles). `make coverage` reports them without failing and fails once one is hit.
 - The LOAD and STORE completion and byte-count proofs of `make formal` are bounded to 18 cycles
   from reset, which reaches only the earliest completions. Their induction, with the strengthening
   invariants written, was still undecided after 20 minutes and runs as a known failure
@@ -221,7 +221,7 @@ would then not have started from unknown state.
   Two of its 300 partitions hold the walker's digit-serial multiply, and SAT induction takes
   minutes on each. A SAT time limit with `abc pdr` after it, and `smtbmc` with yices or
   bitwuzla, did not finish those partitions sooner, so the proof is unchanged. The
-  equivalence proofs run in `make test` and again in the baseline of `make mutants`.
+  equivalence proofs run in the baseline of `make mutants` only.
 - CI takes longer than its half-hour aim. The last full run took 3,031 s on an idle 8-core
   machine (`make test` 1,554 s, `make mutants` 836 s, `make elab` about 345 s, `make lint`
   about 270 s), mostly in the simulator builds of the four configurations and the dot array.
