@@ -189,8 +189,9 @@ would then not have started from unknown state.
 - `make coverage` over the runs of `make test` gives 94.8% of lines (724 of 764) and 98.4% of
   branches (958 of 974) of the RTL, above the 90% targets, but three units are below 90% of
   lines: cmd 89.1%, opc 89.7% and the package with the assertion macros 81.8% (per unit in
-  Verification). Of the 40 unhit line points, 35 are case items and if branches that return
-  from a function, which Verilator 5.052 does not count although they run. The error log's
+  Verification). Of the 40 unhit line points, 30 are case items and if branches that return
+  from a function, which Verilator 5.052 does not count although they run (and 5 of the 16
+  unhit branch points). The error log's
   overflow count saturating at 0xFFFF is not tested.
 - Eight cover point bins of the test plan are not hit by any test yet and are listed, each with
   its reason, in `dv/common/cover_points_unhit.yml`: a read of the version register, an APB
