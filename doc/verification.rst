@@ -423,24 +423,11 @@ that no test reaches yet is listed, with its reason, in
 same way as a known test failure. It is reported but does not fail the
 run, and once a run hits it the script fails until the entry is removed.
 
-Only the unit tests have run with coverage so far. The top-level build
-with coverage is about 1,060 C++ files (846 MB). On a machine shared with
-other builds its Verilator run took about 20 minutes, and after 10 more
-minutes of compiling only Verilator's runtime library was done, so the
-build was stopped and no top-level test has run with coverage. The table
-gives the unit tests' figures: every unit test file under ``dv/unit``
-except the full dot array, whose build is as large as the top level, plus
-the dot and opc cases that run on the 2 x 2 array without sparsity
-(``test_dot_no_sparse``, to which we added the directed, C-zero, FP4
-masking and bubble cases), and two cases added to the tdma unit test, one
-whose LOAD rows are filled on both sides and one that aborts LOADs in
-their first cycles. It counts only the points of modules that these
-testbenches elaborate, so ``ywm_top`` and the sparse paths of the dot
-units are not in it at all, and opc's sparse functions count as unhit.
-The unit tests took 5,063 s on two pytest workers and the first four dot
-cases 1,847 s, most of it in the simulator builds. The report itself took
-0.9 s over the 107 runs (``scripts/coverage.py --build``, the last step of
-``make coverage``).
+The table gives the figures of one ``make test`` run (550 passed, one
+known failure) read by ``make coverage``: 260 runs of the unit and
+top-level testbenches, the full dot array and the default top-level build
+included. The reduced top-level builds are built without coverage and
+add nothing. The report took 17.5 s.
 
 .. list-table::
    :header-rows: 1
@@ -460,31 +447,30 @@ cases 1,847 s, most of it in the simulator builds. The report itself took
      - 24 of 24, 100%
      -
    * - tdma
-     - 108 of 110, 98.2%
-     - 294 of 300, 98.0%
-     - an abort reaching the walker while it waits to start and the fill
-       while it holds a row, a kill of a newly started LOAD, the walker's
-       default state, and 4 if branches that return from a function
+     - 117 of 119, 98.3%
+     - 316 of 322, 98.1%
+     - a kill reaching the fill while it holds a row and the walker while
+       it starts, a kill of a newly started LOAD, the walker's default
+       state, and 4 if branches that return from a function
    * - tmem
      - 35 of 36, 97.2%
      - 33 of 34, 97.1%
      - an age counter and a lane wait counter at their maximum
    * - seq
-     - 119 of 129, 92.2%
-     - 160 of 164, 97.6%
-     - 8 case items that return from a function, the hold for a block
-       recurring inside the hazard window, forwarding of a result in the
-       cycle it leaves the array, and the sparse scale bytes of a pass
+     - 120 of 130, 92.3%
+     - 169 of 174, 97.1%
+     - 10 case items that return from a function, the hold for a block
+       recurring inside the hazard window, and forwarding of a result in
+       the cycle it leaves the array
    * - opc
-     - 52 of 70, 74.3%
-     - 27 of 38, 71.1%
-     - every sparse path, which only the full dot array and the top level
-       run, the build without FP4, and 2 if branches that return from a
-       function
+     - 70 of 78, 89.7%
+     - 39 of 42, 92.9%
+     - 6 case items that return from a function, and the branch of the
+       build without FP4
    * - dot
-     - 76 of 77, 98.7%
+     - 83 of 83, 100%
      - 48 of 48, 100%
-     - one alignment shift past the window
+     -
    * - acc
      - 10 of 10, 100%
      - 14 of 14, 100%
@@ -496,21 +482,21 @@ cases 1,847 s, most of it in the simulator builds. The report itself took
    * - top
      - no points
      - no points
-     - not elaborated by any unit test
+     - ``ywm_top`` holds only instances and continuous assignments
    * - common
      - 18 of 22, 81.8%
      - 26 of 26, 100%
-     - ``esize_bytes`` of the package, which no unit testbench calls
+     - ``esize_bytes`` of the package, which no RTL calls in simulation
    * - all
-     - 689 of 740, 93.1%
-     - 915 of 938, 97.5%
+     - 724 of 764, 94.8%
+     - 958 of 974, 98.4%
      -
 
 Verilator 5.052 never counts a case item or an if branch whose statement
 returns from a function, although it counts the function. A small test
 case shows it: a function called 11 times reports 0 for each of its case
-items. The report names these points (30 in the table) but does not
-exclude them, because the logic is reachable.
+items. The report names these points (35 in the table, 30 of them line
+points) but does not exclude them, because the logic is reachable.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
