@@ -486,7 +486,7 @@ add nothing. The report took 17.5 s.
    * - common
      - 18 of 22, 81.8%
      - 26 of 26, 100%
-     - ``esize_bytes`` of the package, which no RTL calls in simulation
+     - ``esize_bytes`` of the package, which no module calls
    * - all
      - 724 of 764, 94.8%
      - 958 of 974, 98.4%
