@@ -1337,14 +1337,12 @@ CI runs ``make lint test elab coverage formal mutants``.
 Run time
 ~~~~~~~~
 
-The last full run of CI (``.ci/run``, which calls ``make lint test elab
-mutants``) took 3,031 s on an 8-core, 24 GB machine with nothing else
-running, against the half-hour aim. It stopped in ``make mutants`` on two
-rows that still named the whole dot test file, whose baseline the runner
-did not yet read. Those rows now name their cases, and ``make mutants``
-alone, run again on the same build folder, killed all 17 in 456 s. That
-figure is low because the compiler cache already held the mutated objects
-of the first run, so the table gives the first run's.
+We ran ``.ci/run`` on a clean clone with an empty HOME on the 8-core,
+24 GB machine, with one change for the measurement: each target of
+``make lint test elab coverage formal mutants`` ran as its own ``make``
+call and was timed, and a later target ran even if an earlier one failed.
+Other jobs still loaded the machine during lint and the first part of the
+tests. The figures are wall times of that run.
 
 .. list-table::
    :header-rows: 1
@@ -1354,37 +1352,44 @@ of the first run, so the table gives the first run's.
      - Measured
      - Run by
    * - Lint of the four builds side by side
-     - About 270 s. Verilator takes 150 to 263 s of one core and up to
-       3.2 GB per build.
+     - 406 s, passed
      - ``make lint``
-   * - Tests (533 passed, one known failure)
-     - 1,554 s. The top-level builds were ready 6 minutes (without
-       sparsity), 15 (without FP4), 17 (default) and 24 minutes (without
-       FP8 output) after the start. The dot array's own build took
-       1,105 s.
+   * - Tests (550 passed, one known failure), with coverage counters
+     - 1,938 s, passed. The first cases of the two dot array testbenches
+       waited 1,300 s and 1,204 s for their builds, the first top-level
+       cases up to 861 s.
      - ``make test``
    * - Elaboration, four builds and six unit runs
-     - About 345 s. Each build reads in 122 to 163 s at 1.9 GB, each opc
-       run in about 200 s at 3.9 GB.
+     - 446 s, passed
      - ``make elab``
-   * - CI's mutant selection (17 rows run, 3 proved)
-     - 836 s with four copies, of which the baselines of the named cases
-       83 s. An opc mutant on the full dot array rebuilds the array in
-       its copy in about 13 minutes.
+   * - Coverage report of the runs of ``make test``
+     - 16 s, passed
+     - ``make coverage``
+   * - Proofs (5 passed, 2 known failures that run to their 900 s limit)
+     - 903 s, passed
+     - ``make formal``
+   * - Every row of the mutation table
+     - MUTANTS_FIGURE
      - ``make mutants``
 
-CI with ``make coverage`` and ``make formal`` added, the hierarchical dot
-unit and the coverage counters of ``make test`` has not been timed as a
-whole yet, on eight cores or on two.
+From the kernel's CPU counters, lint, tests, elaboration, coverage and the
+first minutes of the proofs used about 290 CPU-minutes. On two cores the
+same work needs at least 145 minutes, more than the 120 minutes that a CI
+run is given, so ``.ci/run`` cannot pass on a two-core machine as it
+stands. A run restricted to two cores (``taskset -c 0,1``) has not been
+made. The last run before the hierarchical dot unit, the coverage
+counters and the new stages used 308 CPU-minutes for all of its stages,
+so the hierarchical block has not brought the total down. What the
+coverage counters cost on their own has not been measured.
 
 Most of the time goes into simulator builds: the four top-level
 configurations, the dot array and about twenty unit testbenches. The
 simulations themselves are short. These choices keep CI short without
 dropping or weakening a check:
 
-* ``make test`` hands out the longest cases first (the mutant equivalence,
-  barrier and burst proofs, then the accuracy runs), so that none of them
-  starts late and holds up the end of the run.
+* ``make test`` hands out the longest cases first (the accuracy runs,
+  then the epilogue and GEMM cases), so that none of them starts late and
+  holds up the end of the run. The proofs run in ``make formal``.
 * The dot unit is a hierarchical block (``dv/common/ywm_hier.vlt``). A
   build that holds the dot array verilates and compiles each parameter
   set of the unit once, and its 64 instances share that model. Verilator
@@ -1423,9 +1428,10 @@ dropping or weakening a check:
   ``make mutants`` refuses a row that names one. The named cases first
   run on the unchanged tree with the builds of ``make test``.
 * ``make mutants`` runs four copies at once on an 8-core, 24 GB machine.
-  An opc mutant still changes 385 of the 928 generated C++ files of the
-  dot array, because Verilator inlines opc's unpack functions into the
-  code of every slot.
+  Before the dot unit became a hierarchical block, an opc mutant changed
+  385 of the 928 generated C++ files of the dot array, because Verilator
+  inlines opc's unpack functions into the code of every slot. That count
+  has not been taken again since.
 * ``make elab`` reads opc and the dot units as black boxes (see
   Elaboration check) and runs five Yosys jobs side by side on the same
   machine. Read whole, a full-size build took 616 to 660 s and 11.5 GB,

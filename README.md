@@ -223,10 +223,10 @@ would then not have started from unknown state.
   minutes on each. A SAT time limit with `abc pdr` after it, and `smtbmc` with yices or
   bitwuzla, did not finish those partitions sooner, so the proof is unchanged. The
   equivalence proofs run in the baseline of `make mutants` only.
-- CI takes longer than its half-hour aim. The last full run took 3,031 s on an idle 8-core
-  machine (`make test` 1,554 s, `make mutants` 836 s, `make elab` about 345 s, `make lint`
-  about 270 s), mostly in the simulator builds of the four configurations and the dot array.
-  That run stopped on two mutation rows that named a whole test file. They now name their
-  cases, and `make mutants` run again alone killed all 17 rows of CI's selection. `make mutants`
-  now runs all 33 rows, the tdma rows and the equivalence proofs included, and a whole run of
-  it has not been timed (see the verification notes, Run time).
+- CI cannot pass on a two-core machine as it stands. One run of `.ci/run` on a clean clone on 8
+  cores took lint 406 s, `make test` 1,938 s, `make elab` 446 s, `make coverage` 16 s,
+  `make formal` 903 s and `make mutants` MUTANTS_FIGURE (stage by stage in the verification notes,
+  Run time), far above the half-hour aim. Its lint, tests, elaboration, coverage and the start
+  of its proofs used about 290 CPU-minutes, which is at least 145 minutes on two cores, past
+  the 120-minute limit of a CI run. No run restricted to two cores has been made. The two
+  known failures of `make formal` run to their 900 s limit in every run.
