@@ -1369,7 +1369,10 @@ tests. The figures are wall times of that run.
      - 903 s, passed
      - ``make formal``
    * - Every row of the mutation table
-     - MUTANTS_FIGURE
+     - Baseline of the named cases and the equivalence proofs 849 s,
+       passed. About ten minutes later 19 rows were killed and 6 proved
+       equivalent, and rows 9, 29, 31, 32, 38, 39, 40 and 41 were still
+       running when these figures were written, so no total is given.
      - ``make mutants``
 
 From the kernel's CPU counters, lint, tests, elaboration, coverage and the

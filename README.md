@@ -225,8 +225,10 @@ would then not have started from unknown state.
   equivalence proofs run in the baseline of `make mutants` only.
 - CI cannot pass on a two-core machine as it stands. One run of `.ci/run` on a clean clone on 8
   cores took lint 406 s, `make test` 1,938 s, `make elab` 446 s, `make coverage` 16 s,
-  `make formal` 903 s and `make mutants` MUTANTS_FIGURE (stage by stage in the verification notes,
-  Run time), far above the half-hour aim. Its lint, tests, elaboration, coverage and the start
+  `make formal` 903 s, and `make mutants` had passed its 849 s baseline and settled 25 of its 33
+  rows (19 killed, 6 proved equivalent) about ten minutes later, with 8 rows still running when
+  these figures were written (stage by stage in the verification notes, Run time). That is far
+  above the half-hour aim. Its lint, tests, elaboration, coverage and the start
   of its proofs used about 290 CPU-minutes, which is at least 145 minutes on two cores, past
   the 120-minute limit of a CI run. No run restricted to two cores has been made. The two
   known failures of `make formal` run to their 900 s limit in every run.
