@@ -249,6 +249,9 @@ module ywm_opc
   // Slot s of a TF32 step beyond the eighth element is empty.
   function automatic slot_operand_t unpack_slot(input fmt_e fmt, input logic [StepBits-1:0] row,
                                                 input int unsigned slot, input logic pad_sign);
+    // This function and unpack_candidate stay one C++ function each in the simulator.
+    // Inlined at all 640 call sites, they made the model about 30 times larger.
+    /* verilator no_inline_task */
     slot_operand_t operand;
     operand = unpack(fmt, slot_raw(row, fmt, slot), pad_sign, EnFp4);
     if (fmt == FMT_TF32 && slot >= Tf32Slots) begin
@@ -308,6 +311,7 @@ module ywm_opc
   function automatic slot_operand_t unpack_candidate(
       input fmt_e fmt, input logic [2*StepBits-1:0] row, input int unsigned slot,
       input int unsigned position);
+    /* verilator no_inline_task */
     slot_operand_t operand;
     operand = unpack(fmt, candidate_raw(row, fmt, slot, position), 1'b0, EnFp4);
     if (fmt == FMT_TF32 && slot >= Tf32Slots) begin
