@@ -438,3 +438,35 @@ async def stall_bounds_reached(dut):
             f"{port} worst wait {bench.worst_lane[port]}, bound {LANE_BOUND[port]}")
     await bench.drain()
     bench.report()
+
+
+@cocotb.test()
+async def dma_read_stall_to_bound(dut):
+    """A DMA read lane on one bank waits its whole bound behind the operand port, an older
+    epilogue lane and a DMA write lane of its own age."""
+    rng = random.Random(41)
+    bench = TmemBench(dut, max_cycles=200)
+    await bench.start()
+    await fill(bench, rng, range(1), range(1))
+    idle = {p: [None] * LANES for p in PORTS}
+
+    # The operand port asks for bank 0 in every cycle. It wins while no lane has aged, and
+    # after each aged lane it is granted as the port denied the cycle before, so the DMA read
+    # lane comes after both older lanes and three operand grants between them.
+    op = {0: 0}
+    lanes = dict(idle, epi_rd=[(0, 0), None, None, None])
+    for cycle in range(16):
+        if cycle == 1:
+            lanes = dict(lanes, dma_wr=[(0, 0, rng.getrandbits(CHUNK_BITS)), None, None, None],
+                         dma_rd=[(0, 0), None, None, None])
+        _, gnt = await bench.step(op, lanes, True)
+        lanes = {p: [None if gnt[p][l] else lanes[p][l] for l in range(LANES)] for p in PORTS}
+        if cycle >= 1 and not any(lane for port in lanes.values() for lane in port):
+            break
+    await bench.drain()
+    bench.report()
+    assert bench.worst_lane["dma_rd"] == LANE_BOUND["dma_rd"], (
+        f"dma_rd worst wait {bench.worst_lane['dma_rd']}, bound {LANE_BOUND['dma_rd']}")
+    assert bench.worst_lane["epi_rd"] == 5 and bench.worst_lane["dma_wr"] == 6, (
+        f"epilogue and DMA write lanes waited {bench.worst_lane['epi_rd']} and "
+        f"{bench.worst_lane['dma_wr']} cycles, expected 5 and 6")

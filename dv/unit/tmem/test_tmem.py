@@ -16,6 +16,7 @@ TESTS = [
     "reset_mid_traffic",
     "operand_starvation",
     "stall_bounds_reached",
+    "dma_read_stall_to_bound",
 ]
 
 
