@@ -19,6 +19,9 @@ COVERAGE_TESTS = [
     "mma_queue_full_at_port",
     "store_queue_full_at_port",
     "store_error_last_beat",
+    "version_and_unmapped_addresses",
+    "barrier_count_load_and_store",
+    "sparse_duplicate_lower_row_blocks",
 ]
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
