@@ -161,8 +161,9 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/unit/tmem/test_tmem.py``
      - Random traffic on all four ports against a model with the stall
        bounds of Interface checked, lanes of one port on one bank, a full
-       sweep of every bank row, reset in mid-traffic, and the operand-port
-       starvation case
+       sweep of every bank row, reset in mid-traffic, the operand-port
+       starvation case, and the DMA write, DMA read and epilogue lanes each
+       granted exactly at its bound
    * - ``dv/unit/acc/test_acc.py``
      - Every block written once, random block and segment traffic on both
        tiles, the MMA and epilogue ports alternating on one tile, reset in
@@ -216,9 +217,7 @@ the same file. The top-level test files get the shipped builds from
        streams (see Sparsity)
    * - ``dv/top/test_coverage.py``
      - Tests written to reach cover points that the others miss
-       (``tb_coverage.py``): each queue filled to a free count of 0 at the
-       command port by NOPs waiting on a barrier that another queue
-       arrives on, and SLVERR on the last beat of a STORE's write burst
+       (``tb_coverage.py``, listed under Coverage closure)
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/test_formal_burst.py``
@@ -807,6 +806,56 @@ The reduced-build tests check BUILD, that the left-out feature's commands
 fault with ``ERR_FEATURE`` after the format and shape rules and ahead of the
 descriptor rules (the metadata descriptor included), and that a small FP16
 and BF16 job matches the model.
+
+Coverage closure
+~~~~~~~~~~~~~~~~
+
+The cases of ``tb_coverage.py`` were written for bins of the cover points
+that the tests above leave unhit. They use the same environment and checks
+and run in ``make test`` and ``make coverage`` with the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``load_queue_full_at_port``, ``mma_queue_full_at_port``,
+       ``store_queue_full_at_port``
+     - Each queue filled to a free count of 0 at the command port by NOPs
+       waiting on a barrier that another queue arrives on
+   * - ``store_error_last_beat``
+     - SLVERR on the B response of a STORE burst whose failing bytes are in
+       its last beat
+   * - ``version_and_unmapped_addresses``
+     - VERSION reads 0x0001_0000. A write and a read of 19 unmapped
+       addresses: the holes of the map while AXI bursts are in flight and,
+       once the queues have drained, addresses that differ from a writable
+       register only in unused address bits. Every access gets PSLVERR and
+       every read returns 0, as the APB host and the pins both show. The
+       written registers (WDOG_LIMIT0 and 1, IRQ_ENABLE, BAR_SELECT) keep
+       their values, and IRQ_STATUS, the error log, the halt and the
+       barriers match the model, so the aliases of IRQ_STATUS, ERR_POP and
+       HALT_CLEAR changed nothing. The job of the stream matches the model,
+       and after HALT_CLEAR a LOAD and a STORE run again.
+   * - ``barrier_count_load_and_store``
+     - A LOAD and a STORE each arrive on a barrier whose arrival count ran
+       out with bytes still expected, and each faults with
+       ``ERR_BAR_COUNT`` and the barrier in the detail, while an MMA
+       completes in the third queue. Their own writes stand. The commands
+       behind them and those sent while halted are cancelled (a LOAD over
+       tmem that stays unchanged, a STORE that writes nothing, no arrival,
+       no retirement bit). IRQ_STATUS, ``irq_o``, the log and the barriers
+       match the model. After HALT_CLEAR the rows of the faulted and the
+       cancelled LOAD and the MMA region are stored and checked against
+       the model and the source data.
+   * - ``sparse_duplicate_lower_row_blocks``
+     - Three sparse FP16 MMAs whose first duplicate is in row blocks 4, 5
+       and 6, in passes 1, 0 (with ``c_zero``) and 3 of 4, each with a
+       later or higher duplicate beside it. Each logs the row and group of
+       Interface, cancels the MMA behind it and leaves its region partly
+       updated as the model gives, and after HALT_CLEAR the next one starts
+       from a clean queue.
 
 Formal proofs
 ~~~~~~~~~~~~~
@@ -1487,15 +1536,10 @@ Not covered yet
 
 * ``make coverage`` has run on the unit tests only (see Line and branch
   coverage). No top-level test has run with coverage, so ``ywm_top``, the
-  sparse dot paths and the top-level cover points have no figures. The
-  top-level cover points and the tests of ``tb_coverage.py`` have not run
-  in simulation at all. Their sampling code was exercised against the
-  model outside the simulator. Each top-level test writes its cover points
-  only when it reaches the scoreboard's final comparison.
-* The tile-memory point ``unit.tmem.stalled_to_bound`` has no hit for the
-  DMA read port. The unit test reaches the bound of the DMA write and
-  epilogue ports and of the operand port, and the worst DMA read wait it
-  sees is 7 of 8 cycles.
+  sparse dot paths and the top-level cover points have no figures. Each
+  top-level test writes its cover points only when it reaches the
+  scoreboard's final comparison, so ``registers_after_reset``, which ends
+  without it, adds none.
 * The overflow count of the error log saturating at 0xFFFF (Interface,
   Registers) is not tested, because it needs 65,536 lost records.
 * Whether a block was forwarded into C is not seen at the ports, so the

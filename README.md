@@ -193,11 +193,6 @@ would then not have started from unknown state.
   from a function, which Verilator 5.052 does not count although they run (and 5 of the 16
   unhit branch points). The error log's
   overflow count saturating at 0xFFFF is not tested.
-- Eight cover point bins of the test plan are not hit by any test yet and are listed, each with
-  its reason, in `dv/common/cover_points_unhit.yml`: a read of the version register, an APB
-  slave error, ERR_BAR_COUNT in the load queue and in the store queue, a duplicate 2:4 index in
-  row blocks 4, 5 and 6, and the tile-memory DMA read port stalled to its bound (worst wait seen
-  7 of its 8 cycles). `make coverage` reports them without failing and fails once one is hit.
 - The LOAD and STORE completion and byte-count proofs of `make formal` are bounded to 18 cycles
   from reset, which reaches only the earliest completions. Their induction, with the strengthening
   invariants written, was still undecided after 20 minutes and runs as a known failure
