@@ -1,6 +1,7 @@
 """Runs one SymbiYosys proof and fails on anything but a complete proof."""
 
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -43,5 +44,7 @@ def prove(folder, sby_file, name, time_limit, task=None):
         assert "returned pass" in log.lower(), log[-4000:]
     else:
         assert "successful proof by k-induction" in log, log[-4000:]
-    print(f"{sby_file} {task or ''}: passed in {seconds:.0f} s")
+    cpu = re.search(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", log)
+    assert cpu, log[-4000:]
+    print(f"{sby_file} {task or ''}: passed in {seconds:.0f} s, {cpu.group(1)} s of process time")
     return seconds

@@ -8,22 +8,20 @@ from formal.proof import prove
 
 HERE = Path(__file__).resolve().parent
 
+# Groups of invariants in the completion proofs. Each task proves its own group by k-induction
+# and assumes the other groups one cycle earlier, so together they form one induction.
+LOAD_DONE_GROUPS = ("done", "order", "walk", "flow", "tags", "fill", "piece", "axi")
+STORE_DONE_GROUPS = ("done", "order", "walk", "flow", "axi")
+
 # Proof file, task and the wall time after which it fails
 PROOFS = {
     "load": ("ywm_tdma_load", None, 600),
     "store": ("ywm_tdma_store", None, 600),
-    "load_done_bmc": ("ywm_tdma_load_done", "bmc", 1200),
-    "store_done_bmc": ("ywm_tdma_store_done", "bmc", 1200),
-    "load_done_induction": ("ywm_tdma_load_done", "prove", 900),
-    "store_done_induction": ("ywm_tdma_store_done", "prove", 900),
+    **{f"load_done_{group}": ("ywm_tdma_load_done", group, 300) for group in LOAD_DONE_GROUPS},
+    **{f"store_done_{group}": ("ywm_tdma_store_done", group, 300) for group in STORE_DONE_GROUPS},
 }
 
-KNOWN_ISSUES = {
-    "load_done_induction": "the induction step of the LOAD completion proof is not decided "
-                           "within its time limit",
-    "store_done_induction": "the induction step of the STORE completion proof is not decided "
-                            "within its time limit",
-}
+KNOWN_ISSUES = {}
 
 
 def _case(name):

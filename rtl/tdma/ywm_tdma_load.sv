@@ -2,7 +2,9 @@
 module ywm_tdma_load
   import ywm_pkg::*;
   import ywm_tdma_pkg::*;
-(
+#(
+    parameter int unsigned NumTags = NumReadTags  // fewer in the formal proofs only
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -210,8 +212,8 @@ module ywm_tdma_load
   );
 
   // READ TAGS AND AR
-  read_tag_t [NumReadTags-1:0] tag_q;
-  logic [NumReadTags-1:0] tag_valid_q;
+  read_tag_t [NumTags-1:0] tag_q;
+  logic [NumTags-1:0] tag_valid_q;
   logic [ReadTagWidth-1:0] free_tag;
   logic tag_available;
   logic ar_valid_q, ar_load;
@@ -220,7 +222,7 @@ module ywm_tdma_load
   always_comb begin
     free_tag = '0;
     tag_available = 1'b0;
-    for (int t = NumReadTags - 1; t >= 0; t--) begin
+    for (int t = NumTags - 1; t >= 0; t--) begin
       if (!tag_valid_q[t]) begin
         free_tag = ReadTagWidth'(t);
         tag_available = 1'b1;
@@ -537,10 +539,13 @@ module ywm_tdma_load
                 )))
   end
   `YWM_ASSERT(no_tag_without_ctx, ctx_count_q == '0 |-> tag_valid_q == '0)
-  for (genvar t = 0; t < NumReadTags; t++) begin : g_tag_owner
+  for (genvar t = 0; t < NumTags; t++) begin : g_tag_owner
     `YWM_ASSERT(tag_has_owner, tag_valid_q[t] |-> ctx_valid_q[tag_q[t].ctx])
   end
   `YWM_ASSERT(ctx_count_max, ctx_count_q <= (CtxWidth + 1)'(NumCtx))
+  `YWM_ASSERT(ar_id_in_range, ar_valid_o |-> (32'(ar_o.id) < NumTags))
+  `YWM_ASSERT(r_id_in_range, r_valid_q |-> (32'(r_q.id) < NumTags))
+  `YWM_STATIC_ASSERT(tags_fit_id, (NumTags >= 2) && (NumTags <= (1 << ReadTagWidth)))
 
   // COMPLETION AGAINST REQUESTS
   // The box of every request and the chunks granted to tile memory are kept for the checks
@@ -556,7 +561,7 @@ module ywm_tdma_load
   logic [OrderPtrWidth-1:0] order_rd_q, order_wr_q;
   logic [OrderPtrWidth:0] order_count_q;
   logic [ByteCountWidth-1:0] req_box_bytes;
-  logic [NumReadTags-1:0] head_tags;
+  logic [NumTags-1:0] head_tags;
   logic retire_live;
 
   assign req_box_bytes = ByteCountWidth'((64'(req_i.box.size[0]) << req_i.tensor.esize)
@@ -565,7 +570,7 @@ module ywm_tdma_load
   assign retire_live = retire && !ctx_killed_q[head_q];
 
   always_comb begin
-    for (int t = 0; t < NumReadTags; t++) begin
+    for (int t = 0; t < NumTags; t++) begin
       head_tags[t] = tag_valid_q[t] && (tag_q[t].ctx == head_q);
     end
   end

@@ -2,7 +2,9 @@
 module ywm_tdma_store
   import ywm_pkg::*;
   import ywm_tdma_pkg::*;
-(
+#(
+    parameter int unsigned NumTags = NumWriteTags  // fewer in the formal proofs only
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -282,8 +284,8 @@ module ywm_tdma_store
   );
 
   // WRITE TAGS AND AW
-  write_tag_t [NumWriteTags-1:0] tag_q;
-  logic [NumWriteTags-1:0] tag_busy, tag_overlap;
+  write_tag_t [NumTags-1:0] tag_q;
+  logic [NumTags-1:0] tag_busy, tag_overlap;
   logic [WriteTagWidth-1:0] free_tag;
   logic tag_available;
   burst_t aw_burst_q;
@@ -301,7 +303,7 @@ module ywm_tdma_store
   always_comb begin
     free_tag = '0;
     tag_available = 1'b0;
-    for (int t = NumWriteTags - 1; t >= 0; t--) begin
+    for (int t = NumTags - 1; t >= 0; t--) begin
       tag_busy[t] = tag_q[t].valid;
       if (!tag_q[t].valid) begin
         free_tag = WriteTagWidth'(t);
@@ -314,7 +316,7 @@ module ywm_tdma_store
   assign aw_killed = aw_valid_q && !aw_shown_q && ctx_killed_q[aw_burst_q.ctx];
 
   always_comb begin
-    for (int t = 0; t < NumWriteTags; t++) begin
+    for (int t = 0; t < NumTags; t++) begin
       tag_overlap[t] = tag_q[t].valid && (aw_burst_q.addr < tag_q[t].hi) && (tag_q[t].lo < aw_hi_q);
     end
   end
@@ -624,7 +626,7 @@ module ywm_tdma_store
   `YWM_ASSERT_HANDSHAKE(req_hs, req_valid_i, req_ready_o, req_i)
   `YWM_ASSERT_HANDSHAKE(epi_req_hs, epi_req_valid_o, epi_req_ready_i, epi_req_o)
   `YWM_ASSERT(b_tag_known, b_valid_i |-> tag_q[b_i.id[WriteTagWidth-1:0]].valid)
-  `YWM_ASSERT(b_id_in_range, b_valid_i |-> (b_i.id < AxiIdWidth'(NumWriteTags)))
+  `YWM_ASSERT(b_id_in_range, b_valid_i |-> (32'(b_i.id) < NumTags))
   `YWM_ASSERT(aw_len_max, aw_valid_o |-> (aw_o.len <= 8'd15))
   `YWM_ASSERT(
       aw_no_page_cross,
@@ -636,10 +638,12 @@ module ywm_tdma_store
       (ctx_valid_q[head_q] && !ctx_killed_q[head_q]) |-> (ctx_done_bytes_q[head_q] <= ctx_expected_q[head_q]))
   `YWM_ASSERT(acc_needs_epi, (epi_beat_valid_i && epi_beat_ready_o) |-> align_busy)
   `YWM_ASSERT(no_tag_without_ctx, ctx_count_q == '0 |-> tag_busy == '0)
-  for (genvar t = 0; t < NumWriteTags; t++) begin : g_tag_owner
+  for (genvar t = 0; t < NumTags; t++) begin : g_tag_owner
     `YWM_ASSERT(tag_has_owner, tag_q[t].valid |-> ctx_valid_q[tag_q[t].ctx])
   end
   `YWM_ASSERT(ctx_count_max, ctx_count_q <= (CtxWidth + 1)'(NumCtx))
+  `YWM_ASSERT(aw_id_in_range, aw_valid_o |-> (32'(aw_o.id) < NumTags))
+  `YWM_STATIC_ASSERT(tags_fit_id, (NumTags >= 2) && (NumTags <= (1 << WriteTagWidth)))
 
   // W BEATS AGAINST AW
   // The burst queue is pushed on the AW handshake and its head loads the W register a cycle
@@ -720,7 +724,7 @@ module ywm_tdma_store
   logic [OrderPtrWidth-1:0] order_rd_q, order_wr_q;
   logic [OrderPtrWidth:0] order_count_q;
   logic [ByteCountWidth-1:0] req_inbox, amax_inbox;
-  logic [NumWriteTags-1:0] head_tags;
+  logic [NumTags-1:0] head_tags;
   logic retire_live;
 
   always_comb begin
@@ -740,7 +744,7 @@ module ywm_tdma_store
   assign retire_live = retire && !ctx_killed_q[head_q];
 
   always_comb begin
-    for (int t = 0; t < NumWriteTags; t++) begin
+    for (int t = 0; t < NumTags; t++) begin
       head_tags[t] = tag_q[t].valid && (tag_q[t].ctx == head_q);
     end
   end

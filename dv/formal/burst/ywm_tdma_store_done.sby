@@ -1,25 +1,33 @@
 [tasks]
-prove
-bmc
+shared
+main
+walk
+range
+tags
 
 [options]
-prove: mode prove
-prove: depth 2
-bmc: mode bmc
-bmc: depth 18
+mode prove
+depth 2
 
 [engines]
-prove: smtbmc bitwuzla
-bmc: abc bmc3
+smtbmc yices
 
 [script]
-prove: read_slang -DYWM_NO_ASSERT -I . ywm_pkg.sv ywm_tdma_pkg.sv ywm_tdma_fifo.sv ywm_tdma_walker.sv ywm_tdma_cutter.sv ywm_tdma_reader.sv ywm_tdma_realign.sv ywm_tdma_store.sv ywm_tdma_store_done_formal.sv --top ywm_tdma_store_done_formal
-bmc: read_slang -DYWM_NO_ASSERT -DYWM_FORMAL_BMC -I . ywm_pkg.sv ywm_tdma_pkg.sv ywm_tdma_fifo.sv ywm_tdma_walker.sv ywm_tdma_cutter.sv ywm_tdma_reader.sv ywm_tdma_realign.sv ywm_tdma_store.sv ywm_tdma_store_done_formal.sv --top ywm_tdma_store_done_formal
+read_slang -DYWM_NO_ASSERT -I . ywm_pkg.sv ywm_tdma_pkg.sv ywm_tdma_fifo.sv ywm_tdma_walker.sv ywm_tdma_cutter.sv ywm_tdma_reader.sv ywm_tdma_realign.sv ywm_tdma_store.sv ywm_tdma_store_done_formal.sv --top ywm_tdma_store_done_formal
 prep -top ywm_tdma_store_done_formal
 flatten
 cutpoint w:u_store.rb_ready w:u_store.tm_valid w:u_store.acc_valid
 async2sync
 dffunmap
+shared: select -set own t:$assert a:src=ywm_tdma_done_common.svh:* %i
+main: select -set own t:$assert a:src=ywm_tdma_store_done_formal.sv:* %i a:group %d
+walk: select -set own t:$assert a:group=walk %i
+range: select -set own t:$assert a:group=range %i
+tags: select -set own t:$assert a:group=tags %i
+select -assert-none t:$assert a:group %i a:group=walk a:group=range a:group=tags %u %u %d
+select -assert-min 1 @own
+chformal -assert -delay 1 t:$assert @own %d
+chformal -assert -assert2assume t:$assert @own %d
 
 [files]
 ../../../rtl/include/ywm_assert.svh
@@ -31,4 +39,5 @@ dffunmap
 ../../../rtl/tdma/ywm_tdma_reader.sv
 ../../../rtl/tdma/ywm_tdma_realign.sv
 ../../../rtl/tdma/ywm_tdma_store.sv
+ywm_tdma_done_common.svh
 ywm_tdma_store_done_formal.sv
