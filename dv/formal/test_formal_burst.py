@@ -10,8 +10,10 @@ HERE = Path(__file__).resolve().parent
 
 # Groups of invariants in the completion proofs. Each task proves its own group by k-induction
 # and assumes the other groups one cycle earlier, so together they form one induction.
-LOAD_DONE_GROUPS = ("done", "order", "walk", "flow", "tags", "fill", "piece", "axi")
-STORE_DONE_GROUPS = ("done", "order", "walk", "flow", "axi")
+LOAD_DONE_GROUPS = (
+    "shared", "main", "walk", "rows", "stages", "bounds", "tags", "beats", "lead", "tail",
+)
+STORE_DONE_GROUPS = ("shared", "main", "walk", "range", "tags")
 
 # Proof file, task and the wall time after which it fails
 PROOFS = {

@@ -3,6 +3,8 @@ shared
 main
 walk
 rows
+stages
+bounds
 tags
 beats
 lead
@@ -25,11 +27,13 @@ shared: select -set own t:$assert a:src=ywm_tdma_done_common.svh:* %i
 main: select -set own t:$assert a:src=ywm_tdma_load_done_formal.sv:* %i a:group %d
 walk: select -set own t:$assert a:group=walk %i
 rows: select -set own t:$assert a:group=rows %i
+stages: select -set own t:$assert a:group=stages %i
+bounds: select -set own t:$assert a:group=bounds %i
 tags: select -set own t:$assert a:group=tags %i
 beats: select -set own t:$assert a:group=beats %i
 lead: select -set own t:$assert a:group=lead %i
 tail: select -set own t:$assert a:group=tail %i
-select -assert-none t:$assert a:group %i a:group=walk a:group=rows a:group=tags a:group=beats a:group=lead a:group=tail %u %u %u %u %u %d
+select -assert-none t:$assert a:group %i a:group=walk a:group=rows a:group=stages a:group=bounds a:group=tags a:group=beats a:group=lead a:group=tail %u %u %u %u %u %u %u %d
 select -assert-min 1 @own
 chformal -assert -delay 1 t:$assert @own %d
 chformal -assert -assert2assume t:$assert @own %d

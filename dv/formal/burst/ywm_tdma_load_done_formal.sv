@@ -305,31 +305,39 @@ module ywm_tdma_load_done_formal
 
       // chunks of the watched context, stage by stage
       if (u_load.ctx_valid_q[watch] && !u_load.ctx_killed_q[watch]) begin
-        assert (box_q[3:0] == '0 && box_q <= 32'(MaxBoxBytes));
-        assert (u_load.ctx_expected_q[watch][3:0] == '0);
-        assert (u_load.ctx_expected_q[watch] <= box_q);
-        assert (u_load.ctx_written_q[watch] == 32'(written_q) << 4);
+        (* group = "bounds" *) assert (box_q[3:0] == '0 && box_q <= 32'(MaxBoxBytes));
+        (* group = "bounds" *) assert (u_load.ctx_expected_q[watch][3:0] == '0);
+        (* group = "bounds" *) assert (u_load.ctx_expected_q[watch] <= box_q);
+        (* group = "stages" *) assert (u_load.ctx_written_q[watch] == 32'(written_q) << 4);
         (* group = "walk" *) assert (bytes_chunks(box_q) == expected + walk_left);
         (* group = "rows" *) assert (expected == into_merge + into_lead + into_tail);
-        assert (into_merge == into_cutter + merge_held);
-        assert (into_cutter == into_tags + cutter_held);
+        (* group = "stages" *) assert (into_merge == into_cutter + merge_held);
+        (* group = "stages" *) assert (into_cutter == into_tags + cutter_held);
         (* group = "tags" *) assert (into_tags == into_beats + tags_held);
         (* group = "beats" *) assert (into_beats == from_beats + beats_held);
         (* group = "lead" *) assert (into_lead == lead_out + leads_held);
         (* group = "tail" *) assert (into_tail == tail_out + tails_held);
-        assert (lead_out + tail_out == from_fill + piece_held);
-        assert (from_beats + from_fill == written_q + write_held);
-        assert (into_merge <= chunks_t'(MaxBoxChunks));
+        (* group = "stages" *) assert (lead_out + tail_out == from_fill + piece_held);
+        (* group = "stages" *) assert (from_beats + from_fill == written_q + write_held);
+        (* group = "bounds" *) assert (into_merge <= chunks_t'(MaxBoxChunks));
+        (* group = "bounds" *)
         assert (into_lead <= chunks_t'(MaxBoxChunks) && into_tail <= chunks_t'(MaxBoxChunks));
-        assert (into_cutter <= into_merge && into_tags <= into_cutter);
-        assert (into_beats <= into_tags && from_beats <= into_beats);
+        (* group = "bounds" *) assert (into_cutter <= into_merge && into_tags <= into_cutter);
+        (* group = "bounds" *) assert (into_beats <= into_tags && from_beats <= into_beats);
+        (* group = "bounds" *)
         assert (lead_out <= into_lead && tail_out <= into_tail && from_fill <= lead_out + tail_out);
-        assert (written_q <= from_beats + from_fill);
+        (* group = "bounds" *) assert (written_q <= from_beats + from_fill);
         if (u_load.ctx_walked_q[watch]) assert (walk_left == '0);
         if (!u_load.ctx_walked_q[watch])
           assert ((walker_on && walker_ctx == watch)
                   || (u_load.u_walker.row_valid_q && walk_row.ctx == watch));
       end
+
+      // a row splits into its in-bounds part and its zero fill
+      if (u_load.row_valid)
+        assert ((u_load.row.in ? chunks_t'(u_load.row.in_bytes >> 4) : '0)
+                + chunks_t'(u_load.fill_in.lead_count) + chunks_t'(u_load.fill_in.tail_count)
+                == chunks_t'(u_load.row.row_bytes >> 4));
 
       // fill pieces are never empty
       for (int k = 0; k < 4; k++) begin
