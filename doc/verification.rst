@@ -814,71 +814,59 @@ Formal proofs
 ``make formal`` runs the proofs in ``dv/formal`` with SymbiYosys, side by
 side, one per core that the process may use (``FORMAL_JOBS``). The
 equivalence proofs of mutants in ``dv/formal/mutants`` are left to
-``make mutants``. Every proof
-by induction uses the smtbmc engine with bitwuzla, and each bounded proof
-uses abc's bmc3, which reached the stated depth in a few minutes where
-smtbmc had not after 40. A proof by induction passes only on
-the k-induction success line of sby, and a bounded proof only on a pass of
-every step up to its depth. A failed step, an undecided result, a crash
-and a time-out all fail the test, and a time-out also ends the solvers.
+``make mutants``. Every proof is a k-induction with the smtbmc engine,
+using bitwuzla for the barrier and burst-accounting proofs and yices for
+the completion proofs, whose invariants were developed with yices. A proof
+passes only on the k-induction success line of sby. A failed step, an
+undecided result, a crash and a time-out all fail the test, and a time-out
+also ends the solvers.
 Each harness resets the design in the first cycle and drives every other
 input freely, errors and aborts included, within the assumptions stated
 below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 18 8 14 24
+   :widths: 40 14 8 16 22
 
    * - Proof
      - Kind
      - Depth
      - Time limit
-     - Run time
+     - Process time
    * - Barrier phase and counts (``ywm_bar``)
      - Induction
      - 2
      - 1,200 s
-     - 164 s
+     - 101 s
    * - Read burst accounting (``ywm_tdma_load``)
      - Induction
      - 3
      - 600 s
-     - 13 s
+     - 12 s
    * - Write burst accounting (``ywm_tdma_store``)
      - Induction
      - 3
      - 600 s
-     - 11 s
-   * - LOAD completion and byte count (``ywm_tdma_load_done``, task
-       ``bmc``)
-     - Bounded
-     - 18
-     - 1,200 s
-     - 148 s
-   * - STORE completion and byte count (``ywm_tdma_store_done``, task
-       ``bmc``)
-     - Bounded
-     - 18
-     - 1,200 s
-     - 95 s
-   * - LOAD completion and byte count (``ywm_tdma_load_done``, task
-       ``prove``)
+     - 6 s
+   * - LOAD completion and byte count (``ywm_tdma_load_done``, 10 tasks)
      - Induction
      - 2
-     - 900 s
-     - Undecided after 1,200 s (known issue)
-   * - STORE completion and byte count (``ywm_tdma_store_done``, task
-       ``prove``)
+     - 300 s a task
+     - 203 s
+   * - STORE completion and byte count (``ywm_tdma_store_done``, 5 tasks)
      - Induction
      - 2
-     - 900 s
-     - Undecided after 1,200 s (known issue)
+     - 300 s a task
+     - 48 s
 
-The run times are the elapsed times that sby reported. The two
-burst-accounting proofs were timed on a lightly loaded machine. The
-barrier proof and the two bounded proofs ran beside other jobs on the
-8-core machine (a load average of 10 to 20), so their figures are upper
-ones.
+The process times are the CPU times that sby reported for its Yosys and
+solver processes, from one run of ``make formal`` with ``FORMAL_JOBS=6``
+beside other jobs on the 8-core machine (a load average of about 20). All
+18 proofs passed. The run took 199 s and 386 CPU-seconds in all, pytest
+included, which is about 6.5 CPU-minutes, so two cores need at least
+three and a half minutes for it. The barrier proof is the longest, at 179 s
+of wall time. In an earlier run of the same proofs the process time of a
+single task differed by up to 40%.
 
 The barrier proof (``dv/formal/bar``) runs ``ywm_bar`` with two barriers
 against a reference of INIT and arrivals.
@@ -937,17 +925,13 @@ Completion and byte counts
 
 The completion proofs (``ywm_tdma_load_done`` and ``ywm_tdma_store_done``
 in ``dv/formal/burst``) keep the walker, the row merge and the cutter of
-each engine in the proof, with all four contexts, all 32 read tags and all
-16 write tags. Each file has two tasks. The ``bmc`` task proves the
-properties below on every trace of 18 cycles from reset. The walker alone
-takes 11 cycles to set up a box, so this depth reaches the earliest
-completions only. A copy of the RTL whose engines complete a command as
-soon as it is walked failed the bounded proofs at cycle 15, in a run with
-smtbmc. The ``prove`` task adds the invariants listed further down and
-tries to close the proof by
-k-induction. Its induction step was still undecided after 20 minutes, so
-it runs as a known failure with a 900 s limit, and the properties are
-proved to depth 18 only.
+each engine in the proof, with all four contexts and the 4-entry beat
+buffer, zero-fill queue and burst queues of the RTL. The engines take the
+number of read or write tags as a parameter (``NumTags``, 32 and 16 by
+default), and the proofs build them with two tags each, so that a tag is
+freed and taken again within a few cycles. The properties are proved by
+k-induction of depth 2, which covers every trace from reset, not only a
+bounded one.
 
 The harnesses give the engine requests that follow the alignment rules of
 decode (innermost start, size and extent in whole 16-byte chunks) and keep
@@ -1004,61 +988,137 @@ burst queue are cutpoints), which only adds behaviour.
 
 Together these show that no burst of a command is lost or counted twice
 across the tags. A lost beat, fill or B response leaves its command's
-count short, so it never completes, and a beat counted twice lets the
-count reach the box while its burst is still open, which
-``done_after_bursts`` rejects. A chunk write repeated after its burst has
-ended (from the beat buffer or the zero fill) is ruled out only by the
-byte balance of the ``prove`` task, which has not closed.
+count short, so it never completes. A beat or chunk write counted twice,
+or a chunk written again after its burst has ended, breaks the balance of
+the stage it passes, which the invariants below rule out.
 
 The harness computes the box bytes and the in-bounds bytes from each
 request on its own, and the RTL assertions compute them the same way
 without the size limits. The RTL checks run in every Verilator test that
-includes the engines. All 28 cases of the tdma unit test and the 19 of
-``dv/top/test_top.py`` pass with them. They keep their own copies of the request order, the
+includes the engines. All 30 cases of the tdma unit test pass with them
+and with the ID range checks. The top-level tests have not been run again
+since the tag count became a parameter. The checks keep their own copies of the request order, the
 box bytes and the granted chunks, which exist only for the checks and are
 left out of synthesis.
 
-The induction needs these invariants, which the ``prove`` task states
-with the properties. The byte sums are kept for one context, an arbitrary
-one held constant by assumption, so the task covers every context while
-the solver sums for one only.
+Invariants
+""""""""""
 
-* While the watched context is live, its box bytes equal the bytes the
-  walker has counted plus the bytes of the rows it has still to send (rows
-  left times the row size, from its index registers, or the in-bounds rows
-  left for a STORE).
-* The counted bytes equal the bytes written to tile memory (or covered by
-  good B responses) plus the bytes in flight. For a LOAD these are in the
-  merge register, the cutter, the read tags (beats left times beat size,
-  the beat in the R register included), the beat buffer, the zero-fill
-  queue and the piece being filled, and the tile-memory write stage. For a
-  STORE they are in the merge register, the cutter, the AW register and
-  the write tags.
-* No stage holds work of the watched context while it is not live, the
-  valid contexts form the ring from head to tail, and a context is killed
-  exactly when it carries an error code.
-* The walker's registers match its command, its pending row is
-  chunk-aligned and no larger than its row, and segments are whole,
-  non-empty chunks. The tag invariants of the burst-accounting proofs.
+The byte counts are kept for one context, an arbitrary one held constant
+by assumption, so the proof covers every context while the solver sums for
+one only. They are counted in 16-byte chunks on 10 bits, which no state
+within the box limits can overflow. For the watched context the harness
+counts the chunks that have entered each stage since the context was
+allocated, and asserts that each stage holds what entered it less what
+left it. Each invariant then speaks of one stage, which keeps the solver's
+work small:
+
+* the walker: the box equals the chunks the engine has counted plus the
+  rows still to send (rows left times chunks a row, from the index
+  registers, or the in-bounds rows left for a STORE) and the row in its
+  output register;
+* a LOAD row splits into the merge register and the zero-fill queue, the
+  merge register feeds the cutter, the cutter the read tags, the tags the
+  beat buffer (beats left times beat size, the beat in the R register
+  included), the zero-fill queue (lead and tail pieces apart) the piece
+  being filled, and the beat buffer and the fill piece the tile-memory
+  write stage, which ends in the granted chunks;
+* a STORE row enters the merge register, then the cutter, the AW register
+  and the write tags, which end in the good B responses.
+
+With them the harness asserts that no stage holds work of the watched
+context while it is not live, that the valid contexts form the ring from
+head to tail, that a context is killed exactly when it carries an error
+code, that the walker's registers match its command, that pending rows
+and segments are whole, non-empty chunks, and the tag invariants of the
+burst-accounting proofs. The engines assert the range of the AXI IDs
+(``ar_id_in_range``, ``r_id_in_range``, ``aw_id_in_range``,
+``b_id_in_range``) as facts of the design.
+
+Proof tasks
+"""""""""""
+
+With every invariant in one induction step the solvers did not finish.
+On the earlier harness with 32 read tags, smtbmc with bitwuzla, yices and
+boolector was still undecided after 5 to 7 minutes. With four tags and
+the stage balances, yices was still undecided after 10 minutes (and after
+8 minutes with two tags), and ``abc pdr`` on the same harness with four
+tags had proved 14 of its 230 or so assertions when it was stopped after
+900 s. These runs shared the loaded machine, so the times are wall
+times. Each
+invariant on its own closes within seconds. The proofs are therefore split
+into tasks. Each task asserts its own group of invariants and assumes
+every other group one cycle earlier (``chformal -delay 1`` and
+``-assert2assume`` in the scripts). Since no task assumes another group in
+the cycle it checks, the tasks together form one induction over all the
+invariants: the first cycle in which any invariant failed would break the
+task of that invariant. Each script fails if a group is empty or an
+assertion belongs to no task. The groups are the invariants shared by
+both engines (``shared``), the rest of each harness (``main``), and the
+stage balances that take longest on their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 64 20
+
+   * - Task
+     - Invariants it proves
+     - Process time
+   * - ``shared``
+     - Request order, the context ring, the walker's registers, pending
+       rows and segments (the include file of both harnesses), LOAD
+     - 6 s
+   * - ``main``
+     - The properties, the done register, live stages, the row split,
+       the zero-fill and beat buffers and the read tags, LOAD
+     - 31 s
+   * - ``walk``, ``rows``
+     - The walker's balance and the split of rows into the merge register
+       and the zero-fill queue, LOAD
+     - 14 s, 17 s
+   * - ``stages``, ``bounds``
+     - The balances of the merge register, the cutter, the fill piece and
+       the write stage, and the bounds of every count, LOAD
+     - 14 s, 5 s
+   * - ``tags``, ``beats``, ``lead``, ``tail``
+     - The balances of the read tags, the beat buffer and the lead and tail
+       pieces of the zero-fill queue, LOAD
+     - 5 s, 7 s, 57 s, 47 s
+   * - ``shared``
+     - As for the LOAD, STORE
+     - 8 s
+   * - ``main``
+     - The properties, live stages, the bounds, the balances of the merge
+       register, the cutter and the AW register, and the write tags, STORE
+     - 8 s
+   * - ``walk``, ``range``, ``tags``
+     - The walker's balance, the walker's in-bounds bytes against the
+       request, and the balance of the write tags, STORE
+     - 17 s, 7 s, 8 s
+
+We checked that the completion proofs can fail, on copies of the RTL with
+one fault each and a bounded run of 18 cycles from reset with abc's bmc3
+(the invariants left out). A STORE that completes once it is walked,
+without waiting for its B responses, failed at cycle 15. A LOAD that
+completes once it is walked, before its beats and zero fill are written,
+failed at cycle 15. On the same copies the ``main`` task of each proof
+failed its induction step on a completion property (``done_after_writes``
+for the LOAD, ``done_after_b`` and ``done_box_bytes`` for the STORE).
 
 The proofs do not cover the following:
 
 * Progress. The proofs show that a done comes at most once and only after
   the work has landed, not that it comes. The cycle watchdogs of the
   simulations cover that.
-* STORE_ACC completion, and boxes larger than the limits above.
+* STORE_ACC completion, boxes larger than the limits above, and more than
+  two tags in the completion proofs. The burst-accounting proofs take all
+  32 read and 16 write tags.
 * The split of a box into bursts against its bounds and the 4 KiB rule,
   which remain RTL assertions (``ar_no_page_cross``, ``aw_no_page_cross``)
   checked in simulation.
 * WSTRB, including the zero strobes after a write error, and the stability
   of a presented AW, which the free overlap check does not keep.
 * Reset in mid-traffic.
-
-We checked that the completion proofs can fail, with the ``bmc`` task on
-copies of the RTL with one fault each. A STORE that completes once it is
-walked, without waiting for its B responses, fails ``done_box_bytes`` at
-cycle 15. A LOAD that completes once it is walked, before its beats and
-zero fill are written, fails ``done_after_writes`` at cycle 15.
 
 We checked that the burst-accounting proofs can fail, on copies of the RTL
 with one fault each: a read tag loaded with one beat too few, a read tag freed one beat
@@ -1375,6 +1435,11 @@ tests. The figures are wall times of that run.
        running when these figures were written, so no total is given.
      - ``make mutants``
 
+Since that run the completion proofs close by induction and have no
+known failure left. ``make formal`` then took 199 s and about 6.5
+CPU-minutes on its own (see Formal proofs). The whole CI run has not been
+repeated.
+
 From the kernel's CPU counters, lint, tests, elaboration, coverage and the
 first minutes of the proofs used about 290 CPU-minutes. On two cores the
 same work needs at least 145 minutes, more than the 120 minutes that a CI
@@ -1477,10 +1542,6 @@ listed here.
 * ``sparse_fp4_one_pass_chain`` in the seq unit test. A one-pass sparse
   FP4 MMA at N = 8 needs nine operand-port accesses for its eight steps, so
   a chain of them loses about one array cycle per MMA.
-* ``load_done_induction`` and ``store_done_induction`` in
-  ``dv/formal/test_formal_burst.py``. The induction step of the completion
-  proofs is not decided within 900 s (nor within 20 minutes when tried), so
-  LOAD and STORE completion and byte counts are proved to depth 18 only.
 
 Not covered yet
 ---------------

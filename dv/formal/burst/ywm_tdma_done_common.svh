@@ -98,7 +98,6 @@
     end
   end
 
-`ifndef YWM_FORMAL_BMC
   // SHARED INVARIANTS
   logic walker_on;
   logic [CtxWidth-1:0] walker_ctx;
@@ -207,4 +206,3 @@
       end
     end
   end
-`endif

@@ -148,7 +148,6 @@ module ywm_tdma_load_done_formal
     end
   end
 
-`ifndef YWM_FORMAL_BMC
   // FLOWS OF THE WATCHED CONTEXT
   // Chunks that have entered each stage since the context was allocated. Each stage holds
   // what entered it less what left it, which keeps every invariant below to one stage.
@@ -390,6 +389,5 @@ module ywm_tdma_load_done_formal
       assert (u_load.ar_q.len[7:4] == '0);
     end
   end
-`endif
 
 endmodule

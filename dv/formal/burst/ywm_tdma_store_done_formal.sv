@@ -177,7 +177,6 @@ module ywm_tdma_store_done_formal
     end
   end
 
-`ifndef YWM_FORMAL_BMC
   // FLOWS OF THE WATCHED CONTEXT
   // Chunks that have entered each stage since the context was allocated. The rows enter the
   // merge register and the expected count together.
@@ -298,6 +297,5 @@ module ywm_tdma_store_done_formal
       end
     end
   end
-`endif
 
 endmodule

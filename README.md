@@ -198,13 +198,10 @@ would then not have started from unknown state.
   slave error, ERR_BAR_COUNT in the load queue and in the store queue, a duplicate 2:4 index in
   row blocks 4, 5 and 6, and the tile-memory DMA read port stalled to its bound (worst wait seen
   7 of its 8 cycles). `make coverage` reports them without failing and fails once one is hit.
-- The LOAD and STORE completion and byte-count proofs of `make formal` are bounded to 18 cycles
-  from reset, which reaches only the earliest completions. Their induction, with the strengthening
-  invariants written, was still undecided after 20 minutes and runs as a known failure
-  (`load_done_induction`, `store_done_induction`). The proofs hold for small boxes only (at
-  most 64 elements a row and 1 or 2 in each outer dimension), leave STORE_ACC out, and show
-  that a command completes at most once and only after its work has landed, not that it
-  completes.
+- The LOAD and STORE completion and byte-count proofs of `make formal` hold for small boxes only
+  (at most 64 elements a row and 1 or 2 in each outer dimension) and for engines built with two
+  read or write tags, leave STORE_ACC out, and show that a command completes at most once and
+  only after its work has landed, not that it completes.
 - The epilogue's scale and bias buffer is 16 Kbit of flops, because every cycle reads a whole
   32-word group.
 - softfloatpy has no FP8 formats, so the model's E4M3 and E5M2 conversions are checked through
@@ -230,5 +227,6 @@ would then not have started from unknown state.
   these figures were written (stage by stage in the verification notes, Run time). That is far
   above the half-hour aim. Its lint, tests, elaboration, coverage and the start
   of its proofs used about 290 CPU-minutes, which is at least 145 minutes on two cores, past
-  the 120-minute limit of a CI run. No run restricted to two cores has been made. The two
-  known failures of `make formal` run to their 900 s limit in every run.
+  the 120-minute limit of a CI run. No run restricted to two cores has been made. `make formal`
+  has had no known failure since that run. On its own, beside other jobs, it took 199 s and
+  about 6.5 CPU-minutes.
