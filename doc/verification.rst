@@ -1041,21 +1041,27 @@ Proof tasks
 With every invariant in one induction step the solvers did not finish.
 On the earlier harness with 32 read tags, smtbmc with bitwuzla, yices and
 boolector was still undecided after 5 to 7 minutes. With four tags and
-the stage balances, yices was still undecided after 10 minutes (and after
-8 minutes with two tags), and ``abc pdr`` on the same harness with four
-tags had proved 14 of its 230 or so assertions when it was stopped after
-900 s. These runs shared the loaded machine, so the times are wall
-times. Each
-invariant on its own closes within seconds. The proofs are therefore split
-into tasks. Each task asserts its own group of invariants and assumes
-every other group one cycle earlier (``chformal -delay 1`` and
-``-assert2assume`` in the scripts). Since no task assumes another group in
-the cycle it checks, the tasks together form one induction over all the
-invariants: the first cycle in which any invariant failed would break the
-task of that invariant. Each script fails if a group is empty or an
-assertion belongs to no task. The groups are the invariants shared by
-both engines (``shared``), the rest of each harness (``main``), and the
-stage balances that take longest on their own.
+the stage balances, yices was still undecided after 10 minutes, and after
+8 minutes with two tags. ``abc pdr`` on the harness with four tags had
+proved 14 of its 230 or so assertions when it was stopped after 900 s.
+These runs shared the loaded machine, so their times are wall times. Tried
+one at a time, with the others assumed, the invariants closed in under a
+minute of process time each, most of them in 4 to 6 s, once the tags were
+cut to two and the zero-fill balance was split into its lead and tail
+pieces.
+
+The proofs are therefore split into tasks. Each task asserts its own group
+of invariants and assumes every other group one cycle earlier
+(``chformal -delay 1`` and ``-assert2assume`` in the scripts). No task
+assumes another group in the cycle that it checks, so the tasks together
+form one induction over all the invariants. In the first cycle of a trace
+in which some invariant fails, every invariant held in the cycle before,
+which is all that the task of that invariant assumes, so that task would
+fail. Each script
+fails if its group is empty or if an assertion belongs to no task. The
+groups are the invariants shared by both engines (``shared``), the rest of
+each harness (``main``), and the stage balances and bounds that take
+longest together with the rest.
 
 .. list-table::
    :header-rows: 1
