@@ -284,12 +284,15 @@ Reset
 -----
 
 ``rst_ni`` is asserted asynchronously. While it is low, ``cmd_ready_o``,
-``pready_o``, ``irq_o`` and every AXI valid (``m_axi_awvalid_o``,
-``m_axi_wvalid_o``, ``m_axi_arvalid_o``) are low, and the free-entry counts
-read 32. The release is synchronized inside the block by a two-flop
-synchronizer. The first command and the first APB access are accepted at the
-third rising edge of ``clk_i`` that samples ``rst_ni`` high. Nothing is
-accepted and no AXI valid is asserted before that edge.
+``pready_o``, ``pslverr_o``, ``irq_o`` and every AXI valid
+(``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_arvalid_o``) are low,
+``prdata_o`` is 0, and the free-entry counts read 32, whatever the other
+inputs. The release is synchronized inside the block by a two-flop
+synchronizer, and the internal reset holds the same outputs until it ends.
+An APB access phase before then does not complete and changes nothing.
+The first command and the first APB access are accepted at the third rising
+edge of ``clk_i`` that samples ``rst_ni`` high. Nothing is accepted and no
+AXI valid is asserted before that edge.
 
 .. list-table::
    :header-rows: 1

@@ -59,7 +59,9 @@ module ywm_cmd_regs
   logic write;
   logic [ApbAddrWidth-1:0] addr;
 
-  assign access = apb_req_i.psel && apb_req_i.penable;
+  // An access phase in reset is ignored. Gating it with the reset keeps PSLVERR,
+  // PRDATA and the write strobes known while the requester's signals are not.
+  assign access = rst_ni && apb_req_i.psel && apb_req_i.penable;
   assign write  = access && apb_req_i.pwrite;
   assign addr   = apb_req_i.paddr;
 
@@ -173,6 +175,8 @@ module ywm_cmd_regs
   // CHECKS
   `YWM_ASSERT(ready_in_reset, !rst_ni |-> !apb_rsp_o.pready, clk_i, 1'b1)
   `YWM_ASSERT(error_only_in_access, apb_rsp_o.pslverr |-> access)
+  `YWM_ASSERT(quiet_in_reset, !rst_ni |-> !apb_rsp_o.pslverr && apb_rsp_o.prdata == '0, clk_i,
+              1'b1)
   `YWM_ASSERT(no_read_data_on_write, apb_req_i.pwrite |-> apb_rsp_o.prdata == '0)
   `YWM_ASSERT(wdog_limit_nonzero,
               wdog_limit_q[0] != '0 && wdog_limit_q[1] != '0 && wdog_limit_q[2] != '0)

@@ -352,7 +352,24 @@ async def reset_first_access(dut):
         assert int(dut.cmd_ready_o.value) == 0 and int(dut.apb_pready.value) == 0
         assert int(dut.load_req_valid_o.value) == 0 and int(dut.abort_o.value) == 0
         env.engines[Q_LOAD].hold = False
-        await env.wait_cycles(3)
+
+        # an access phase in reset neither completes nor reports an error
+        for write, addr in ((0, 0xFFC), (1, IRQ_ENABLE), (1, 0x098)):
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 1
+            dut.apb_pwrite.value = write
+            dut.apb_paddr.value = addr
+            dut.apb_pwdata.value = 0x7F
+            await RisingEdge(dut.clk_i)
+            await Timer(1, unit="ns")
+            assert int(dut.apb_pready.value) == 0, "PREADY high in reset"
+            assert int(dut.apb_pslverr.value) == 0, f"PSLVERR high in reset at {addr:#x}"
+            assert int(dut.apb_prdata.value) == 0, "PRDATA not 0 in reset"
+            assert int(dut.irq_o.value) == 0, "interrupt in reset"
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwdata.value = 0
+        await env.wait_cycles(1)
 
         # release between edges, then count edges that sample rst_ni high
         await FallingEdge(dut.clk_i)
@@ -387,6 +404,7 @@ async def reset_first_access(dut):
         await env.wait_retired(Q_STORE, 1)
         assert await env.read(RETIRED + 4 * Q_LOAD) == 0
         assert await env.read(ERR_STATUS) == 0
+        assert await env.read(IRQ_ENABLE) == 0, "write in reset took effect"
         for engine in env.engines.values():
             engine.clear()
 
