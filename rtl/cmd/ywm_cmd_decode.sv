@@ -38,22 +38,26 @@ module ywm_cmd_decode
 
   // Element size shift of a format, as log2 of bits over 128.
   function automatic logic [2:0] chunk_shift(input fmt_e fmt);
+    logic [2:0] shift;
     unique case (fmt)
-      FMT_FP16, FMT_BF16: return 3'd3;
-      FMT_TF32: return 3'd2;
-      FMT_FP4: return 3'd5;
-      default: return 3'd4;
+      FMT_FP16, FMT_BF16: shift = 3'd3;
+      FMT_TF32: shift = 3'd2;
+      FMT_FP4: shift = 3'd5;
+      default: shift = 3'd4;
     endcase
+    return shift;
   endfunction
 
   // log2 of the K slice of a format.
   function automatic logic [2:0] slice_shift(input fmt_e fmt);
+    logic [2:0] shift;
     unique case (fmt)
-      FMT_FP16, FMT_BF16: return 3'd4;
-      FMT_TF32: return 3'd3;
-      FMT_FP4: return 3'd6;
-      default: return 3'd5;
+      FMT_FP16, FMT_BF16: shift = 3'd4;
+      FMT_TF32: shift = 3'd3;
+      FMT_FP4: shift = 3'd6;
+      default: shift = 3'd5;
     endcase
+    return shift;
   endfunction
 
   // BUILT SET
@@ -75,15 +79,17 @@ module ywm_cmd_decode
   localparam bit HasAmax = BuiltAmax || BuildAll;
 
   function automatic logic format_built(input fmt_e fmt);
+    logic built;
     unique case (fmt)
-      FMT_FP16, FMT_BF16: return 1'b1;
-      FMT_TF32: return BuiltTf32 || BuildAll;
-      FMT_E4M3: return BuiltE4m3 || BuildAll;
-      FMT_E5M2: return BuiltE5m2 || BuildAll;
-      FMT_INT8: return BuiltInt8 || BuildAll;
-      FMT_FP4: return BuiltFp4 || BuildAll;
-      default: return 1'b0;
+      FMT_FP16, FMT_BF16: built = 1'b1;
+      FMT_TF32: built = BuiltTf32 || BuildAll;
+      FMT_E4M3: built = BuiltE4m3 || BuildAll;
+      FMT_E5M2: built = BuiltE5m2 || BuildAll;
+      FMT_INT8: built = BuiltInt8 || BuildAll;
+      FMT_FP4: built = BuiltFp4 || BuildAll;
+      default: built = 1'b0;
     endcase
+    return built;
   endfunction
 
   function automatic logic conflict_free(input tmem_desc_t desc,
