@@ -575,13 +575,4 @@ package ywm_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Byte count of an element size code.
-  function automatic logic [2:0] esize_bytes(input esize_e esize);
-    unique case (esize)
-      ESZ_1:   return 3'd1;
-      ESZ_2:   return 3'd2;
-      default: return 3'd4;
-    endcase
-  endfunction
-
 endpackage
