@@ -150,7 +150,9 @@ the same file. The top-level test files get the shipped builds from
      - Each barrier rule, same-cycle arrival order, random INITs and
        arrivals against a model, with the answers registered
    * - ``dv/unit/cmd/test_cmd.py``
-     - Reset and first access, register map, routing, full queues and free
+     - Reset and first access, an APB access phase in reset (no PREADY,
+       PSLVERR or read data, and a write that changes nothing), register
+       map, routing, full queues and free
        counts, waits, pointers, watchdog, halt and HALT_CLEAR (also written
        while an aborted LOAD is still in its engine), every
        validation rule (default and reduced builds), engine faults and
@@ -1533,6 +1535,5 @@ Not covered yet
   of one unit. Only bar has been laid out (``make pnr-bar``, at 4
   barriers), and it passed.
   Only the synthesized netlists of bar and cmd have been simulated, from
-  unknown state through reset (``make netlist-xcheck``), and cmd fails
-  that check on its APB slave error output. No top-level test has been run
-  on a synthesized netlist.
+  unknown state through reset (``make netlist-xcheck``), and both pass.
+  No top-level test has been run on a synthesized netlist.

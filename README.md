@@ -150,7 +150,7 @@ would then not have started from unknown state.
 | bar at 4 barriers laid out, ASAP7, 3,125 ps | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
-| Synthesized cmd at full size, from unknown state through reset | APB slave error unknown in the last cycle of reset, every control output known after it | every control output known | `make netlist-xcheck` |
+| Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
@@ -181,11 +181,9 @@ would then not have started from unknown state.
   (cells under Measured results) have not been run, because each needs more memory than the shared
   machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma have no
   queue-depth or tag-count parameter yet, so `make pnr` takes them at full size.
-- `make netlist-xcheck` fails on cmd. The APB slave error output is formed from `psel` and
-  `penable` without a register, so it is unknown while reset holds those inputs unknown, although
-  APB ready is low. Every control output is known once reset is released. The check covers bar
-  and cmd only. The synthesized whole block has not been simulated, neither from unknown state
-  (command ready, APB ready, the AXI valids and readys and the interrupt) nor in a top-level test.
+- `make netlist-xcheck` covers bar and cmd only. The synthesized whole block has not been
+  simulated, neither from unknown state (command ready, APB ready, the AXI valids and readys and
+  the interrupt) nor in a top-level test.
 - `make coverage` over the runs of `make test` gives 94.8% of lines (724 of 764) and 98.4% of
   branches (958 of 974) of the RTL, above the 90% targets, but three units are below 90% of
   lines: cmd 89.1%, opc 89.7% and the package with the assertion macros 81.8% (per unit in
