@@ -23,10 +23,13 @@ module ywm_opc
   // for TF32, whose eight elements fill slots 0 to 7.
   function automatic logic [31:0] slot_raw(input logic [StepBits-1:0] row, input fmt_e fmt,
                                            input int unsigned slot);
+    logic [31:0] raw;
     if (fmt == FMT_TF32) begin
-      return (slot < Tf32Slots) ? row[32*slot+:32] : '0;
+      raw = (slot < Tf32Slots) ? row[32*slot+:32] : '0;
+    end else begin
+      raw = {16'b0, row[16*slot+:16]};
     end
-    return {16'b0, row[16*slot+:16]};
+    return raw;
   endfunction
 
   // LEADING ZEROS
@@ -57,9 +60,14 @@ module ywm_opc
   // moves into the exponent, so the largest values become infinity.
   function automatic logic [31:0] tf32_round(input logic [31:0] word);
     logic round_up;
-    if (word[30:23] == 8'hFF) return word;
+    logic [31:0] rounded;
     round_up = word[12] & ((|word[11:0]) | word[13]);
-    return {word[31:13] + 19'(round_up), 13'b0};
+    if (word[30:23] == 8'hFF) begin
+      rounded = word;
+    end else begin
+      rounded = {word[31:13] + 19'(round_up), 13'b0};
+    end
+    return rounded;
   endfunction
 
   // WIDE FORMATS
@@ -282,27 +290,21 @@ module ywm_opc
   function automatic logic [31:0] candidate_raw(input logic [2*StepBits-1:0] row, input fmt_e fmt,
                                                 input int unsigned slot,
                                                 input int unsigned position);
-    logic [7:0] element_byte;
-    logic [3:0] low_nibble;
-    logic [3:0] high_nibble;
+    logic [ 7:0] element_byte;
+    logic [ 3:0] low_nibble;
+    logic [ 3:0] high_nibble;
+    logic [31:0] raw;
+    element_byte = row[8*(4*slot+position)+:8];
+    low_nibble   = row[4*(8*slot+position)+:4];
+    high_nibble  = row[4*(8*slot+4+position)+:4];
     unique case (fmt)
-      FMT_E4M3, FMT_E5M2, FMT_INT8: begin
-        element_byte = row[8*(4*slot+position)+:8];
-        return {16'b0, element_byte, element_byte};
-      end
-      FMT_FP4: begin
-        low_nibble  = row[4*(8*slot+position)+:4];
-        high_nibble = row[4*(8*slot+4+position)+:4];
-        return {16'b0, high_nibble, high_nibble, low_nibble, low_nibble};
-      end
-      FMT_TF32: begin
-        // Empty slots read zero, or a B special there would meet a zero A and give NaN.
-        return (slot < Tf32Slots) ? row[32*(4*(slot/2)+position)+:32] : '0;
-      end
-      default: begin
-        return {16'b0, row[16*(4*(slot/2)+position)+:16]};
-      end
+      FMT_E4M3, FMT_E5M2, FMT_INT8: raw = {16'b0, element_byte, element_byte};
+      FMT_FP4: raw = {16'b0, high_nibble, high_nibble, low_nibble, low_nibble};
+      // Empty slots read zero, or a B special there would meet a zero A and give NaN.
+      FMT_TF32: raw = (slot < Tf32Slots) ? row[32*(4*(slot/2)+position)+:32] : '0;
+      default: raw = {16'b0, row[16*(4*(slot/2)+position)+:16]};
     endcase
+    return raw;
   endfunction
 
   function automatic slot_operand_t unpack_candidate(
@@ -347,12 +349,14 @@ module ywm_opc
 
   // Groups of one step: 8 FP16 or BF16, 4 TF32, 16 FP8 or INT8, 32 FP4.
   function automatic logic [MetaGroups-1:0] step_groups(input fmt_e fmt);
+    logic [MetaGroups-1:0] groups;
     unique case (fmt)
-      FMT_TF32: return MetaGroups'({4{1'b1}});
-      FMT_E4M3, FMT_E5M2, FMT_INT8: return MetaGroups'({16{1'b1}});
-      FMT_FP4: return '1;
-      default: return MetaGroups'({8{1'b1}});
+      FMT_TF32: groups = MetaGroups'({4{1'b1}});
+      FMT_E4M3, FMT_E5M2, FMT_INT8: groups = MetaGroups'({16{1'b1}});
+      FMT_FP4: groups = '1;
+      default: groups = MetaGroups'({8{1'b1}});
     endcase
+    return groups;
   endfunction
 
   // MULTIPLIER MODE
