@@ -500,6 +500,42 @@ case shows it: a function called 11 times reports 0 for each of its case
 items. The report names these points (35 in the table, 30 of them line
 points) but does not exclude them, because the logic is reachable.
 
+Since that run, the functions of cmd decode and opc assign their result
+and return once, so that their 21 case items and if branches are counted,
+and ``esize_bytes``, which no module called, has been removed from the
+package. The functions of seq and tdma still return from 14 points.
+``make test`` and ``make coverage`` have not been run again. We ran the
+unit tests of the affected units with coverage
+(``YWM_COVERAGE=1 PYTHONPATH=dv python3 -m pytest -n 2 dv/unit/UNIT``) and
+counted their data as ``scripts/coverage.py`` does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 22 38
+
+   * - Unit
+     - Lines
+     - Branches
+     - Runs, and what is unhit
+   * - cmd
+     - 138 of 138, 100%
+     - 135 of 136, 99.3%
+     - ``dv/unit/cmd``, 5 runs. The overflow count saturating at 0xFFFF.
+   * - opc
+     - 78 of 78, 100%
+     - 41 of 42, 97.6%
+     - ``dv/unit/dot``, 32 runs. The branch of the build without FP4,
+       which no coverage build contains.
+   * - common
+     - 12 of 12, 100%
+     - 6 of 6, 100%
+     - ``dv/unit/cmd``, ``dv/unit/dot`` and ``dv/unit/tdma``, 67 runs,
+       which hold 12 of the line points of the package and the
+       assertion macros
+
+All of these cases passed. The existing cases already ran every item that
+is now counted, so no case was added for coverage.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
