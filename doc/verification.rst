@@ -150,7 +150,9 @@ the same file. The top-level test files get the shipped builds from
      - Each barrier rule, same-cycle arrival order, random INITs and
        arrivals against a model, with the answers registered
    * - ``dv/unit/cmd/test_cmd.py``
-     - Reset and first access, register map, routing, full queues and free
+     - Reset and first access, an APB access phase in reset (no PREADY,
+       PSLVERR or read data, and a write that changes nothing), register
+       map, routing, full queues and free
        counts, waits, pointers, watchdog, halt and HALT_CLEAR (also written
        while an aborted LOAD is still in its engine), every
        validation rule (default and reduced builds), engine faults and
@@ -496,6 +498,42 @@ returns from a function, although it counts the function. A small test
 case shows it: a function called 11 times reports 0 for each of its case
 items. The report names these points (35 in the table, 30 of them line
 points) but does not exclude them, because the logic is reachable.
+
+Since that run, the functions of cmd decode and opc assign their result
+and return once, so that their 21 case items and if branches are counted,
+and ``esize_bytes``, which no module called, has been removed from the
+package. The functions of seq and tdma still return from 14 points.
+``make test`` and ``make coverage`` have not been run again. We ran the
+unit tests of the affected units with coverage
+(``YWM_COVERAGE=1 PYTHONPATH=dv python3 -m pytest -n 2 dv/unit/UNIT``) and
+counted their data as ``scripts/coverage.py`` does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 22 38
+
+   * - Unit
+     - Lines
+     - Branches
+     - Runs, and what is unhit
+   * - cmd
+     - 138 of 138, 100%
+     - 135 of 136, 99.3%
+     - ``dv/unit/cmd``, 5 runs. The overflow count saturating at 0xFFFF.
+   * - opc
+     - 78 of 78, 100%
+     - 41 of 42, 97.6%
+     - ``dv/unit/dot``, 32 runs. The branch of the build without FP4,
+       which no coverage build contains.
+   * - common
+     - 12 of 12, 100%
+     - 6 of 6, 100%
+     - ``dv/unit/cmd``, ``dv/unit/dot`` and ``dv/unit/tdma``, 67 runs,
+       which hold 12 of the line points of the package and the
+       assertion macros
+
+All of these cases passed. The existing cases already ran every item that
+is now counted, so no case was added for coverage.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -1644,6 +1682,5 @@ Not covered yet
   of one unit. Only bar has been laid out (``make pnr-bar``, at 4
   barriers), and it passed.
   Only the synthesized netlists of bar and cmd have been simulated, from
-  unknown state through reset (``make netlist-xcheck``), and cmd fails
-  that check on its APB slave error output. No top-level test has been run
-  on a synthesized netlist.
+  unknown state through reset (``make netlist-xcheck``), and both pass.
+  No top-level test has been run on a synthesized netlist.
