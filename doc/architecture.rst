@@ -420,11 +420,14 @@ the swizzle and tmem sees bank-resolved requests. Read data returns
 
 Arbitration is per bank. The operand port asks for up to 64 banks at once
 and is granted all of them or none. The three 4-lane ports (DMA write, DMA
-read, epilogue read) are granted lane by lane. The operand port goes first
-unless a lane on one of its banks has waited 4 cycles, and an operand
-request denied once goes ahead of every lane in the next cycle. Among the
-lanes, the one that has waited longest goes first, with ties in the order
-DMA write, DMA read, epilogue read. Interface gives the stall bounds.
+read, epilogue read) are granted lane by lane. The operand port has a ready
+flop instead of a grant, so seq's fetch stage never waits on tmem's
+arbitration within a cycle. The flop is set a cycle ahead and drops for one
+cycle after any lane has waited 4 cycles, but never in two cycles in a row
+while an operand request waits. When ready, the operand request takes its
+banks ahead of every lane. Among the lanes, the one that has waited longest
+goes first, with ties in the order DMA write, DMA read, epilogue read.
+Interface gives the stall bounds.
 
 Accumulator memory
 ~~~~~~~~~~~~~~~~~~
@@ -470,6 +473,129 @@ There is one clock and one reset. ``rst_ni`` is asserted asynchronously and
 released through ``ywm_rst_sync`` (two flops), and it is also ARESETn of
 the AXI partner, because a manager reset alone would leave bursts half done
 at the subordinate.
+
+Unit boundaries
+---------------
+
+``make pnr`` lays the block out one unit at a time. Its constraints leave
+150 ps of the cycle outside every unit port, on the assumption that the
+port meets a register of the neighbouring unit, so a path with logic on
+both sides of a unit boundary is timed whole in no layout. ``make synth``
+times such a path in the assembled block, but without wires. We keep every
+unit output that crosses the floorplan on a register, or a few gate levels
+behind one, and give the reason for each that is not.
+
+The table covers the connections between units in ``ywm_top``. The block's
+own ports are constrained by the block's timing constraints and are not
+listed. It was written from the RTL, not from a netlist, so a gate count is
+the RTL's and has not been checked against a synthesized path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Unit output (receiver)
+     - Register
+     - Logic after the register, or the reason for none
+   * - cmd LOAD, MMA and STORE requests, valid and fields (tdma, seq)
+     - Yes
+     - STORE fields pass the select between STORE and STORE_ACC fields and
+       the add that forms the box width from the block count
+   * - cmd queue aborts (tdma, seq)
+     - Yes
+     -
+   * - cmd barrier INIT, arrivals and status select (bar)
+     - Yes
+     -
+   * - bar arrival answers, phase vector and status (cmd)
+     - Yes
+     -
+   * - tdma LOAD and STORE request ready (cmd)
+     - Yes
+     - A compare of the context count, a compare of the walker state and
+       an OR with the queue abort, which is a register of cmd
+   * - tdma LOAD and STORE completions (cmd)
+     - Yes
+     -
+   * - tdma tile-memory write and read lane requests (tmem)
+     - Yes
+     - Write lane enables are masked by the kill flag of their context
+   * - tdma epilogue request (epi)
+     - Yes
+     - Valid is a compare of the walker state
+   * - tdma epilogue beat ready (epi)
+     - No
+     - Formed from the realign stage's descriptor FIFO and the W register,
+       which follows the AXI WREADY input within the cycle. A ready from a
+       register needs a two-beat buffer of 512-bit beats in tdma (about
+       1,100 flops). Not built yet.
+   * - tmem operand ready (seq)
+     - Yes
+     -
+   * - tmem operand, DMA read and epilogue read responses (seq, tdma, epi)
+     - Yes
+     - Each read lane selects its bank before its data register
+   * - tmem DMA write, DMA read and epilogue read lane grants (tdma, epi)
+     - No
+     - Formed in the cycle from every lane request, the operand request
+       and the lane ages. A DMA port must present a 4-lane request in every
+       cycle to reach 64 bytes per beat, and a grant from a register would
+       let it present a new request only every other cycle. Registering
+       without that loss needs a two-entry request buffer per lane in tmem,
+       read responses taken by their valid (the DMA reader already does,
+       the epilogue's vector buffer counts cycles from the grant), and a
+       flag from tmem that holds a LOAD's completion until its buffered
+       writes have landed. Not built yet.
+   * - seq operand request (tmem)
+     - Yes
+     -
+   * - seq MMA request ready (cmd)
+     - Yes
+     - Four pointer differences, each compared with a constant
+   * - seq MMA completion (cmd)
+     - Yes
+     -
+   * - seq step (opc) and C operand (dot)
+     - Yes
+     -
+   * - seq accumulator read request (acc)
+     - No
+     - Valid is the issue decision (operand buffers, flush and the hazard
+       compare over the steps in flight). It goes with acc's ready below.
+   * - seq accumulator write (acc)
+     - Yes
+     - The dot array's result register, with the valid gated by seq's
+       flush register and the MMA queue's abort
+   * - opc operands (dot)
+     - Yes
+     -
+   * - dot results (seq)
+     - Yes
+     -
+   * - acc MMA and epilogue read ready (seq, epi)
+     - No
+     - Formed in the cycle from both read requests (a tile compare) and the
+       turn flop. A ready from a register must be set before the request
+       it admits is known, so it needs a request buffer in acc for the
+       epilogue port, whose responses epi already takes by their valid, and
+       an MMA ready that is dropped a cycle ahead only while a buffered
+       epilogue request of the same tile has its turn. Not built yet.
+   * - acc MMA and epilogue read responses (seq, epi)
+     - Yes
+     -
+   * - epi request ready (tdma)
+     - Yes
+     -
+   * - epi accumulator read request (acc)
+     - Yes
+     - Valid compares the credit count with a constant, and the segment is
+       a 3-bit add
+   * - epi tile-memory read request (tmem)
+     - Yes
+     -
+   * - epi output beats (tdma)
+     - Yes
+     -
 
 Build options
 -------------

@@ -2126,29 +2126,35 @@ one per bank, granted all together or not at all), DMA writes and DMA reads
 bank grants one access per cycle, and a requester holds an ungranted
 request until it is granted. Arbitration changes timing only, never data.
 
-Each bank grants in this order of priority:
+The operand port has a ready signal that tmem drives from a register, so it
+is known at the start of the cycle and does not depend on the request. An
+operand request is granted in every cycle in which it is valid and ready is
+high, and it then takes all its banks ahead of every lane. Ready is low in a
+cycle when both of these hold:
 
-#. The operand port, if its request was denied in the cycle before.
-#. DMA and epilogue lanes that have waited 4 cycles or more (aged lanes).
-#. The operand port.
-#. The other DMA and epilogue lanes.
+* some DMA or epilogue lane has waited 4 cycles or more (an aged lane),
+  whatever bank it names;
+* the operand port was not denied in the cycle before.
 
-Lanes are ordered by how long their request has waited, the longest first.
-Lanes that have waited equally long go in the fixed order DMA write lanes 0
-to 3, DMA read lanes 0 to 3, epilogue read lanes 0 to 3. A lane that
-arrives later therefore never overtakes a waiting one. An aged lane on any
-bank of an operand request denies the whole operand request in that cycle,
-and the other banks of the request are then free for lanes. The operand
-port is thus denied at most one cycle in a row, and an MMA whose operand
-banks meet no lane issues one step per cycle.
+Ready is also low while reset is asserted and in the first cycle after it.
+Read data returns 2 cycles after the grant on every port.
+
+The lanes share the banks that the operand port leaves free. Lanes are
+ordered by how long their request has waited, the longest first. Lanes
+that have waited equally long go in the fixed order DMA write lanes 0 to 3,
+DMA read lanes 0 to 3, epilogue read lanes 0 to 3. A lane that arrives
+later therefore never overtakes a waiting one. The operand port is denied
+at most one cycle in a row. A lane waits only where it meets the operand
+port or an older lane on its bank, so an MMA whose operand banks meet no
+lane, while no two lanes name one bank, issues one step per cycle.
 
 The stall bounds below count from the first cycle a request is presented
 to the cycle it is granted, both included. The operand bound and the
 general lane bound hold for any traffic. The tighter lane bounds hold while
 the stated condition is met in every cycle of the wait. Each bound is
 checked by a concurrent assertion of ``ywm_tmem`` in every test. The tile
-memory unit test (``dv/unit/tmem``, run by ``make test``) reaches the DMA
-write and epilogue read bounds exactly.
+memory unit test (``dv/unit/tmem``, run by ``make test``) reaches the three
+lane bounds exactly.
 
 .. list-table::
    :header-rows: 1

@@ -161,8 +161,8 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/unit/tmem/test_tmem.py``
      - Random traffic on all four ports against a model with the stall
        bounds of Interface checked, lanes of one port on one bank, a full
-       sweep of every bank row, reset in mid-traffic, and the operand-port
-       starvation case
+       sweep of every bank row, reset in mid-traffic, the operand-port
+       starvation case, and one lane of each port held to its stall bound
    * - ``dv/unit/acc/test_acc.py``
      - Every block written once, random block and segment traffic on both
        tiles, the MMA and epilogue ports alternating on one tile, reset in
@@ -1492,10 +1492,11 @@ Not covered yet
   in simulation at all. Their sampling code was exercised against the
   model outside the simulator. Each top-level test writes its cover points
   only when it reaches the scoreboard's final comparison.
-* The tile-memory point ``unit.tmem.stalled_to_bound`` has no hit for the
-  DMA read port. The unit test reaches the bound of the DMA write and
-  epilogue ports and of the operand port, and the worst DMA read wait it
-  sees is 7 of 8 cycles.
+* Three unit outputs reach logic in the next unit without a register on
+  either side (Architecture, Unit boundaries): tmem's lane grants, acc's
+  read ready and tdma's epilogue beat ready. The layouts of ``make pnr``
+  do not time these paths whole, and no test can show them, because the
+  simulation has no wire delay.
 * The overflow count of the error log saturating at 0xFFFF (Interface,
   Registers) is not tested, because it needs 65,536 lost records.
 * Whether a block was forwarded into C is not seen at the ports, so the

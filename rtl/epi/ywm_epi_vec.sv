@@ -45,7 +45,8 @@ module ywm_epi_vec
   logic [SlotIdxWidth-1:0] slot_q, last_slot_q;
   logic [1:0] last_lanes_q;  // lanes used by the last slot, minus one
   logic [DmaLanes-1:0] en_q, pending, lanes_next;
-  logic [ChunkAddrWidth-1:0] base_q, bias_base_q;
+  logic [ChunkAddrWidth-1:0] bias_base_q;
+  logic [DmaLanes-1:0][ChunkAddrWidth-1:0] lane_chunk_q;  // chunk of each lane in the current slot
   logic group_done, vector_done;
   logic [3:0] outstanding_q;  // granted chunks not yet returned
 
@@ -71,8 +72,8 @@ module ywm_epi_vec
       last_slot_q <= '0;
       last_lanes_q <= '0;
       en_q <= '0;
-      base_q <= '0;
       bias_base_q <= '0;
+      lane_chunk_q <= '0;
     end else if (start_i) begin
       logic [5:0] chunks_m1;
       logic [SlotIdxWidth-1:0] last_slot;
@@ -85,20 +86,27 @@ module ywm_epi_vec
       last_slot_q <= last_slot;
       last_lanes_q <= chunks_m1[1:0];
       en_q <= (scale_en_i || bias_en_i) ? lanes_of(last_slot == '0, chunks_m1[1:0]) : '0;
-      base_q <= scale_en_i ? scale_base_i : bias_base_i;
       bias_base_q <= bias_base_i;
+      for (int l = 0; l < DmaLanes; l++) begin
+        lane_chunk_q[l] <= (scale_en_i ? scale_base_i : bias_base_i) + ChunkAddrWidth'(l);
+      end
     end else if (vector_done && bias_next_q) begin
       bias_pass_q <= 1'b1;
       bias_next_q <= 1'b0;
       slot_q <= '0;
       en_q <= lanes_of(last_slot_q == '0, last_lanes_q);
-      base_q <= bias_base_q;
+      for (int l = 0; l < DmaLanes; l++) begin
+        lane_chunk_q[l] <= bias_base_q + ChunkAddrWidth'(l);
+      end
     end else if (vector_done) begin
       issuing_q <= 1'b0;
       en_q <= '0;
     end else if (group_done) begin
       slot_q <= slot_q + 1'b1;
       en_q   <= lanes_next;
+      for (int l = 0; l < DmaLanes; l++) begin
+        lane_chunk_q[l] <= lane_chunk_q[l] + ChunkAddrWidth'(DmaLanes);
+      end
     end else begin
       en_q <= pending;
     end
@@ -107,10 +115,8 @@ module ywm_epi_vec
   always_comb begin
     tmem_rd_req_o.en = en_q;
     for (int l = 0; l < DmaLanes; l++) begin
-      logic [ChunkAddrWidth-1:0] chunk;
-      chunk = base_q + ChunkAddrWidth'({slot_q, 2'(l)});
-      tmem_rd_req_o.bank[l] = chunk[BankWidth-1:0];
-      tmem_rd_req_o.row[l] = chunk[ChunkAddrWidth-1:BankWidth];
+      tmem_rd_req_o.bank[l] = lane_chunk_q[l][BankWidth-1:0];
+      tmem_rd_req_o.row[l]  = lane_chunk_q[l][ChunkAddrWidth-1:BankWidth];
     end
   end
 

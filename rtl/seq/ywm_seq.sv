@@ -17,7 +17,7 @@ module ywm_seq
 
     // TILE MEMORY OPERAND PORT
     output tmem_op_req_t op_req_o,
-    input  logic         op_gnt_i,
+    input  logic         op_ready_i,
     input  tmem_op_rsp_t op_rsp_i,
 
     // ARRAY
@@ -137,6 +137,7 @@ module ywm_seq
   logic [AxiAddrWidth-1:0] sparse_detail;
   logic fault;
   logic release_flush;
+  logic flush_next;
   logic in_flight;
   logic fetch_idle;
   logic result_last;
@@ -145,6 +146,7 @@ module ywm_seq
   assign fault = step_d_i.valid && step_d_i.err && !flush_q && !mma_abort_i;
   assign release_flush = !mma_abort_i && !await_abort_q && (head_q == tail_q) && !in_flight
       && fetch_idle;
+  assign flush_next = (flush_q && !release_flush) || mma_abort_i || fault || feature_fault;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,7 +156,7 @@ module ywm_seq
       active_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
-      flush_q  <= (flush_q && !release_flush) || mma_abort_i || fault || feature_fault;
+      flush_q  <= flush_next;
       if (fault || feature_fault) begin
         await_abort_q <= 1'b1;
       end else if (mma_abort_i) begin
@@ -289,6 +291,7 @@ module ywm_seq
   logic                                ret_last;
   logic                                ret_slot;
   logic [    Parts-1:0]                a_granted;
+  logic [    Parts-1:0]                a_granted_next;
   logic                                a_load;
   logic                                b_load;
 
@@ -296,34 +299,36 @@ module ywm_seq
       .EnSparse(EnSparse),
       .EnFp4   (EnFp4)
   ) u_fetch (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush_q),
-      .mma_a_valid_i  (fetch_a_valid),
-      .mma_a_i        (queue_q[fetch_a_index]),
-      .passes_a_m1_i  (queue_passes_m1_q[fetch_a_index]),
-      .mma_a_fetched_o(mma_a_fetched),
-      .mma_b_valid_i  (fetch_b_valid),
-      .mma_b_i        (queue_q[fetch_b_index]),
-      .passes_b_m1_i  (queue_passes_m1_q[fetch_b_index]),
-      .mma_b_fetched_o(mma_b_fetched),
-      .op_req_o       (op_req_o),
-      .op_gnt_i       (op_gnt_i),
-      .op_rsp_valid_i (op_rsp_i.valid),
-      .a_granted_i    (a_granted),
-      .a_load_i       (a_load),
-      .b_load_i       (b_load),
-      .gnt_o          (gnt),
-      .gnt_b_o        (gnt_b),
-      .gnt_part_o     (gnt_part),
-      .gnt_slot_o     (gnt_slot),
-      .gnt_map_o      (gnt_map),
-      .ret_o          (ret),
-      .ret_b_o        (ret_b),
-      .ret_part_o     (ret_part),
-      .ret_last_o     (ret_last),
-      .ret_slot_o     (ret_slot),
-      .idle_o         (fetch_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_q),
+      .flush_next_i    (flush_next),
+      .mma_a_valid_i   (fetch_a_valid),
+      .mma_a_i         (queue_q[fetch_a_index]),
+      .passes_a_m1_i   (queue_passes_m1_q[fetch_a_index]),
+      .mma_a_fetched_o (mma_a_fetched),
+      .mma_b_valid_i   (fetch_b_valid),
+      .mma_b_i         (queue_q[fetch_b_index]),
+      .passes_b_m1_i   (queue_passes_m1_q[fetch_b_index]),
+      .mma_b_fetched_o (mma_b_fetched),
+      .op_req_o        (op_req_o),
+      .op_ready_i      (op_ready_i),
+      .op_rsp_valid_i  (op_rsp_i.valid),
+      .a_granted_i     (a_granted),
+      .a_granted_next_i(a_granted_next),
+      .a_load_i        (a_load),
+      .b_load_i        (b_load),
+      .gnt_o           (gnt),
+      .gnt_b_o         (gnt_b),
+      .gnt_part_o      (gnt_part),
+      .gnt_slot_o      (gnt_slot),
+      .gnt_map_o       (gnt_map),
+      .ret_o           (ret),
+      .ret_b_o         (ret_b),
+      .ret_part_o      (ret_part),
+      .ret_last_o      (ret_last),
+      .ret_slot_o      (ret_slot),
+      .idle_o          (fetch_idle)
   );
 
   // OPERAND BUFFERS
@@ -342,33 +347,34 @@ module ywm_seq
       .EnSparse(EnSparse),
       .EnFp4   (EnFp4)
   ) u_opbuf (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .flush_i       (flush_q),
-      .gnt_i         (gnt),
-      .gnt_b_i       (gnt_b),
-      .gnt_part_i    (gnt_part),
-      .gnt_slot_i    (gnt_slot),
-      .gnt_map_i     (gnt_map),
-      .ret_i         (ret),
-      .ret_b_i       (ret_b),
-      .ret_part_i    (ret_part),
-      .ret_last_i    (ret_last),
-      .ret_slot_i    (ret_slot),
-      .ret_data_i    (op_rsp_i.data),
-      .a_granted_o   (a_granted),
-      .a_load_o      (a_load),
-      .b_load_o      (b_load),
-      .a_valid_o     (a_valid),
-      .b_valid_o     (b_valid),
-      .take_a_i      (take_a),
-      .take_b_i      (take_b),
-      .row_block_i   (row_block),
-      .step_a_o      (step_a),
-      .step_b_o      (step_b),
-      .step_meta_o   (step_meta),
-      .step_scale_a_o(step_scale_a),
-      .step_scale_b_o(step_scale_b)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_q),
+      .gnt_i           (gnt),
+      .gnt_b_i         (gnt_b),
+      .gnt_part_i      (gnt_part),
+      .gnt_slot_i      (gnt_slot),
+      .gnt_map_i       (gnt_map),
+      .ret_i           (ret),
+      .ret_b_i         (ret_b),
+      .ret_part_i      (ret_part),
+      .ret_last_i      (ret_last),
+      .ret_slot_i      (ret_slot),
+      .ret_data_i      (op_rsp_i.data),
+      .a_granted_o     (a_granted),
+      .a_granted_next_o(a_granted_next),
+      .a_load_o        (a_load),
+      .b_load_o        (b_load),
+      .a_valid_o       (a_valid),
+      .b_valid_o       (b_valid),
+      .take_a_i        (take_a),
+      .take_b_i        (take_b),
+      .row_block_i     (row_block),
+      .step_a_o        (step_a),
+      .step_b_o        (step_b),
+      .step_meta_o     (step_meta),
+      .step_scale_a_o  (step_scale_a),
+      .step_scale_b_o  (step_scale_b)
   );
 
   // ISSUE
@@ -435,7 +441,7 @@ module ywm_seq
   `YWM_ASSERT(no_write_in_abort, mma_abort_i |-> !acc_wr_o.valid)
   `YWM_ASSERT(no_read_in_flush, flush_q |-> !acc_rd_req_o.valid)
   `YWM_ASSERT(no_new_fetch_in_flush, (flush_q && op_req_o.valid) |-> $past
-                                     (op_req_o.valid && !op_gnt_i))
+                                     (op_req_o.valid && !op_ready_i))
   `YWM_ASSERT(mma_k_whole_slices, push |-> (mma_req_i.k != '0))
   `YWM_ASSERT_KNOWN(mma_req_ready_known, mma_req_ready_o)
   `YWM_ASSERT_KNOWN(done_valid_known, mma_done_o.valid)

@@ -12,6 +12,7 @@ module ywm_seq_fetch
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
+    input logic flush_next_i,
 
     // MMAS UNDER FETCH
     // Only the formats, sparse, the tmem descriptors and the block count are used for fetching.
@@ -28,22 +29,23 @@ module ywm_seq_fetch
 
     // TILE MEMORY OPERAND PORT
     output tmem_op_req_t op_req_o,
-    input  logic         op_gnt_i,
+    input  logic         op_ready_i,
     input  logic         op_rsp_valid_i,
 
     // OPERAND BUFFERS
     input  logic [    Parts-1:0]                a_granted_i,
+    input  logic [    Parts-1:0]                a_granted_next_i,
     input  logic                                a_load_i,
     input  logic                                b_load_i,
     output logic                                gnt_o,
     output logic                                gnt_b_o,
     output logic [PartWidth-1:0]                gnt_part_o,
     output logic                                gnt_slot_o,
-    output logic [  MmaRows-1:0][BankWidth-1:0] gnt_map_o,    // bank of each row
+    output logic [  MmaRows-1:0][BankWidth-1:0] gnt_map_o,         // bank of each row
     output logic                                ret_o,
     output logic                                ret_b_o,
     output logic [PartWidth-1:0]                ret_part_o,
-    output logic                                ret_last_o,   // last part of its unit
+    output logic                                ret_last_o,        // last part of its unit
     output logic                                ret_slot_o,
     output logic                                idle_o
 );
@@ -406,23 +408,42 @@ module ywm_seq_fetch
 
   // An A request goes out only into an empty part of the next buffer. A B
   // unit owns its slot from its first part on. Once presented, a request is
-  // held until granted, even through a flush.
+  // held until granted, even through a flush. The request valid is a flop
+  // that applies this rule to the next cycle, so tmem sees no logic of this
+  // unit before its arbitration.
+  logic                                   present_q;
+  logic                                   present_next;
+  logic                                   f2_valid_next;
+  logic                                   f2_b_next;
+  logic [PartWidth-1:0]                   f2_part_next;
+
   assign target_busy = !f2_b_q && a_granted_i[f2_part_q];
-  assign present = f2_valid_q && (presented_q || (!flush_i && !target_busy));
-  assign gnt = present && op_gnt_i;
+  assign present = present_q;
+  assign gnt = present && op_ready_i;
   assign f2_free = !f2_valid_q || gnt;
+
+  always_comb begin
+    f2_valid_next = f2_valid_q;
+    if (f1_move) begin
+      f2_valid_next = 1'b1;
+    end else if (gnt || (flush_i && !present)) begin
+      f2_valid_next = 1'b0;
+    end
+    f2_b_next = f1_move ? f1_b_q : f2_b_q;
+    f2_part_next = f1_move ? f1_part_q : f2_part_q;
+    present_next = f2_valid_next && ((present && !op_ready_i)
+        || (!flush_next_i && !(!f2_b_next && a_granted_next_i[f2_part_next])));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_valid_q  <= 1'b0;
       presented_q <= 1'b0;
+      present_q   <= 1'b0;
     end else begin
-      presented_q <= present && !op_gnt_i;
-      if (f1_move) begin
-        f2_valid_q <= 1'b1;
-      end else if (gnt || (flush_i && !present)) begin
-        f2_valid_q <= 1'b0;
-      end
+      f2_valid_q  <= f2_valid_next;
+      presented_q <= present && !op_ready_i;
+      present_q   <= present_next;
     end
   end
 
@@ -501,12 +522,14 @@ module ywm_seq_fetch
 
   `YWM_STATIC_ASSERT(tmem_latency_at_least_two, TmemReadLatency >= 2)
   `YWM_STATIC_ASSERT(two_b_slots, Slots == 2)
-  `YWM_ASSERT_HANDSHAKE(op_req_hs, op_req_o.valid, op_gnt_i, op_req_o)
+  `YWM_ASSERT_HANDSHAKE(op_req_hs, op_req_o.valid, op_ready_i, op_req_o)
   `YWM_ASSERT(op_rsp_when_expected, op_rsp_valid_i == ret_o)
   `YWM_ASSERT(op_req_conflict_free, op_req_o.valid |-> $countones(op_req_o.bank_en)
                                     == (f2_b_q ? BlockCols : MmaRows))
   `YWM_ASSERT(op_req_rows_on_own_lines, op_req_o.valid |-> rows_on_own_lines)
   `YWM_ASSERT(op_req_into_empty_part, (op_req_o.valid && !presented_q) |-> !target_busy)
+  `YWM_ASSERT(present_follows_hold_rule,
+              present_q == (f2_valid_q && (presented_q || (!flush_i && !target_busy))))
   `YWM_ASSERT(part_in_range, op_req_o.valid |-> f2_part_q < PartWidth'(Parts))
   `YWM_ASSERT(b_units_bounded, b_units_q <= UnitWidth'(Slots))
   `YWM_ASSERT(a_load_of_busy, a_load_i |-> a_busy_q || flush_i)

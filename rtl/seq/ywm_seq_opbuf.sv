@@ -27,6 +27,7 @@ module ywm_seq_opbuf
     input  logic                                 ret_slot_i,
     input  logic [TmemBanks-1:0][ChunkWidth-1:0] ret_data_i,
     output logic [    Parts-1:0]                 a_granted_o,
+    output logic [    Parts-1:0]                 a_granted_next_o,
     output logic                                 a_load_o,
     output logic                                 b_load_o,
 
@@ -333,8 +334,19 @@ module ywm_seq_opbuf
   end
 
   assign a_granted_o = next_a_granted_q;
-  assign a_load_o = load_a;
-  assign b_load_o = load_b;
+
+  // The fetch stage presents its next request from a flop, so it needs the
+  // granted parts as they will be in the next cycle.
+  always_comb begin
+    a_granted_next_o = next_a_granted_q;
+    if (flush_i || load_a) begin
+      a_granted_next_o = '0;
+    end else if (gnt_i && !gnt_b_i) begin
+      a_granted_next_o[gnt_part_i] = 1'b1;
+    end
+  end
+  assign a_load_o  = load_a;
+  assign b_load_o  = load_b;
   assign a_valid_o = cur_a_valid_q;
   assign b_valid_o = cur_b_valid_q;
 

@@ -7,7 +7,7 @@ module ywm_tmem
 
     // OPERAND PORT
     input  tmem_op_req_t op_req_i,
-    output logic         op_gnt_o,
+    output logic         op_ready_o,
     output tmem_op_rsp_t op_rsp_o,
 
     // DMA WRITE PORT
@@ -62,14 +62,7 @@ module ywm_tmem
 
   // AGE COUNTERS
   logic [NumLanes-1:0][AgeWidth-1:0] age_q, age_d;
-  logic [NumLanes-1:0] lane_aged;
   logic [NumLanes-1:0] lane_gnt;
-
-  always_comb begin
-    for (int unsigned i = 0; i < NumLanes; i++) begin
-      lane_aged[i] = (age_q[i] >= AgeLimit);
-    end
-  end
 
   always_comb begin
     for (int unsigned i = 0; i < NumLanes; i++) begin
@@ -92,32 +85,35 @@ module ywm_tmem
   end
 
   // OPERAND GRANT
-  // An aged lane on any bank of the operand request holds back the whole request,
-  // but only for one cycle. Lanes of different ports that take turns on one bank can
-  // keep an aged lane there in every cycle, so a denied operand request outranks them.
-  logic [TmemBanks-1:0] aged_banks;
+  // The operand port is granted by a flop, so its requester never waits on this
+  // arbitration within a cycle. The flop drops for one cycle after any lane has
+  // aged, whatever banks the next operand request names, and never for two
+  // cycles in a row while a request waits.
   logic [TmemBanks-1:0] op_banks;
   logic [TmemBanks-1:0] op_take;
-  logic                 op_waited_q;  // operand request denied in the previous cycle
+  logic                 op_gnt;
+  logic                 op_ready_q;
+  logic                 lanes_aged_next;
+
+  assign op_ready_o = op_ready_q;
+  assign op_banks = op_req_i.valid ? op_req_i.bank_en : '0;
+  assign op_gnt = op_req_i.valid && op_ready_q;
+  assign op_take = op_gnt ? op_banks : '0;
 
   always_comb begin
-    aged_banks = '0;
+    lanes_aged_next = 1'b0;
     for (int unsigned i = 0; i < NumLanes; i++) begin
-      if (lane_en[i] && lane_aged[i]) begin
-        aged_banks[lane_bank[i]] = 1'b1;
+      if (age_d[i] >= AgeLimit) begin
+        lanes_aged_next = 1'b1;
       end
     end
   end
 
-  assign op_banks = op_req_i.valid ? op_req_i.bank_en : '0;
-  assign op_gnt_o = op_req_i.valid && (op_waited_q || (op_banks & aged_banks) == '0);
-  assign op_take  = op_gnt_o ? op_banks : '0;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      op_waited_q <= 1'b0;
+      op_ready_q <= 1'b0;
     end else begin
-      op_waited_q <= op_req_i.valid && !op_gnt_o;
+      op_ready_q <= (op_req_i.valid && !op_ready_q) || !lanes_aged_next;
     end
   end
 
@@ -185,13 +181,17 @@ module ywm_tmem
   end
 
   // READ PIPELINE
-  logic [TmemBanks-1:0] bank_read_q;
+  // Each read lane picks its bank as the data leaves the RAM, so the lane
+  // responses leave flops like the operand response.
+  logic [TmemBanks-1:0] op_read_q;
   logic [TmemBanks-1:0][ChunkWidth-1:0] rdata_q;
   logic [1:0] op_valid_q;
   logic [DmaLanes-1:0] dma_rd_valid_s1_q, dma_rd_valid_s2_q;
   logic [DmaLanes-1:0] epi_rd_valid_s1_q, epi_rd_valid_s2_q;
-  bank_t [DmaLanes-1:0] dma_rd_bank_s1_q, dma_rd_bank_s2_q;
-  bank_t [DmaLanes-1:0] epi_rd_bank_s1_q, epi_rd_bank_s2_q;
+  bank_t [DmaLanes-1:0] dma_rd_bank_s1_q;
+  bank_t [DmaLanes-1:0] epi_rd_bank_s1_q;
+  logic [DmaLanes-1:0][ChunkWidth-1:0] dma_rd_data_q;
+  logic [DmaLanes-1:0][ChunkWidth-1:0] epi_rd_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,7 +201,7 @@ module ywm_tmem
       epi_rd_valid_s1_q <= '0;
       epi_rd_valid_s2_q <= '0;
     end else begin
-      op_valid_q <= {op_valid_q[0], op_gnt_o};
+      op_valid_q <= {op_valid_q[0], op_gnt};
       dma_rd_valid_s1_q <= dma_rd_gnt_o;
       dma_rd_valid_s2_q <= dma_rd_valid_s1_q;
       epi_rd_valid_s1_q <= epi_rd_gnt_o;
@@ -211,33 +211,34 @@ module ywm_tmem
 
   // Bank numbers and the read enables only qualify data, so they carry no reset.
   always_ff @(posedge clk_i) begin
-    bank_read_q <= bank_req & ~bank_we;
+    op_read_q <= op_take;
     dma_rd_bank_s1_q <= dma_rd_req_i.bank;
-    dma_rd_bank_s2_q <= dma_rd_bank_s1_q;
     epi_rd_bank_s1_q <= epi_rd_req_i.bank;
-    epi_rd_bank_s2_q <= epi_rd_bank_s1_q;
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < TmemBanks; b++) begin
-      if (bank_read_q[b]) begin
+      if (op_read_q[b]) begin
         rdata_q[b] <= bank_rdata[b];
+      end
+    end
+    for (int unsigned l = 0; l < DmaLanes; l++) begin
+      if (dma_rd_valid_s1_q[l]) begin
+        dma_rd_data_q[l] <= bank_rdata[dma_rd_bank_s1_q[l]];
+      end
+      if (epi_rd_valid_s1_q[l]) begin
+        epi_rd_data_q[l] <= bank_rdata[epi_rd_bank_s1_q[l]];
       end
     end
   end
 
   // RESPONSES
   assign op_rsp_o.valid = op_valid_q[1];
-  assign op_rsp_o.data  = rdata_q;
-
-  always_comb begin
-    for (int unsigned l = 0; l < DmaLanes; l++) begin
-      dma_rd_rsp_o.valid[l] = dma_rd_valid_s2_q[l];
-      dma_rd_rsp_o.data[l]  = rdata_q[dma_rd_bank_s2_q[l]];
-      epi_rd_rsp_o.valid[l] = epi_rd_valid_s2_q[l];
-      epi_rd_rsp_o.data[l]  = rdata_q[epi_rd_bank_s2_q[l]];
-    end
-  end
+  assign op_rsp_o.data = rdata_q;
+  assign dma_rd_rsp_o.valid = dma_rd_valid_s2_q;
+  assign dma_rd_rsp_o.data = dma_rd_data_q;
+  assign epi_rd_rsp_o.valid = epi_rd_valid_s2_q;
+  assign epi_rd_rsp_o.data = epi_rd_data_q;
 
   // CHECKS
 `ifdef YWM_ASSERTS_ON
@@ -284,7 +285,7 @@ module ywm_tmem
     end
     for (int unsigned i = 0; i < NumLanes; i++) begin
       lane_clean[i] = (lane_wait_q[i] == '0 || lane_clean_q[i]) && (&port_distinct);
-      lane_late[i] = lane_en[i] && !lane_gnt[i] && lane_clean[i];
+      lane_late[i]  = lane_en[i] && !lane_gnt[i] && lane_clean[i];
     end
   end
 
@@ -307,14 +308,14 @@ module ywm_tmem
 `endif
 
   `YWM_ASSERT(one_winner_per_bank, bank_multi_grant == '0)
-  `YWM_ASSERT(op_all_or_nothing, op_gnt_o |-> (op_req_i.bank_en & ~op_take) == '0)
-  `YWM_ASSERT(op_gnt_needs_valid, op_gnt_o |-> op_req_i.valid)
-  `YWM_ASSERT(op_read_returns, op_gnt_o |-> ##2 op_rsp_o.valid)
-  `YWM_ASSERT(op_read_once, !op_gnt_o |-> ##2 !op_rsp_o.valid)
+  `YWM_ASSERT(op_all_or_nothing, op_gnt |-> (op_req_i.bank_en & ~op_take) == '0)
+  `YWM_ASSERT(op_ready_after_denial, (op_req_i.valid && !op_ready_q) |=> op_ready_q)
+  `YWM_ASSERT(op_read_returns, op_gnt |-> ##2 op_rsp_o.valid)
+  `YWM_ASSERT(op_read_once, !op_gnt |-> ##2 !op_rsp_o.valid)
   `YWM_ASSERT(dma_wr_gnt_needs_en, (dma_wr_gnt_o & ~dma_wr_req_i.en) == '0)
   `YWM_ASSERT(dma_rd_gnt_needs_en, (dma_rd_gnt_o & ~dma_rd_req_i.en) == '0)
   `YWM_ASSERT(epi_rd_gnt_needs_en, (epi_rd_gnt_o & ~epi_rd_req_i.en) == '0)
-  `YWM_ASSERT(op_stall_bound, (op_req_i.valid && !op_gnt_o) |=> (!op_req_i.valid || op_gnt_o))
+  `YWM_ASSERT(op_stall_bound, (op_req_i.valid && !op_gnt) |=> (!op_req_i.valid || op_gnt))
   `YWM_ASSERT_KNOWN(op_valid_known, op_req_i.valid)
   `YWM_ASSERT_KNOWN(lane_en_known, lane_en)
 

@@ -461,7 +461,7 @@ class SeqBench:
         dut.mma_req_valid_i.value = 0
         dut.mma_req_i.value = 0
         dut.mma_abort_i.value = 0
-        dut.op_gnt_i.value = 0
+        dut.op_ready_i.value = 0
         dut.op_rsp_i.value = 0
         dut.step_d_i.value = 0
         if self.real_acc:
@@ -499,7 +499,7 @@ class SeqBench:
         op_req = dut.op_req_o.value.to_unsigned()
         self.op_req = op_req
         self.gnt = OP_REQ.get(op_req, "valid") == 1 and rng.random() >= self.grant_deny
-        dut.op_gnt_i.value = int(self.gnt)
+        dut.op_ready_i.value = int(self.gnt)
         ret = self.returns.pop(cycle, None)
         dut.op_rsp_i.value = 0 if ret is None else (1 << 8192) | join(ret, 128)
 

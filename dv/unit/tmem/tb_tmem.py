@@ -161,9 +161,12 @@ class TmemBench:
         self.dut.dma_rd_req_i.value = pack_lanes(lanes["dma_rd"], False)
         self.dut.epi_rd_req_i.value = pack_lanes(lanes["epi_rd"], False)
 
-    def read_grants(self):
+    def read_grants(self, op):
         dut = self.dut
-        op_gnt = bool(dut.op_gnt_o.value)
+        op_ready = bool(dut.op_ready_o.value)
+        assert op_ready == self.model.op_ready, (
+            f"cycle {self.cycle}: operand ready {op_ready}, expected {self.model.op_ready}")
+        op_gnt = op is not None and op_ready
         gnt = {}
         for port, signal in (("dma_wr", dut.dma_wr_gnt_o), ("dma_rd", dut.dma_rd_gnt_o),
                              ("epi_rd", dut.epi_rd_gnt_o)):
@@ -179,7 +182,7 @@ class TmemBench:
         self.drive(op, lanes)
         await FallingEdge(dut.clk_i)
 
-        op_gnt, gnt = self.read_grants()
+        op_gnt, gnt = self.read_grants(op)
         exp_op_gnt, exp_gnt = self.model.arbitrate(op, lanes)
         assert op_gnt == exp_op_gnt, f"cycle {self.cycle}: op grant {op_gnt}, expected {exp_op_gnt}"
         assert gnt == exp_gnt, f"cycle {self.cycle}: lane grants {gnt}, expected {exp_gnt}"
@@ -384,7 +387,10 @@ async def reset_mid_traffic(dut):
             _, gnt = await bench.step(None, dict(idle, dma_rd=rd, epi_rd=epi), True)
             assert all(gnt["dma_rd"]) and all(gnt["epi_rd"]), "first request after reset not granted"
         else:
-            # Lanes wait behind the operand port from the first cycle, so their age starts there.
+            # The operand port is not ready in the first cycle after reset. Its held request is
+            # granted in the next, and lanes wait behind it from there, so their age starts there.
+            op_gnt, _ = await bench.step({b: 0 for b in range(8)}, idle, True)
+            assert not op_gnt, "operand port ready in the first cycle after reset"
             lanes = dict(idle, dma_rd=rd, epi_rd=epi)
             for cycle in range(8):
                 _, gnt = await bench.step({b: cycle % 2 for b in range(8)}, lanes, True)
@@ -426,15 +432,37 @@ async def operand_starvation(dut):
 
 @cocotb.test()
 async def stall_bounds_reached(dut):
-    """Saturated traffic on two and three banks whose worst lane waits equal the stated bounds."""
+    """Lanes of three ports and the operand port meeting on one bank wait exactly to the bounds."""
     bench = TmemBench(dut, max_cycles=4000)
     await bench.start()
-    for seed, banks, port in ((1, 2, "dma_wr"), (9, 3, "epi_rd")):
+    for seed, banks in ((1, 2), (9, 3)):
         traffic = Traffic(random.Random(seed))
         traffic.configure(range(banks), range(2), 1.0, 1.0, 64, "ports")
-        bench.worst_lane = {p: 0 for p in PORTS}
         await bench.run_traffic(traffic, 1500)
+    await bench.drain()
+
+    # One lane of each port on bank 0, first presented in the given cycle, behind an
+    # operand request on every bank that is presented again in every cycle.
+    idle = {p: [None] * LANES for p in PORTS}
+    for port, starts in (("dma_wr", {"dma_wr": 1, "dma_rd": 0, "epi_rd": 0}),
+                         ("dma_rd", {"dma_wr": 0, "dma_rd": 1, "epi_rd": 0}),
+                         ("epi_rd", {"dma_wr": 0, "dma_rd": 0, "epi_rd": 0})):
+        bench.worst_lane = {p: 0 for p in PORTS}
+        lanes = {p: [None] * LANES for p in PORTS}
+        served = set()
+        for cycle in range(32):
+            for other, start in starts.items():
+                if cycle == start:
+                    lanes[other][0] = (0, 0, cycle) if other == "dma_wr" else (0, 0)
+            _, gnt = await bench.step({b: 0 for b in range(BANKS)}, lanes, True)
+            for other in PORTS:
+                if gnt[other][0]:
+                    lanes[other][0] = None
+                    served.add(other)
+            if served == set(PORTS):
+                break
+        assert served == set(PORTS), f"lanes {set(PORTS) - served} never granted"
+        await bench.drain()
         assert bench.worst_lane[port] == LANE_BOUND[port], (
             f"{port} worst wait {bench.worst_lane[port]}, bound {LANE_BOUND[port]}")
-    await bench.drain()
     bench.report()

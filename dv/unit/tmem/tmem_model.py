@@ -6,7 +6,6 @@ BANKS = 64
 ROWS = 256
 LANES = 4
 AGE_LIMIT = 4
-OP_AGE_LIMIT = 1
 WAIT_MAX = 31
 READ_LATENCY = 2
 
@@ -29,15 +28,12 @@ class TmemModel:
     def reset(self):
         """Clear arbitration and read pipeline state; the banks keep their contents."""
         self.age = {port: [0] * LANES for port in PORTS}
-        self.op_age = 0
+        self.op_ready = False
         self.pipe = deque([None] * READ_LATENCY)
 
     def arbitrate(self, op, lanes):
         """Return (op granted, {port: [granted per lane]}) for one cycle."""
-        aged_banks = {lanes[p][l][0] for p in PORTS for l in range(LANES)
-                      if lanes[p][l] is not None and self.age[p][l] >= AGE_LIMIT}
-        op_urgent = op is not None and self.op_age >= OP_AGE_LIMIT
-        op_gnt = op is not None and (op_urgent or not (set(op) & aged_banks))
+        op_gnt = op is not None and self.op_ready
         op_banks = set(op) if op_gnt else set()
 
         contenders = {}
@@ -84,11 +80,14 @@ class TmemModel:
                 bank, row, data = lanes["dma_wr"][lane]
                 self.mem[(bank, row)] = data
 
-        self.op_age = 0 if op is None or op_gnt else min(self.op_age + 1, OP_AGE_LIMIT)
         for port in PORTS:
             for lane in range(LANES):
                 if lanes[port][lane] is None or gnt[port][lane]:
                     self.age[port][lane] = 0
                 else:
                     self.age[port][lane] = min(self.age[port][lane] + 1, WAIT_MAX)
+        # The operand port is ready in the next cycle unless a lane is then aged,
+        # and always after a denial.
+        aged = any(age >= AGE_LIMIT for port in PORTS for age in self.age[port])
+        self.op_ready = (op is not None and not op_gnt) or not aged
         return op_gnt, gnt, due

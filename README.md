@@ -181,6 +181,12 @@ would then not have started from unknown state.
   (cells under Measured results) have not been run, because each needs more memory than the shared
   machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma have no
   queue-depth or tag-count parameter yet, so `make pnr` takes them at full size.
+- Three unit outputs still reach logic in the next unit without a register on either side, so
+  the unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma
+  and epi, acc's read ready to seq and epi, and tdma's epilogue beat ready, which follows the
+  AXI WREADY input. `make synth` times them in the assembled block, without wires. The
+  architecture notes (Unit boundaries) give the reason for each and the change that would
+  register it.
 - `make netlist-xcheck` fails on cmd. The APB slave error output is formed from `psel` and
   `penable` without a register, so it is unknown while reset holds those inputs unknown, although
   APB ready is low. Every control output is known once reset is released. The check covers bar
@@ -193,11 +199,11 @@ would then not have started from unknown state.
   from a function, which Verilator 5.052 does not count although they run (and 5 of the 16
   unhit branch points). The error log's
   overflow count saturating at 0xFFFF is not tested.
-- Eight cover point bins of the test plan are not hit by any test yet and are listed, each with
+- Seven cover point bins of the test plan are not hit by any test yet and are listed, each with
   its reason, in `dv/common/cover_points_unhit.yml`: a read of the version register, an APB
-  slave error, ERR_BAR_COUNT in the load queue and in the store queue, a duplicate 2:4 index in
-  row blocks 4, 5 and 6, and the tile-memory DMA read port stalled to its bound (worst wait seen
-  7 of its 8 cycles). `make coverage` reports them without failing and fails once one is hit.
+  slave error, ERR_BAR_COUNT in the load queue and in the store queue, and a duplicate 2:4 index
+  in row blocks 4, 5 and 6. `make coverage` reports them without failing and fails once one is
+  hit.
 - The LOAD and STORE completion and byte-count proofs of `make formal` are bounded to 18 cycles
   from reset, which reaches only the earliest completions. Their induction, with the strengthening
   invariants written, was still undecided after 20 minutes and runs as a known failure
