@@ -481,9 +481,9 @@ Unit boundaries
 150 ps of the cycle outside every unit port, on the assumption that the
 port meets a register of the neighbouring unit, so a path with logic on
 both sides of a unit boundary is timed whole in no layout. ``make synth``
-times such a path in the assembled block, but without wires. We keep every
-unit output that crosses the floorplan on a register, or a few gate levels
-behind one, and give the reason for each that is not.
+times such a path in the assembled block, but without wires. Every unit
+output should therefore leave a register, directly or through a few gate
+levels, and each one that does not has its reason below.
 
 The table covers the connections between units in ``ywm_top``. The block's
 own ports are constrained by the block's timing constraints and are not
