@@ -1492,9 +1492,10 @@ Not covered yet
   in simulation at all. Their sampling code was exercised against the
   model outside the simulator. Each top-level test writes its cover points
   only when it reaches the scoreboard's final comparison.
-* Three unit outputs reach logic in the next unit without a register on
-  either side (Architecture, Unit boundaries): tmem's lane grants, acc's
-  read ready and tdma's epilogue beat ready. The layouts of ``make pnr``
+* Four unit outputs reach logic in the next unit without a register on
+  either side (Architecture, Unit boundaries): tmem's lane grants, seq's
+  accumulator read request, acc's read ready and tdma's epilogue beat
+  ready. The layouts of ``make pnr``
   do not time these paths whole, and no test can show them, because the
   simulation has no wire delay.
 * The overflow count of the error log saturating at 0xFFFF (Interface,

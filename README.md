@@ -102,7 +102,8 @@ parameter is laid out at the reduced size set in `syn/config.mk`.
 
 Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a minimum of 20 ps,
 and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port meets a register of
-a neighbouring unit. A unit's reset is timed like any input, with recovery and removal checks.
+a neighbouring unit. The architecture notes (Unit boundaries) list the four unit outputs that
+do not. A unit's reset is timed like any input, with recovery and removal checks.
 The only exception is the false path from the block's own `rst_ni`, which enters the reset
 synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
 
@@ -181,10 +182,11 @@ would then not have started from unknown state.
   (cells under Measured results) have not been run, because each needs more memory than the shared
   machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma have no
   queue-depth or tag-count parameter yet, so `make pnr` takes them at full size.
-- Three unit outputs still reach logic in the next unit without a register on either side, so
+- Four unit outputs still reach logic in the next unit without a register on either side, so
   the unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma
-  and epi, acc's read ready to seq and epi, and tdma's epilogue beat ready, which follows the
-  AXI WREADY input. `make synth` times them in the assembled block, without wires. The
+  and epi, seq's accumulator read request and acc's read ready, which answers it and epi's
+  request in the same cycle, and tdma's epilogue beat ready, which follows the AXI WREADY
+  input. `make synth` times them in the assembled block, without wires. The
   architecture notes (Unit boundaries) give the reason for each and the change that would
   register it.
 - `make netlist-xcheck` fails on cmd. The APB slave error output is formed from `psel` and
