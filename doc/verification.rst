@@ -164,8 +164,7 @@ the same file. The top-level test files get the shipped builds from
      - Random traffic on all four ports against a model with the stall
        bounds of Interface checked, lanes of one port on one bank, a full
        sweep of every bank row, reset in mid-traffic, the operand-port
-       starvation case, and the DMA write, DMA read and epilogue lanes each
-       granted exactly at its bound
+       starvation case, and one lane of each port held to its stall bound
    * - ``dv/unit/acc/test_acc.py``
      - Every block written once, random block and segment traffic on both
        tiles, the MMA and epilogue ports alternating on one tile, reset in
@@ -1645,6 +1644,12 @@ Not covered yet
   top-level test writes its cover points only when it reaches the
   scoreboard's final comparison, so ``registers_after_reset``, which ends
   without it, adds none.
+* Four unit outputs reach logic in the next unit without a register on
+  either side (Architecture, Unit boundaries): tmem's lane grants, seq's
+  accumulator read request, acc's read ready and tdma's epilogue beat
+  ready. The layouts of ``make pnr``
+  do not time these paths whole, and no test can show them, because the
+  simulation has no wire delay.
 * The overflow count of the error log saturating at 0xFFFF (Interface,
   Registers) is not tested, because it needs 65,536 lost records.
 * Whether a block was forwarded into C is not seen at the ports, so the
