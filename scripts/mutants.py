@@ -9,6 +9,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -127,7 +128,7 @@ def draw(args):
 
 
 def pytest(root, tests, env, timeout, log, options=()):
-    """Return pytest's exit code, or None on a time-out."""
+    """Return pytest's exit code, or None on a time-out, and the CPU seconds of its processes."""
     command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "--runxfail",
                *options, *tests]
     with open(log, "w") as output:
@@ -135,14 +136,22 @@ def pytest(root, tests, env, timeout, log, options=()):
         process = subprocess.Popen(command, cwd=root, env=env, stdout=output,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         RUNNING.add(process.pid)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            with contextlib.suppress(ProcessLookupError):
+                os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
         try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+            _, status, usage = os.wait4(process.pid, 0)
         finally:
+            timer.cancel()
             RUNNING.discard(process.pid)
+    code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
+    return code, usage.ru_utime + usage.ru_stime
 
 
 def stop(signum, frame):
@@ -160,7 +169,7 @@ def run_mutant(copy, row, env, timeout):
     if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
         moved = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
         if len(moved) != 1:
-            return "line gone"
+            return "line gone", 0.0
         index = moved[0]
     lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
     path.write_text("\n".join(lines) + "\n")
@@ -171,8 +180,8 @@ def run_mutant(copy, row, env, timeout):
     build.mkdir()
     log = BUILD / "mutants" / f"mutant_{row['id']}.log"
     try:
-        code = pytest(copy, row["test"].split(), dict(env, YWM_BUILD=str(build)), timeout, log,
-                      ["-x"])
+        code, cpu = pytest(copy, row["test"].split(), dict(env, YWM_BUILD=str(build)), timeout,
+                           log, ["-x"])
     finally:
         path.write_text(original)
 
@@ -184,8 +193,8 @@ def run_mutant(copy, row, env, timeout):
                 if child.tag in ("failure", "error")]
     asserted = "Assertion failed in" in log.read_text(errors="replace")
     if code == 1 and any(kind != "SimFailure" or asserted for kind in failures):
-        return "killed"
-    return {None: "timed out", 0: "survived"}.get(code, "not run (build error or crash)")
+        return "killed", cpu
+    return {None: "timed out", 0: "survived"}.get(code, "not run (build error or crash)"), cpu
 
 
 def run(args):
@@ -214,9 +223,9 @@ def run(args):
     # proofs of the equivalent mutants run here. It uses the build folder of make test.
     tests = sorted({test for row in rows for test in row["test"].split()})
     log = BUILD / "mutants" / "baseline.log"
-    code = pytest(REPO, tests, env, args.timeout, log, ["-n", str(min(copies, len(tests)))])
+    code, cpu = pytest(REPO, tests, env, args.timeout, log, ["-n", str(min(copies, len(tests)))])
     print(f"baseline of {len(tests)} cases and proofs: exit {code} after "
-          f"{time.monotonic() - started:.0f} s, {copies} jobs", flush=True)
+          f"{time.monotonic() - started:.0f} s, {cpu:.0f} s CPU, {copies} jobs", flush=True)
     if code != 0:
         print(log.read_text()[-6000:])
         return 1
@@ -237,18 +246,21 @@ def run(args):
         copy = free.get()
         start = time.monotonic()
         try:
-            outcome = run_mutant(copy, row, env, args.timeout)
+            outcome, cpu = run_mutant(copy, row, env, args.timeout)
         finally:
             free.put(copy)
         print(f"mutant {row['id']} ({row['file']}): {outcome} in "
-              f"{time.monotonic() - start:.0f} s", flush=True)
+              f"{time.monotonic() - start:.0f} s, {cpu:.0f} s CPU", flush=True)
         return outcome
 
-    # The dot array builds are the longest, so their rows go first.
-    faults = sorted((row for row in rows if row["status"] != "equivalent"),
-                    key=lambda row: "dv/unit/dot/" not in row["test"])
+    # The dot array builds are the longest. One copy takes their rows in turn from the start,
+    # so that no two of them build at once, and the other copies take the rest.
+    faults = [row for row in rows if row["status"] != "equivalent"]
+    arrays = [row for row in faults if "dv/unit/dot/" in row["test"]]
     with ThreadPoolExecutor(copies) as pool:
-        outcomes = list(pool.map(task, faults))
+        chain = pool.submit(lambda: [task(row) for row in arrays])
+        outcomes = list(pool.map(task, [row for row in faults if row not in arrays]))
+        outcomes += chain.result()
     survivors = len(faults) - outcomes.count("killed")
     print(f"{outcomes.count('killed')} killed, {len(rows) - len(faults)} proved equivalent, "
           f"{survivors} not killed, in {time.monotonic() - started:.0f} s with {copies} copies")

@@ -70,10 +70,24 @@ class ProjectVerilator(Verilator):
         if self.ports_only:
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
         commands[0][1:1] = self.hier_args
+        commands[0] = [relative(arg) for arg in commands[0]]
         make = commands[1]
         make[make.index("-j") + 1] = build_jobs()
         make += self.make_args
         return commands
+
+
+def relative(arg):
+    """Give a source or include folder of the repository relative to its root.
+
+    Verilator writes each source name into the model (assertion and coverage records), so
+    names relative to the root make a copy of the repository generate the same C++ as the
+    tree itself, and the compiler cache serves every file that its change leaves alone.
+    """
+    option, path = ("-I", arg[2:]) if arg.startswith("-I") else ("", arg)
+    if Path(path).is_absolute() and Path(path).is_relative_to(REPO):
+        return option + str(Path(path).relative_to(REPO))
+    return arg
 
 
 @contextmanager
@@ -164,6 +178,7 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
             parameters=parameters,
             defines=defines,
             build_args=build_args,
+            cwd=REPO,
             always=False,
             waves=False,
             log_file=log_file,

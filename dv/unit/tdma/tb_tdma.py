@@ -20,8 +20,9 @@ SEED_OFFSET = int(os.environ.get("YWM_SEED_OFFSET", "0"))  # CI runs offset 0
 
 # ENVIRONMENT
 class Env:
-    def __init__(self, dut, seed, model=True, **axi_args):
+    def __init__(self, dut, seed, model=True, cycles=WATCHDOG_CYCLES, **axi_args):
         self.dut = dut
+        self.cycles = cycles
         seed += SEED_OFFSET
         self.rng = random.Random(seed)
         self.axi = AxiMemory(dut, MEM_BASE, MEM_SIZE, seed, **axi_args) if model else None
@@ -54,8 +55,8 @@ class Env:
         cocotb.start_soon(self._done_monitor())
 
     async def _watchdog(self):
-        await ClockCycles(self.dut.clk_i, WATCHDOG_CYCLES)
-        raise AssertionError(f"watchdog: test still running after {WATCHDOG_CYCLES} cycles")
+        await ClockCycles(self.dut.clk_i, self.cycles)
+        raise AssertionError(f"watchdog: test still running after {self.cycles} cycles")
 
     async def _done_monitor(self):
         while True:
@@ -1081,7 +1082,9 @@ async def dim3_walk(dut):
 async def load_fill_both_sides(dut):
     """LOAD boxes wider than the tensor on both sides of dimension 0, so every row in bounds
     has a lead and a tail fill around its burst."""
-    env = Env(dut, 33)
+    # The case takes 128 cycles, so a load that never completes is stopped at about eight
+    # times that.
+    env = Env(dut, 33, cycles=1_000)
     await env.start()
     env.axi.fill_random(24)
     source = Tensor(MEM_BASE + 0x2000, 2, [32, 4, 1, 1], [0, 80, 320, 320])
