@@ -1171,13 +1171,24 @@ leaves the table only if its line is gone or its fault does not build.
 The run uses half as many copies as the process has cores, and no more
 than one per 4 GB of memory less one, because a dot array or top-level
 build peaks at about 4 GB. The compiler jobs of each copy share the cores
-evenly. ``MUTANT_JOBS`` sets the number of copies. The four opc rows go
-first. They run dot unit cases, and opc is inlined into every slot of the
-dot array, so the whole array is compiled again in their copy.
+evenly. ``MUTANT_JOBS`` sets the number of copies. The four opc rows run
+dot unit cases, and opc is inlined into every slot of the dot array, so
+the whole array is verilated again in their copy. One copy takes these
+rows in turn from the start, so that no two array builds run at once,
+and the other copies take the rest. The run prints the wall and CPU time
+of the baseline and of every row.
+
+Verilator writes the name of every source file into the model, in its
+assertion and coverage records. The builds name the sources relative to
+the repository root, so a copy of the tree generates the same C++ as the
+tree itself, and the compiler cache of ``make test`` serves every file
+that the fault leaves unchanged.
 
 A fault that no test can catch is proved equivalent, and no row is waived.
-The proofs are in ``dv/formal/mutants`` and run in ``make test`` and
-``make formal`` as well:
+The proofs are in ``dv/formal/mutants`` and run in the baseline of
+``make mutants`` only. Each builds a miter of the mutated module and its
+original, driven by the same inputs, which asserts every output and every
+register equal in both copies. Reset is asserted in the first cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1185,13 +1196,17 @@ The proofs are in ``dv/formal/mutants`` and run in ``make test`` and
 
    * - Rows
      - Proof
-   * - 1, 8, 15
-     - eqy compares the tile DMA walker (row 1) or cutter (rows 8 and 15)
-       with its faulty copy, and proves every partition by SAT induction
-       of up to five steps. An undecided partition fails the proof. Row 1
-       is the longest proof, because two of the walker's 300 partitions
-       hold the digit-serial multiply of the tile memory range, and
-       SAT gets no help from their being the same in both copies.
+   * - 1
+     - The fault changes the clamp of the tile memory range, which gives
+       16'hFFFF for an end of 16'hFFFF either way. The walker's
+       digit-serial multiplies defeat register correspondence, so the
+       miter is proved by k-induction of two steps (``smtbmc`` with
+       bitwuzla). It is the longest proof (198 s, see Run time).
+   * - 8, 15
+     - The faults change a bound of the tile DMA cutter at exactly the
+       bound, where both branches give the same count. ``abc pdr`` after
+       register correspondence (``scorr``) proves the miter without a
+       bound, in about 6 s each.
    * - 22, 23, 25
      - Each fault changes the reset value of a register of the command
        decoder that is loaded before anything reads it. A miter of the
@@ -1205,10 +1220,16 @@ The proofs are in ``dv/formal/mutants`` and run in ``make test`` and
 To find the case that catches a new row, ``scripts/mutants.py run --ids N
 --tests CASES`` runs the fault against the given cases in turn until one
 fails, and ``build/mutants/mutant_N.log`` names it. Short cases of the
-testbench that builds fastest are given first. Rows 4, 10 and 28 are caught by assertions of the tile DMA
-(``r_last_matches_len``, ``write_within_expected`` and
-``out_beats_cover``), and rows 9 and 31 by the watchdog, because the load
-never finishes.
+testbench that builds fastest are given first. We ran every tdma row
+against the thirteen shortest tdma cases in order of run time, and each
+row now names the first case that failed. Rows 2, 4, 10, 28, 29 and 31
+are caught by RTL assertions (``done_within_expected``,
+``r_last_matches_len``, ``write_within_expected``, ``out_beats_cover``,
+``pipeline_empty_at_start`` and ``lane_held``). Row 9 is caught by the
+cycle watchdog of ``load_fill_both_sides``, because the load never
+finishes. That case takes 128 cycles, and its watchdog is set to 1,000
+cycles, about eight times its length, so the hang ends within seconds.
+The other tdma cases keep the 200,000-cycle watchdog.
 
 Targets
 -------
@@ -1451,21 +1472,24 @@ same 8-core machine while other work kept its load average between 25 and
   The second run passed all ten jobs in 2,219 s. An opc run took about
   335 s of CPU, and Yosys peaked at 1.9 GB per build and 3.9 GB per opc
   run.
-* ``make mutants`` with two copies (``MUTANT_JOBS=2``), started on an empty
-  build folder, had not finished its baseline after 52 minutes. The dot
-  array build and the proof of row 1 were still running, so no time of a
-  whole run is given. The proofs of rows 8, 15, 22, 23 and 25 had passed
-  within its first three minutes.
-* The 23 rows on the tdma, seq, acc, epi and cmd testbenches were run on
-  two copies in parts (``scripts/mutants.py run --ids``), and all were
-  killed. Each fault took 9
-  to 115 s on its copy, the build of its testbench included, except rows
-  9 and 31, which the watchdog ended after about 850 s.
-  The baseline of the four opc rows, which builds the two dot array
-  testbenches in an empty build folder, took 1,623 s. Rows 30 and 33 were
-  then killed in about 305 s each, the dot array compiled again through
-  the compiler cache. Rows 38 and 39 have not finished a run with the
-  present script.
+* ``make mutants`` was run in two parts with two copies
+  (``scripts/mutants.py run --jobs 2 --ids``, as ``make mutants
+  MUTANT_JOBS=2`` runs it), on six cores shared with other work at a load
+  average of about 24. The unit tests and dot tests that the table names
+  had first run in the same build folder with ``YWM_COVERAGE=1``, as
+  ``make test`` runs them, so that the baseline found their builds. Wall
+  and CPU times are those that the run printed, the CPU time read from
+  the kernel's counters of each pytest process and its children, and the
+  totals those of ``/usr/bin/time -v``.
+* The first part held the 29 rows on the tdma, seq, acc, epi and cmd
+  testbenches and the six proofs. It took 424 s of wall time and 490 s of
+  CPU time, and every row was killed or proved equivalent. Its baseline
+  of 15 cases and proofs took 227 s (189 s of CPU). In it the proofs took
+  198 s (row 1), 4 s (rows 8 and 15), 22 s, 33 s and 39 s (rows 22, 23
+  and 25) and 37 s (the check that the miter of row 23 can fail). Each
+  of the 23 faults then took 10 to 44 s on its copy (8 to 36 s of CPU),
+  the build of its testbench included. Rows 9 and 31 took 16 s and 15 s.
+* FIXME opc rows.
 
 Known issues
 ------------

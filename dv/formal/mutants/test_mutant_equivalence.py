@@ -28,7 +28,7 @@ MUTANTS = {
     1: ("ywm_tdma_walker", "", None, None, {}, {}),
     # A segment of exactly narrow_beats beats keeps the same count.
     8: ("ywm_tdma_cutter", "", None, None, {}, {}),
-    # A segment of exactly 16 chunks takes the same branch either way.
+    # A segment of exactly 16 chunks gets the same cut from either branch.
     15: ("ywm_tdma_cutter", "", None, None, {}, {}),
     # Until stage 2 is first loaded, size12_q is zero and so is the product.
     22: ("ywm_cmd_decode", "", "size3_stride_q", "loaded2_q", {"loaded2_q": "stage2_en_i"},

@@ -74,7 +74,7 @@ make lint test elab coverage formal mutants
 | `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
 | `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting and of LOAD and STORE completion and byte counts, side by side, failing on any proof that is undecided or times out |
-| `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count) |
+| `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
@@ -211,18 +211,17 @@ would then not have started from unknown state.
   softfloat FP32 rounding at the FP8 quantum and against ml-dtypes.
 - The top level supports only the 8 x 8 array; the array parameters serve the dot array's own
   builds.
-- The four opc mutants (30, 33, 38 and 39) each verilate and compile the whole dot array again,
-  because opc's unpack code is inlined into every slot of the array. They are the longest
-  part of `make mutants` after its baseline.
-- Mutation rows 4, 10 and 28 name a tdma case that fails on an RTL assertion of the tile DMA
-  (`r_last_matches_len`, `write_within_expected`, `out_beats_cover`), not on a check of the
-  testbench. Rows 9 and 31 are caught by the testbench's 200,000-cycle watchdog, because the
-  load never finishes, which makes them the slowest tdma rows.
-- The equivalence proof of mutation row 1 (eqy on the tile DMA walker) is the longest proof.
-  Two of its 300 partitions hold the walker's digit-serial multiply, and SAT induction takes
-  minutes on each. A SAT time limit with `abc pdr` after it, and `smtbmc` with yices or
-  bitwuzla, did not finish those partitions sooner, so the proof is unchanged. The
-  equivalence proofs run in the baseline of `make mutants` only.
+- The four opc mutants (30, 33, 38 and 39) each verilate the dot array again, because opc's
+  unpack code is inlined into every slot of the array. The compiler cache serves the C++ files
+  that the fault leaves unchanged. They are the longest part of `make mutants`, and one copy
+  runs them in turn, so that no two array builds run at once.
+- Mutation rows 2, 4, 10, 28, 29 and 31 name a tdma case that fails on an RTL assertion
+  (`done_within_expected`, `r_last_matches_len`, `write_within_expected`, `out_beats_cover`,
+  `pipeline_empty_at_start`, `lane_held`), not on a check of the testbench. Row 9 is caught by
+  the cycle watchdog of `load_fill_both_sides`, which is set to 1,000 cycles, about eight
+  times the length of the case, because the load never finishes.
+- `make mutants` has been timed only in two parts on a loaded machine (see the verification
+  notes, Run time), and its four opc rows FIXME.
 - CI cannot pass on a two-core machine as it stands. One run of `.ci/run` on a clean clone on 8
   cores took lint 406 s, `make test` 1,938 s, `make elab` 446 s, `make coverage` 16 s,
   `make formal` 903 s, and `make mutants` had passed its 849 s baseline and settled 25 of its 33
