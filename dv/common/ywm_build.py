@@ -84,9 +84,9 @@ def relative(arg):
     names relative to the root make a copy of the repository generate the same C++ as the
     tree itself, and the compiler cache serves every file that its change leaves alone.
     """
-    option, path = ("-I", arg[2:]) if arg.startswith("-I") else ("", arg)
-    if Path(path).is_absolute() and Path(path).is_relative_to(REPO):
-        return option + str(Path(path).relative_to(REPO))
+    option, path = ("-I", Path(arg[2:])) if arg.startswith("-I") else ("", Path(arg))
+    if path.is_absolute() and path.is_relative_to(REPO) and not path.is_relative_to(BUILD):
+        return option + str(path.relative_to(REPO))
     return arg
 
 
