@@ -1489,7 +1489,20 @@ same 8-core machine while other work kept its load average between 25 and
   and 25) and 37 s (the check that the miter of row 23 can fail). Each
   of the 23 faults then took 10 to 44 s on its copy (8 to 36 s of CPU),
   the build of its testbench included. Rows 9 and 31 took 16 s and 15 s.
-* FIXME opc rows.
+* The second part held rows 38 and 39, on the 8 x 8 dot array
+  testbench, after its build by the dot tests. Its baseline of two cases
+  took 9 s. Row 38 was killed in 695 s of wall time and 1,100 s of CPU
+  time, nearly all of it the new build of the array. ROW39
+  The cache served only about 26 files of each of these builds, those of
+  the dot unit. The faults change the generated code of the array's top
+  model so widely (523 C++ files in place of 546 for row 39) that nearly
+  all of it is compiled again, so a hierarchical opc block would be the
+  next step to shorten these rows. Rows 30 and 33, on the 2 x 2 array
+  without sparsity, have not been run with the present script, and
+  ``make mutants`` has not been timed as one run.
+* Before the source names were made relative to the repository root, a
+  copy of the command unit testbench with row 11 compiled 5 of its 31 C++
+  files again, and with them 3. On that testbench the change saves little.
 
 Known issues
 ------------
