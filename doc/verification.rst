@@ -1182,7 +1182,8 @@ Verilator writes the name of every source file into the model, in its
 assertion and coverage records. The builds name the sources relative to
 the repository root, so a copy of the tree generates the same C++ as the
 tree itself, and the compiler cache of ``make test`` serves every file
-that the fault leaves unchanged.
+that the fault leaves unchanged. The opc faults leave few of them
+unchanged (see Run time).
 
 A fault that no test can catch is proved equivalent, and no row is waived.
 The proofs are in ``dv/formal/mutants`` and run in the baseline of
@@ -1206,7 +1207,7 @@ register equal in both copies. Reset is asserted in the first cycle.
      - The faults change a bound of the tile DMA cutter at exactly the
        bound, where both branches give the same count. ``abc pdr`` after
        register correspondence (``scorr``) proves the miter without a
-       bound, in about 6 s each.
+       bound, in a few seconds each.
    * - 22, 23, 25
      - Each fault changes the reset value of a register of the command
        decoder that is loaded before anything reads it. A miter of the
@@ -1221,8 +1222,8 @@ To find the case that catches a new row, ``scripts/mutants.py run --ids N
 --tests CASES`` runs the fault against the given cases in turn until one
 fails, and ``build/mutants/mutant_N.log`` names it. Short cases of the
 testbench that builds fastest are given first. We ran every tdma row
-against the thirteen shortest tdma cases in order of run time, and each
-row now names the first case that failed. Rows 2, 4, 10, 28, 29 and 31
+against thirteen tdma cases, the shortest first, and each row now names
+the first case that failed. Rows 2, 4, 10, 28, 29 and 31
 are caught by RTL assertions (``done_within_expected``,
 ``r_last_matches_len``, ``write_within_expected``, ``out_beats_cover``,
 ``pipeline_empty_at_start`` and ``lane_held``). Row 9 is caught by the
@@ -1495,14 +1496,15 @@ same 8-core machine while other work kept its load average between 25 and
   time, nearly all of it the new build of the array. ROW39
   The cache served only about 26 files of each of these builds, those of
   the dot unit. The faults change the generated code of the array's top
-  model so widely (523 C++ files in place of 546 for row 39) that nearly
+  model so widely (523 C++ files in place of 546 for row 38) that nearly
   all of it is compiled again, so a hierarchical opc block would be the
   next step to shorten these rows. Rows 30 and 33, on the 2 x 2 array
   without sparsity, have not been run with the present script, and
   ``make mutants`` has not been timed as one run.
-* Before the source names were made relative to the repository root, a
-  copy of the command unit testbench with row 11 compiled 5 of its 31 C++
-  files again, and with them 3. On that testbench the change saves little.
+* Before the source names were made relative to the repository root, the
+  copy of the command unit testbench for row 11 compiled 5 of its 31 C++
+  files again, and 3 with relative names, so on that testbench the change
+  saves little.
 
 Known issues
 ------------
