@@ -212,9 +212,8 @@ would then not have started from unknown state.
 - The top level supports only the 8 x 8 array; the array parameters serve the dot array's own
   builds.
 - The four opc mutants (30, 33, 38 and 39) each verilate the dot array again, because opc's
-  unpack code is inlined into every slot of the array. The compiler cache serves the C++ files
-  that the fault leaves unchanged. They are the longest part of `make mutants`, and one copy
-  runs them in turn, so that no two array builds run at once.
+  unpack code is inlined into every slot of the array. They are the longest part of
+  `make mutants`, and one copy runs them in turn, so that no two array builds run at once.
 - Mutation rows 2, 4, 10, 28, 29 and 31 name a tdma case that fails on an RTL assertion
   (`done_within_expected`, `r_last_matches_len`, `write_within_expected`, `out_beats_cover`,
   `pipeline_empty_at_start`, `lane_held`), not on a check of the testbench. Row 9 is caught by
