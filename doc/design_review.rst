@@ -332,3 +332,78 @@ review by outside reviewers was held for them.
        ``younger_mmas_after_barrier_error``,
        ``younger_mmas_after_nop_barrier_error``, and the model tests of the
        cut
+
+Review of the registered operand port
+-------------------------------------
+
+The tile memory's operand port was changed to take a ready from a register
+instead of a grant formed from the requests. Reviewers who had no part in
+the change were given the requirements and the changed plan, and worked
+cases through it with nothing run. They confirmed the stall bounds of 8, 8,
+9 and 27 cycles and the operand bound of 2 under the reading of lane age
+given in O2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - A sparse FP4 MMA at N = 8 while a LOAD streams into tile memory. A
+       DMA write lane on bank 4 ages during the A reads, and ready drops
+       although the next B read (column 1, banks 1, 5, ..., 29) does not
+       touch bank 4. The old rule granted both. About one operand cycle is
+       lost per pass, against a slack of half a cycle per pass.
+     - Lesser (rate)
+     - Not fixed. A registered mask of the banks reserved for aged lanes
+       would restore the per-bank rule with a register on both sides of
+       the crossing. Listed as a known issue.
+     - No test. The measured operand-rate and GEMM figures run without
+       lane traffic during sparse MMAs.
+   * - O2
+     - "Waited 4 cycles" could be read as 4 earlier refusals, as the 4th
+       cycle, or as the cycle after. Only the first gives the stated bounds.
+       Under the last, a DMA write behind a read and an epilogue lane on
+       one bank is granted in its 9th cycle.
+     - Unspecified result
+     - Not yet settled in Interface. The RTL and the tmem unit model count
+       earlier refusals.
+     - ``stall_bounds_reached`` in the tmem unit test (each bound reached
+       exactly)
+   * - O3
+     - Architecture says ready drops for one cycle, while Interface allows
+       a low ready after an idle cycle as well, so an operand request
+       arriving after an idle low cycle is granted one cycle later than
+       Architecture implies.
+     - Lesser
+     - Not yet settled. Interface is the rule that the RTL follows.
+     - ``stall_bounds_reached`` and ``reset_mid_traffic`` in the tmem unit
+       test
+   * - O4
+     - The plan does not say in which cycle the registered A request of a
+       sparse pass is presented. Presented a cycle after its buffer frees,
+       every sparse pass at N = 8 would lose an array cycle.
+     - Lesser (rate)
+     - seq presents it in the cycle the buffer frees, decided a cycle
+       ahead. Not yet written in Architecture.
+     - ``sparse_full_rate`` in the seq unit test and the operand-port
+       figures of ``make test``
+   * - O5
+     - A DMA write lane whose context is killed is withdrawn before it is
+       granted, against the rule that a requester holds an ungranted
+       request, and may drop ready once with no lane aged.
+     - Lesser
+     - Not yet settled in Interface.
+     - No test
+   * - O6
+     - The sparse FP8 operand budget of Interface assumes one metadata chunk
+       serves four passes, while the design reads it in every pass (448
+       bytes per cycle measured for sparse FP16).
+     - Lesser (documentation)
+     - Not yet corrected. The budget stays under 1,024 bytes per cycle
+       either way.
+     - The operand-port figures of ``make test``

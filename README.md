@@ -182,6 +182,11 @@ would then not have started from unknown state.
   (cells under Measured results) have not been run, because each needs more memory than the shared
   machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma have no
   queue-depth or tag-count parameter yet, so `make pnr` takes them at full size.
+- The tile memory's operand ready drops for one cycle when a lane on any bank has waited 4
+  cycles, not only on the banks of the request. A review of the change (design review, O1 to
+  O6) showed that a sparse FP4 MMA at N = 8 then loses about one operand cycle per pass while a
+  LOAD streams into tile memory. No test measures the operand rate with lane traffic. Five
+  points of wording that the review found in Interface and Architecture are not yet settled.
 - Four unit outputs still reach logic in the next unit without a register on either side, so
   the unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma
   and epi, seq's accumulator read request and acc's read ready, which answers it and epi's
