@@ -1493,10 +1493,11 @@ same 8-core machine while other work kept its load average between 25 and
 * The second part held rows 38 and 39, on the 8 x 8 dot array
   testbench, after its build by the dot tests. Its baseline of two cases
   took 9 s. Row 38 was killed in 695 s of wall time and 1,100 s of CPU
-  time, nearly all of it the new build of the array. ROW39
-  The cache served only about 26 files of each of these builds, those of
-  the dot unit. The faults change the generated code of the array's top
-  model so widely (523 C++ files in place of 546 for row 38) that nearly
+  time, nearly all of it the new build of the array, and row 39 in 606 s
+  and 1,006 s of CPU. The part took 1,312 s of wall time and 2,115 s of
+  CPU time. The cache served 52 of the 1,079 compiles of the two builds,
+  those of the dot unit. The faults change the generated code of the
+  array's top model so widely (523 C++ files in place of 546) that nearly
   all of it is compiled again, so a hierarchical opc block would be the
   next step to shorten these rows. Rows 30 and 33, on the 2 x 2 array
   without sparsity, have not been run with the present script, and

@@ -220,10 +220,10 @@ would then not have started from unknown state.
   the cycle watchdog of `load_fill_both_sides`, which is set to 1,000 cycles, about eight
   times the length of the case, because the load never finishes.
 - `make mutants` has been timed only in parts on a loaded machine (see the verification notes,
-  Run time). Without the opc rows it took 424 s of wall time and 490 s of CPU time. Row 38 took
-  695 s and 1,100 s of CPU on its own, because the fault changes most of the generated code
-  of the array, which the compiler cache then cannot serve. Rows 30 and 33 have not been
-  timed.
+  Run time). Without the opc rows it took 424 s of wall time and 490 s of CPU time. Rows 38
+  and 39 took 695 s and 606 s (1,100 s and 1,006 s of CPU) on their own, because each fault
+  changes most of the generated code of the array, which the compiler cache then cannot
+  serve. Rows 30 and 33 have not been timed.
 - CI cannot pass on a two-core machine as it stands. One run of `.ci/run` on a clean clone on 8
   cores took lint 406 s, `make test` 1,938 s, `make elab` 446 s, `make coverage` 16 s,
   `make formal` 903 s, and `make mutants` had passed its 849 s baseline and settled 25 of its 33
