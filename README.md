@@ -182,6 +182,10 @@ would then not have started from unknown state.
   (cells under Measured results) have not been run, because each needs more memory than the shared
   machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma have no
   queue-depth or tag-count parameter yet, so `make pnr` takes them at full size.
+- The six equivalent mutants (rows 1, 8, 15, 22, 23 and 25) are proved by SymbiYosys miters
+  that compare every output and register of the module with its faulty copy, not by eqy or mcy
+  as the requirements name. eqy took about 758 s on row 1, whose walker multiplies defeat its
+  partition proofs, against 198 s for the miter.
 - The tile memory's operand ready drops for one cycle when a lane on any bank has waited 4
   cycles, not only on the banks of the request. A review of the change (design review, O1 to
   O6) showed that a sparse FP4 MMA at N = 8 then loses about one operand cycle per pass while a
