@@ -1324,10 +1324,9 @@ The run uses half as many copies as the process has cores, and no more
 than one per 4 GB of memory less one, because a dot array or top-level
 build peaks at about 4 GB. The compiler jobs of each copy share the cores
 evenly. ``MUTANT_JOBS`` sets the number of copies. The four opc rows run
-dot unit cases, and opc is inlined into every slot of the dot array, so
-the whole array is verilated again in their copy. One copy takes these
-rows in turn from the start, so that no two array builds run at once,
-and the other copies take the rest. The run prints the wall and CPU time
+dot unit cases, so the dot array testbench is verilated and compiled again
+in their copy. One copy takes these rows in turn from the start, so that
+no two array builds run at once, and the other copies take the rest. The run prints the wall and CPU time
 of the baseline and of every row.
 
 Verilator writes the name of every source file into the model, in its
