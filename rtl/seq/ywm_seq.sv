@@ -17,7 +17,7 @@ module ywm_seq
 
     // TILE MEMORY OPERAND PORT
     output tmem_op_req_t op_req_o,
-    input  logic         op_ready_i,
+    input  logic [TmemBanks-1:0] op_reserved_i,
     input  tmem_op_rsp_t op_rsp_i,
 
     // ARRAY
@@ -312,7 +312,7 @@ module ywm_seq
       .passes_b_m1_i   (queue_passes_m1_q[fetch_b_index]),
       .mma_b_fetched_o (mma_b_fetched),
       .op_req_o        (op_req_o),
-      .op_ready_i      (op_ready_i),
+      .op_reserved_i   (op_reserved_i),
       .op_rsp_valid_i  (op_rsp_i.valid),
       .a_granted_i     (a_granted),
       .a_granted_next_i(a_granted_next),
@@ -441,7 +441,7 @@ module ywm_seq
   `YWM_ASSERT(no_write_in_abort, mma_abort_i |-> !acc_wr_o.valid)
   `YWM_ASSERT(no_read_in_flush, flush_q |-> !acc_rd_req_o.valid)
   `YWM_ASSERT(no_new_fetch_in_flush, (flush_q && op_req_o.valid) |-> $past
-                                     (op_req_o.valid && !op_ready_i))
+                                     (op_req_o.valid && !gnt))
   `YWM_ASSERT(mma_k_whole_slices, push |-> (mma_req_i.k != '0))
   `YWM_ASSERT_KNOWN(mma_req_ready_known, mma_req_ready_o)
   `YWM_ASSERT_KNOWN(done_valid_known, mma_done_o.valid)

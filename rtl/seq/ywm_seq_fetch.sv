@@ -29,7 +29,7 @@ module ywm_seq_fetch
 
     // TILE MEMORY OPERAND PORT
     output tmem_op_req_t op_req_o,
-    input  logic         op_ready_i,
+    input  logic [TmemBanks-1:0] op_reserved_i,  // banks held for aged tmem lanes
     input  logic         op_rsp_valid_i,
 
     // OPERAND BUFFERS
@@ -404,6 +404,7 @@ module ywm_seq_fetch
   logic                                   presented_q;
   logic                                   target_busy;
   logic                                   present;
+  logic                                   blocked;
   logic                                   gnt;
 
   // An A request goes out only into an empty part of the next buffer. A B
@@ -419,7 +420,8 @@ module ywm_seq_fetch
 
   assign target_busy = !f2_b_q && a_granted_i[f2_part_q];
   assign present = present_q;
-  assign gnt = present && op_ready_i;
+  assign blocked = (f2_en_q & op_reserved_i) != '0;
+  assign gnt = present && !blocked;
   assign f2_free = !f2_valid_q || gnt;
 
   always_comb begin
@@ -431,7 +433,7 @@ module ywm_seq_fetch
     end
     f2_b_next = f1_move ? f1_b_q : f2_b_q;
     f2_part_next = f1_move ? f1_part_q : f2_part_q;
-    present_next = f2_valid_next && ((present && !op_ready_i)
+    present_next = f2_valid_next && ((present && blocked)
         || (!flush_next_i && !(!f2_b_next && a_granted_next_i[f2_part_next])));
   end
 
@@ -442,7 +444,7 @@ module ywm_seq_fetch
       present_q   <= 1'b0;
     end else begin
       f2_valid_q  <= f2_valid_next;
-      presented_q <= present && !op_ready_i;
+      presented_q <= present && blocked;
       present_q   <= present_next;
     end
   end
@@ -522,7 +524,7 @@ module ywm_seq_fetch
 
   `YWM_STATIC_ASSERT(tmem_latency_at_least_two, TmemReadLatency >= 2)
   `YWM_STATIC_ASSERT(two_b_slots, Slots == 2)
-  `YWM_ASSERT_HANDSHAKE(op_req_hs, op_req_o.valid, op_ready_i, op_req_o)
+  `YWM_ASSERT_HANDSHAKE(op_req_hs, op_req_o.valid, gnt, op_req_o)
   `YWM_ASSERT(op_rsp_when_expected, op_rsp_valid_i == ret_o)
   `YWM_ASSERT(op_req_conflict_free, op_req_o.valid |-> $countones(op_req_o.bank_en)
                                     == (f2_b_q ? BlockCols : MmaRows))

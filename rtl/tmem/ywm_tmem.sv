@@ -6,9 +6,9 @@ module ywm_tmem
     input logic rst_ni,
 
     // OPERAND PORT
-    input  tmem_op_req_t op_req_i,
-    output logic         op_ready_o,
-    output tmem_op_rsp_t op_rsp_o,
+    input  tmem_op_req_t                 op_req_i,
+    output logic         [TmemBanks-1:0] op_reserved_o,
+    output tmem_op_rsp_t                 op_rsp_o,
 
     // DMA WRITE PORT
     input  tmem_wr_req_t                dma_wr_req_i,
@@ -85,35 +85,40 @@ module ywm_tmem
   end
 
   // OPERAND GRANT
-  // The operand port is granted by a flop, so its requester never waits on this
-  // arbitration within a cycle. The flop drops for one cycle after any lane has
-  // aged, whatever banks the next operand request names, and never for two
-  // cycles in a row while a request waits.
+  // A bank is reserved in the cycles in which a lane on it has aged, and the
+  // operand request is granted when it names no reserved bank. The mask is a
+  // flop set a cycle ahead, so the requester decides the grant from two flops.
+  // A held lane keeps its bank, so the mask can be formed from this cycle's
+  // banks. It is cleared after a denial, which bounds the operand stall to two
+  // cycles, and reset to all ones, which keeps the port closed in reset and in
+  // the cycle after it.
   logic [TmemBanks-1:0] op_banks;
   logic [TmemBanks-1:0] op_take;
   logic                 op_gnt;
-  logic                 op_ready_q;
-  logic                 lanes_aged_next;
+  logic                 op_denied;
+  logic [TmemBanks-1:0] reserved_q;
+  logic [TmemBanks-1:0] reserved_next;
 
-  assign op_ready_o = op_ready_q;
+  assign op_reserved_o = reserved_q;
   assign op_banks = op_req_i.valid ? op_req_i.bank_en : '0;
-  assign op_gnt = op_req_i.valid && op_ready_q;
+  assign op_denied = (op_banks & reserved_q) != '0;
+  assign op_gnt = op_req_i.valid && !op_denied;
   assign op_take = op_gnt ? op_banks : '0;
 
   always_comb begin
-    lanes_aged_next = 1'b0;
+    reserved_next = '0;
     for (int unsigned i = 0; i < NumLanes; i++) begin
       if (age_d[i] >= AgeLimit) begin
-        lanes_aged_next = 1'b1;
+        reserved_next[lane_bank[i]] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      op_ready_q <= 1'b0;
+      reserved_q <= '1;
     end else begin
-      op_ready_q <= (op_req_i.valid && !op_ready_q) || !lanes_aged_next;
+      reserved_q <= op_denied ? '0 : reserved_next;
     end
   end
 
@@ -243,6 +248,16 @@ module ywm_tmem
   // CHECKS
 `ifdef YWM_ASSERTS_ON
   logic [TmemBanks-1:0] bank_multi_grant;
+  logic [TmemBanks-1:0] aged_banks;
+
+  always_comb begin
+    aged_banks = '0;
+    for (int unsigned i = 0; i < NumLanes; i++) begin
+      if (lane_en[i] && age_q[i] >= AgeLimit) begin
+        aged_banks[lane_bank[i]] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned b = 0; b < TmemBanks; b++) begin
@@ -309,7 +324,8 @@ module ywm_tmem
 
   `YWM_ASSERT(one_winner_per_bank, bank_multi_grant == '0)
   `YWM_ASSERT(op_all_or_nothing, op_gnt |-> (op_req_i.bank_en & ~op_take) == '0)
-  `YWM_ASSERT(op_ready_after_denial, (op_req_i.valid && !op_ready_q) |=> op_ready_q)
+  `YWM_ASSERT(op_open_after_denial, op_denied |=> reserved_q == '0)
+  `YWM_ASSERT(reserved_banks_aged, !op_denied |=> (reserved_q == aged_banks || reserved_q == '1))
   `YWM_ASSERT(op_read_returns, op_gnt |-> ##2 op_rsp_o.valid)
   `YWM_ASSERT(op_read_once, !op_gnt |-> ##2 !op_rsp_o.valid)
   `YWM_ASSERT(dma_wr_gnt_needs_en, (dma_wr_gnt_o & ~dma_wr_req_i.en) == '0)

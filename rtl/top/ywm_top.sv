@@ -114,7 +114,7 @@ module ywm_top
   bar_status_t bar_status;
 
   tmem_op_req_t tmem_op_req;
-  logic tmem_op_ready;
+  logic [TmemBanks-1:0] tmem_op_reserved;
   tmem_op_rsp_t tmem_op_rsp;
   tmem_wr_req_t tmem_dma_wr_req;
   logic [DmaLanes-1:0] tmem_dma_wr_gnt;
@@ -245,7 +245,7 @@ module ywm_top
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .op_req_i    (tmem_op_req),
-      .op_ready_o  (tmem_op_ready),
+      .op_reserved_o(tmem_op_reserved),
       .op_rsp_o    (tmem_op_rsp),
       .dma_wr_req_i(tmem_dma_wr_req),
       .dma_wr_gnt_o(tmem_dma_wr_gnt),
@@ -269,7 +269,7 @@ module ywm_top
       .mma_done_o     (mma_done),
       .mma_abort_i    (queue_abort[Q_MMA]),
       .op_req_o       (tmem_op_req),
-      .op_ready_i     (tmem_op_ready),
+      .op_reserved_i  (tmem_op_reserved),
       .op_rsp_i       (tmem_op_rsp),
       .step_o         (step),
       .step_c_o       (step_c),

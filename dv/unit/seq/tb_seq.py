@@ -34,6 +34,7 @@ ERR_NAMES = {ERR_NONE: "NONE", ERR_FEATURE: "FEATURE", ERR_SPARSE_IDX: "SPARSE_I
 EN_FP4 = os.environ.get("YWM_EN_FP4", "1") == "1"
 EN_SPARSE = os.environ.get("YWM_EN_SPARSE", "1") == "1"
 CHUNKS = 16384
+ALL_BANKS = (1 << 64) - 1
 SWZ_MASK = {0: 0, 1: 1, 2: 3, 3: 7, 4: 15, 5: 31, 6: 63}
 
 
@@ -461,7 +462,7 @@ class SeqBench:
         dut.mma_req_valid_i.value = 0
         dut.mma_req_i.value = 0
         dut.mma_abort_i.value = 0
-        dut.op_ready_i.value = 0
+        dut.op_reserved_i.value = ALL_BANKS
         dut.op_rsp_i.value = 0
         dut.step_d_i.value = 0
         if self.real_acc:
@@ -498,8 +499,19 @@ class SeqBench:
 
         op_req = dut.op_req_o.value.to_unsigned()
         self.op_req = op_req
-        self.gnt = OP_REQ.get(op_req, "valid") == 1 and rng.random() >= self.grant_deny
-        dut.op_ready_i.value = int(self.gnt)
+        # A refusal reserves only the lowest requested bank. A grant comes with every
+        # other bank reserved, so one reserved bank of the request must be enough to
+        # hold it and reserved banks elsewhere must never hold it.
+        valid = OP_REQ.get(op_req, "valid") == 1
+        en = OP_REQ.get(op_req, "bank_en")
+        self.gnt = valid and rng.random() >= self.grant_deny
+        if not valid:
+            reserved = 0
+        elif self.gnt:
+            reserved = ALL_BANKS & ~en
+        else:
+            reserved = en & -en
+        dut.op_reserved_i.value = reserved
         ret = self.returns.pop(cycle, None)
         dut.op_rsp_i.value = 0 if ret is None else (1 << 8192) | join(ret, 128)
 

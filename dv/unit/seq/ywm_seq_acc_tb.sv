@@ -14,7 +14,7 @@ module ywm_seq_acc_tb
 
     // TILE MEMORY OPERAND PORT
     output tmem_op_req_t op_req_o,
-    input  logic         op_ready_i,
+    input  logic [TmemBanks-1:0] op_reserved_i,
     input  tmem_op_rsp_t op_rsp_i,
 
     // ARRAY
@@ -46,7 +46,7 @@ acc_blk_rsp_t acc_rd_rsp;
       .mma_done_o     (mma_done_o),
       .mma_abort_i    (mma_abort_i),
       .op_req_o       (op_req_o),
-      .op_ready_i     (op_ready_i),
+      .op_reserved_i  (op_reserved_i),
       .op_rsp_i       (op_rsp_i),
       .step_o         (step_o),
       .step_c_o       (step_c_o),

@@ -153,7 +153,7 @@ module ywm_tdma_tb
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .op_req_i    ('0),
-        .op_ready_o  (),
+        .op_reserved_o(),
         .op_rsp_o    (),
         .dma_wr_req_i(tmem_wr_req),
         .dma_wr_gnt_o(tmem_wr_gnt),

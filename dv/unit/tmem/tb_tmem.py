@@ -137,6 +137,7 @@ class TmemBench:
         self.worst_lane = {p: 0 for p in PORTS}
         self.checked_reads = 0
         self.last_op_denial = -OP_DENIAL_SPACING
+        self.reserved = set()
 
     async def start(self):
         self.dut.rst_ni.value = 0
@@ -163,10 +164,13 @@ class TmemBench:
 
     def read_grants(self, op):
         dut = self.dut
-        op_ready = bool(dut.op_ready_o.value)
-        assert op_ready == self.model.op_ready, (
-            f"cycle {self.cycle}: operand ready {op_ready}, expected {self.model.op_ready}")
-        op_gnt = op is not None and op_ready
+        value = dut.op_reserved_o.value.to_unsigned()
+        reserved = {bank for bank in range(BANKS) if (value >> bank) & 1}
+        assert reserved == self.model.reserved, (
+            f"cycle {self.cycle}: reserved banks {sorted(reserved)}, "
+            f"expected {sorted(self.model.reserved)}")
+        self.reserved = reserved
+        op_gnt = op is not None and not reserved.intersection(op)
         gnt = {}
         for port, signal in (("dma_wr", dut.dma_wr_gnt_o), ("dma_rd", dut.dma_rd_gnt_o),
                              ("epi_rd", dut.epi_rd_gnt_o)):
@@ -498,3 +502,37 @@ async def dma_read_stall_to_bound(dut):
     assert bench.worst_lane["epi_rd"] == 5 and bench.worst_lane["dma_wr"] == 6, (
         f"epilogue and DMA write lanes waited {bench.worst_lane['epi_rd']} and "
         f"{bench.worst_lane['dma_wr']} cycles, expected 5 and 6")
+
+
+@cocotb.test()
+async def b_read_beside_aged_lane(dut):
+    """An 8-bank B read is granted in every cycle while aged lanes wait on another bank."""
+    rng = random.Random(43)
+    bench = TmemBench(dut, max_cycles=200)
+    await bench.start()
+    await fill(bench, rng, [63], range(1))
+    idle = {p: [None] * LANES for p in PORTS}
+
+    # Full operand reads keep one lane of each port waiting on bank 63 until all three
+    # have aged. B reads on banks 0 to 7 follow, one per cycle, while bank 63 drains.
+    lanes = dict(idle, dma_wr=[(63, 0, rng.getrandbits(CHUNK_BITS)), None, None, None],
+                 dma_rd=[(63, 0), None, None, None], epi_rd=[(63, 0), None, None, None])
+    b_read = {b: 0 for b in range(8)}
+    b_grants = 0
+    reserved_cycles = 0
+    for cycle in range(12):
+        op = {b: 0 for b in range(BANKS)} if cycle < 4 else b_read
+        op_gnt, gnt = await bench.step(op, lanes, True)
+        if cycle < 4:
+            assert op_gnt, f"cycle {cycle}: full operand read refused before any lane aged"
+        else:
+            assert op_gnt, f"cycle {cycle}: B read refused beside reserved banks {sorted(bench.reserved)}"
+            b_grants += 1
+            reserved_cycles += bench.reserved == {63}
+        lanes = {p: [None if gnt[p][l] else lanes[p][l] for l in range(LANES)] for p in PORTS}
+    await bench.drain()
+    bench.report()
+    assert b_grants == 8
+    assert reserved_cycles == 3, f"bank 63 reserved in {reserved_cycles} of the B read cycles"
+    assert bench.worst_lane == {"dma_wr": 5, "dma_rd": 6, "epi_rd": 7}, (
+        f"lane waits {bench.worst_lane}, expected 5, 6 and 7")

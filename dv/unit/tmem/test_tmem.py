@@ -17,6 +17,7 @@ TESTS = [
     "operand_starvation",
     "stall_bounds_reached",
     "dma_read_stall_to_bound",
+    "b_read_beside_aged_lane",
 ]
 
 

@@ -28,12 +28,13 @@ class TmemModel:
     def reset(self):
         """Clear arbitration and read pipeline state; the banks keep their contents."""
         self.age = {port: [0] * LANES for port in PORTS}
-        self.op_ready = False
+        # every bank reserved in the first cycle after reset
+        self.reserved = set(range(BANKS))
         self.pipe = deque([None] * READ_LATENCY)
 
     def arbitrate(self, op, lanes):
         """Return (op granted, {port: [granted per lane]}) for one cycle."""
-        op_gnt = op is not None and self.op_ready
+        op_gnt = op is not None and not self.reserved.intersection(op)
         op_banks = set(op) if op_gnt else set()
 
         contenders = {}
@@ -86,8 +87,10 @@ class TmemModel:
                     self.age[port][lane] = 0
                 else:
                     self.age[port][lane] = min(self.age[port][lane] + 1, WAIT_MAX)
-        # The operand port is ready in the next cycle unless a lane is then aged,
-        # and always after a denial.
-        aged = any(age >= AGE_LIMIT for port in PORTS for age in self.age[port])
-        self.op_ready = (op is not None and not op_gnt) or not aged
+        # A held lane keeps its bank, so the banks of lanes aged in the next
+        # cycle are known now. A denial leaves no bank reserved.
+        self.reserved = set()
+        if op is None or op_gnt:
+            self.reserved = {lanes[port][lane][0] for port in PORTS for lane in range(LANES)
+                             if self.age[port][lane] >= AGE_LIMIT}
         return op_gnt, gnt, due
