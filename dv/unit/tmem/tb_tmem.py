@@ -536,3 +536,32 @@ async def b_read_beside_aged_lane(dut):
     assert reserved_cycles == 3, f"bank 63 reserved in {reserved_cycles} of the B read cycles"
     assert bench.worst_lane == {"dma_wr": 5, "dma_rd": 6, "epi_rd": 7}, (
         f"lane waits {bench.worst_lane}, expected 5, 6 and 7")
+
+
+@cocotb.test()
+async def shared_stall_to_bound(dut):
+    """Every lane of the three ports on one bank, behind full operand reads, waits to the shared
+    bound in turn."""
+    rng = random.Random(47)
+    bench = TmemBench(dut, max_cycles=200)
+    await bench.start()
+    await fill(bench, rng, [0], range(1))
+    idle = {p: [None] * LANES for p in PORTS}
+
+    # All twelve lanes arrive together, so they leave in the fixed order, one every other
+    # cycle once aged, and epilogue lane 3 is granted last.
+    lanes = {p: [(0, 0, rng.getrandbits(CHUNK_BITS)) if p == "dma_wr" else (0, 0)
+                 for _ in range(LANES)] for p in PORTS}
+    granted = {}
+    for cycle in range(SHARED_BOUND + 4):
+        _, gnt = await bench.step({b: 0 for b in range(BANKS)}, lanes, False)
+        for port in PORTS:
+            for lane in range(LANES):
+                if gnt[port][lane]:
+                    granted[(port, lane)] = cycle + 1
+        lanes = {p: [None if gnt[p][l] else lanes[p][l] for l in range(LANES)] for p in PORTS}
+    await bench.drain()
+    bench.report()
+    order = [(port, lane) for port in PORTS for lane in range(LANES)]
+    assert [granted.get(key) for key in order] == list(range(5, SHARED_BOUND + 1, 2)), (
+        f"lane waits {granted}")

@@ -18,6 +18,7 @@ TESTS = [
     "stall_bounds_reached",
     "dma_read_stall_to_bound",
     "b_read_beside_aged_lane",
+    "shared_stall_to_bound",
 ]
 
 
