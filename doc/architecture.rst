@@ -420,14 +420,19 @@ the swizzle and tmem sees bank-resolved requests. Read data returns
 
 Arbitration is per bank. The operand port asks for up to 64 banks at once
 and is granted all of them or none. The three 4-lane ports (DMA write, DMA
-read, epilogue read) are granted lane by lane. The operand port has a ready
-flop instead of a grant, so seq's fetch stage never waits on tmem's
-arbitration within a cycle. The flop is set a cycle ahead and drops for one
-cycle after any lane has waited 4 cycles, but never in two cycles in a row
-while an operand request waits. When ready, the operand request takes its
-banks ahead of every lane. Among the lanes, the one that has waited longest
-goes first, with ties in the order DMA write, DMA read, epilogue read.
-Interface gives the stall bounds.
+read, epilogue read) are granted lane by lane. The operand port has no
+ready. tmem presents a register of reserved banks instead, and the operand
+request is granted when it names none of them, so seq's fetch stage decides
+the grant from two registers and never waits on tmem's arbitration within a
+cycle. The register is set a cycle ahead with the banks of every lane that
+will then have waited 4 cycles, which a held lane allows because it keeps
+its bank. It is cleared for one cycle after a denial, so an operand request
+waits at most one cycle. An aged lane therefore holds off only the operand
+requests on its own bank, and a sparse B read of 8 banks goes ahead beside
+a LOAD that streams into tile memory. When granted, the operand request
+takes its banks ahead of every lane. Among the lanes, the one that has
+waited longest goes first, with ties in the order DMA write, DMA read,
+epilogue read. Interface gives the stall bounds.
 
 Accumulator memory
 ~~~~~~~~~~~~~~~~~~
@@ -529,9 +534,10 @@ the RTL's and has not been checked against a synthesized path.
        which follows the AXI WREADY input within the cycle. A ready from a
        register needs a two-beat buffer of 512-bit beats in tdma (about
        1,100 flops). Not built yet.
-   * - tmem operand ready (seq)
+   * - tmem reserved banks (seq)
      - Yes
-     -
+     - seq ANDs the mask with its registered operand request and reduces
+       the 64 bits to its grant
    * - tmem operand, DMA read and epilogue read responses (seq, tdma, epi)
      - Yes
      - Each read lane selects its bank before its data register

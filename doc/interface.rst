@@ -2129,58 +2129,83 @@ one per bank, granted all together or not at all), DMA writes and DMA reads
 bank grants one access per cycle, and a requester holds an ungranted
 request until it is granted. Arbitration changes timing only, never data.
 
-The operand port has a ready signal that tmem drives from a register, so it
-is known at the start of the cycle and does not depend on the request. An
-operand request is granted in every cycle in which it is valid and ready is
-high, and it then takes all its banks ahead of every lane. Ready is low in a
-cycle when both of these hold:
+The operand port has no ready signal. tmem drives instead a mask of
+reserved banks (``op_reserved``, 64 bits, one per bank) from a register, so
+it is known at the start of the cycle and does not depend on the request.
+An operand request is granted in every cycle in which it is valid and names
+no reserved bank, and it then takes all its banks ahead of every lane. The
+requester decides the grant from its own request and the mask.
 
-* some DMA or epilogue lane has waited 4 cycles or more (an aged lane),
-  whatever bank it names;
-* the operand port was not denied in the cycle before.
+The age of a lane request in a cycle is the number of earlier cycles in
+which that request was presented and not granted, so it is 0 in the cycle
+the request is first presented. A lane with age 4 or more is aged. Bank b
+is reserved in cycle t when both of these hold:
 
-Ready is also low while reset is asserted and in the first cycle after it.
-Read data returns 2 cycles after the grant on every port.
+* some lane that names bank b is aged in cycle t;
+* the operand port was not denied in cycle t-1.
+
+Every bank is reserved while reset is asserted and in the first cycle after
+it. Read data returns 2 cycles after the grant on every port.
 
 The lanes share the banks that the operand port leaves free. Lanes are
-ordered by how long their request has waited, the longest first. Lanes
-that have waited equally long go in the fixed order DMA write lanes 0 to 3,
-DMA read lanes 0 to 3, epilogue read lanes 0 to 3. A lane that arrives
-later therefore never overtakes a waiting one. The operand port is denied
-at most one cycle in a row. A lane waits only where it meets the operand
-port or an older lane on its bank, so an MMA whose operand banks meet no
-lane, while no two lanes name one bank, issues one step per cycle.
+ordered by age, the oldest first. Lanes of equal age go in the fixed order
+DMA write lanes 0 to 3, DMA read lanes 0 to 3, epilogue read lanes 0 to 3.
+A lane that arrives later therefore never overtakes a waiting one. A lane
+waits only where it meets the operand port or an older lane on its bank,
+so an MMA whose operand banks meet no lane, while no two lanes name one
+bank, issues one step per cycle. An aged lane delays only the operand
+requests that name its bank. A B read on 8 banks is granted while aged
+lanes wait on other banks.
 
 The stall bounds below count from the first cycle a request is presented
 to the cycle it is granted, both included. The operand bound and the
 general lane bound hold for any traffic. The tighter lane bounds hold while
 the stated condition is met in every cycle of the wait. Each bound is
 checked by a concurrent assertion of ``ywm_tmem`` in every test. The tile
-memory unit test (``dv/unit/tmem``, run by ``make test``) reaches the three
-lane bounds exactly.
+memory unit test (``dv/unit/tmem``, run by ``make test``) reaches every
+bound exactly with the worst-case sequence given in the table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 66
+   :widths: 18 10 28 44
 
    * - Requester
      - Bound (cycles)
      - Condition
+     - Worst-case sequence
    * - Operand request
      - 2
      - None
+     - A lane on one of its banks is aged in the first cycle, and the port
+       was not denied in the cycle before. The mask is cleared by the denial,
+       so the request is granted in the second cycle.
    * - Any lane
      - 27
      - None
+     - All 12 lanes name one bank from cycle 0, and an operand request on
+       that bank is presented in every cycle. The operand port takes the
+       bank in cycles 0 to 3. From cycle 4 the lanes are aged, so denials
+       and grants alternate and a lane is granted in every even cycle.
+       Epilogue lane 3 comes last, in cycle 26.
    * - DMA write lane
      - 8
      - The lanes of each 4-lane port name distinct banks
+     - A DMA read and an epilogue lane name the bank from cycle 0, the DMA
+       write lane from cycle 1, with operand requests as above. The operand
+       port takes the bank in cycles 0 to 3, 5 and 7, the DMA read lane is
+       granted in cycle 4, the epilogue lane in cycle 6 and the DMA write
+       lane in cycle 8.
    * - DMA read lane
      - 8
      - The lanes of each 4-lane port name distinct banks
+     - As for the DMA write lane, with the DMA write and DMA read lanes
+       exchanged.
    * - Epilogue read lane
      - 9
      - The lanes of each 4-lane port name distinct banks
+     - One lane of each port names the bank from cycle 0, with operand
+       requests as above. The lanes are granted in cycles 4, 6 and 8, the
+       epilogue lane last.
 
 While no two lanes, of one port or of different ports, name one bank, the
 operand port is also denied at most once in any 5 consecutive cycles.

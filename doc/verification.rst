@@ -164,7 +164,9 @@ the same file. The top-level test files get the shipped builds from
      - Random traffic on all four ports against a model with the stall
        bounds of Interface checked, lanes of one port on one bank, a full
        sweep of every bank row, reset in mid-traffic, the operand-port
-       starvation case, and one lane of each port held to its stall bound
+       starvation case, one lane of each port held to its stall bound, all
+       twelve lanes on one bank held to the shared bound, and a B read
+       granted in every cycle while aged lanes drain on another bank
    * - ``dv/unit/acc/test_acc.py``
      - Every block written once, random block and segment traffic on both
        tiles, the MMA and epilogue ports alternating on one tile, reset in
