@@ -17,8 +17,8 @@ module ywm_seq
 
     // TILE MEMORY OPERAND PORT
     output tmem_op_req_t op_req_o,
-    input  logic [TmemBanks-1:0] op_reserved_i,
-    input  tmem_op_rsp_t op_rsp_i,
+    input logic [TmemBanks-1:0] op_reserved_i,
+    input tmem_op_rsp_t op_rsp_i,
 
     // ARRAY
     output step_t   step_o,
@@ -440,8 +440,7 @@ module ywm_seq
               (step_d_i.valid && !flush_q) |-> step_d_i.tag.slot == queue_q[head_index].slot)
   `YWM_ASSERT(no_write_in_abort, mma_abort_i |-> !acc_wr_o.valid)
   `YWM_ASSERT(no_read_in_flush, flush_q |-> !acc_rd_req_o.valid)
-  `YWM_ASSERT(no_new_fetch_in_flush, (flush_q && op_req_o.valid) |-> $past
-                                     (op_req_o.valid && !gnt))
+  `YWM_ASSERT(no_new_fetch_in_flush, (flush_q && op_req_o.valid) |-> $past(op_req_o.valid && !gnt))
   `YWM_ASSERT(mma_k_whole_slices, push |-> (mma_req_i.k != '0))
   `YWM_ASSERT_KNOWN(mma_req_ready_known, mma_req_ready_o)
   `YWM_ASSERT_KNOWN(done_valid_known, mma_done_o.valid)

@@ -28,9 +28,9 @@ module ywm_seq_fetch
     /* verilator lint_on UNUSEDSIGNAL */
 
     // TILE MEMORY OPERAND PORT
-    output tmem_op_req_t op_req_o,
-    input  logic [TmemBanks-1:0] op_reserved_i,  // banks held for aged tmem lanes
-    input  logic         op_rsp_valid_i,
+    output tmem_op_req_t                 op_req_o,
+    input  logic         [TmemBanks-1:0] op_reserved_i,  // banks held for aged tmem lanes
+    input  logic                         op_rsp_valid_i,
 
     // OPERAND BUFFERS
     input  logic [    Parts-1:0]                a_granted_i,

@@ -242,19 +242,19 @@ module ywm_top
   );
 
   ywm_tmem u_tmem (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .op_req_i    (tmem_op_req),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .op_req_i     (tmem_op_req),
       .op_reserved_o(tmem_op_reserved),
-      .op_rsp_o    (tmem_op_rsp),
-      .dma_wr_req_i(tmem_dma_wr_req),
-      .dma_wr_gnt_o(tmem_dma_wr_gnt),
-      .dma_rd_req_i(tmem_dma_rd_req),
-      .dma_rd_gnt_o(tmem_dma_rd_gnt),
-      .dma_rd_rsp_o(tmem_dma_rd_rsp),
-      .epi_rd_req_i(tmem_epi_rd_req),
-      .epi_rd_gnt_o(tmem_epi_rd_gnt),
-      .epi_rd_rsp_o(tmem_epi_rd_rsp)
+      .op_rsp_o     (tmem_op_rsp),
+      .dma_wr_req_i (tmem_dma_wr_req),
+      .dma_wr_gnt_o (tmem_dma_wr_gnt),
+      .dma_rd_req_i (tmem_dma_rd_req),
+      .dma_rd_gnt_o (tmem_dma_rd_gnt),
+      .dma_rd_rsp_o (tmem_dma_rd_rsp),
+      .epi_rd_req_i (tmem_epi_rd_req),
+      .epi_rd_gnt_o (tmem_epi_rd_gnt),
+      .epi_rd_rsp_o (tmem_epi_rd_rsp)
   );
 
   ywm_seq #(

@@ -14,8 +14,8 @@ module ywm_seq_acc_tb
 
     // TILE MEMORY OPERAND PORT
     output tmem_op_req_t op_req_o,
-    input  logic [TmemBanks-1:0] op_reserved_i,
-    input  tmem_op_rsp_t op_rsp_i,
+    input logic [TmemBanks-1:0] op_reserved_i,
+    input tmem_op_rsp_t op_rsp_i,
 
     // ARRAY
     output step_t   step_o,

@@ -150,19 +150,19 @@ module ywm_tdma_tb
 
   if (RealTmem) begin : g_real
     ywm_tmem u_tmem (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .op_req_i    ('0),
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .op_req_i     ('0),
         .op_reserved_o(),
-        .op_rsp_o    (),
-        .dma_wr_req_i(tmem_wr_req),
-        .dma_wr_gnt_o(tmem_wr_gnt),
-        .dma_rd_req_i(tmem_rd_req),
-        .dma_rd_gnt_o(tmem_rd_gnt),
-        .dma_rd_rsp_o(tmem_rd_rsp),
-        .epi_rd_req_i(tmem_epi_req),
-        .epi_rd_gnt_o(tmem_epi_gnt),
-        .epi_rd_rsp_o(tmem_epi_rsp)
+        .op_rsp_o     (),
+        .dma_wr_req_i (tmem_wr_req),
+        .dma_wr_gnt_o (tmem_wr_gnt),
+        .dma_rd_req_i (tmem_rd_req),
+        .dma_rd_gnt_o (tmem_rd_gnt),
+        .dma_rd_rsp_o (tmem_rd_rsp),
+        .epi_rd_req_i (tmem_epi_req),
+        .epi_rd_gnt_o (tmem_epi_gnt),
+        .epi_rd_rsp_o (tmem_epi_rsp)
     );
   end else begin : g_model
     ywm_tdma_tb_tmem u_tmem (
