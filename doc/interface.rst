@@ -2154,7 +2154,7 @@ A lane that arrives later therefore never overtakes a waiting one. A lane
 waits only where it meets the operand port or an older lane on its bank,
 so an MMA whose operand banks meet no lane, while no two lanes name one
 bank, issues one step per cycle. An aged lane delays only the operand
-requests that name its bank. A B read on 8 banks is granted while aged
+requests that name its bank, so a B read of 8 banks is granted while aged
 lanes wait on other banks.
 
 The stall bounds below count from the first cycle a request is presented
