@@ -546,8 +546,9 @@ the RTL's and has not been checked against a synthesized path.
      - Formed in the cycle from every lane request, the operand request,
        its grant against the reserved banks and the lane ages. A DMA port
        must present a 4-lane request in every cycle to reach 64 bytes per
-       beat, and a grant from a register would let it present a new request only every other cycle. Registering
-       without that loss needs a two-entry request buffer per lane in tmem,
+       beat, and a grant from a register would let it present a new
+       request only every other cycle. Registering without that loss needs
+       a two-entry request buffer per lane in tmem,
        read responses taken by their valid (the DMA reader already does,
        the epilogue's vector buffer counts cycles from the grant), and a
        flag from tmem that holds a LOAD's completion until its buffered
