@@ -341,7 +341,8 @@ instead of a grant formed from the requests. Reviewers who had no part in
 the change were given the requirements and the changed plan, and worked
 cases through it with nothing run. They confirmed the stall bounds of 8, 8,
 9 and 27 cycles and the operand bound of 2 under the reading of lane age
-given in O2.
+given in O2. O1 was fixed after the review, and the fix has not been
+reviewed again.
 
 .. list-table::
    :header-rows: 1
@@ -359,28 +360,32 @@ given in O2.
        touch bank 4. The old rule granted both. About one operand cycle is
        lost per pass, against a slack of half a cycle per pass.
      - Lesser (rate)
-     - Not fixed. A registered mask of the banks reserved for aged lanes
-       would restore the per-bank rule with a register on both sides of
-       the crossing. Listed as a known issue.
-     - No test. The measured operand-rate and GEMM figures run without
-       lane traffic during sparse MMAs.
+     - tmem presents a register of the banks reserved for aged lanes, and
+       an operand request is granted when it names none of them. The
+       per-bank rule of the earlier design holds again, with a register on
+       each side of the crossing.
+     - ``b_read_beside_aged_lane`` in the tmem unit test, which fails on
+       the one-bit rule. No test measures the operand rate of a sparse MMA
+       with a LOAD streaming.
    * - O2
      - "Waited 4 cycles" could be read as 4 earlier refusals, as the 4th
        cycle, or as the cycle after. Only the first gives the stated bounds.
        Under the last, a DMA write behind a read and an epilogue lane on
        one bank is granted in its 9th cycle.
      - Unspecified result
-     - Not yet settled in Interface. The RTL and the tmem unit model count
-       earlier refusals.
-     - ``stall_bounds_reached`` in the tmem unit test (each bound reached
-       exactly)
+     - Interface defines the age as the number of earlier cycles in which
+       the lane was presented and not granted, and gives the worst-case
+       sequence of each bound.
+     - ``stall_bounds_reached`` and ``shared_stall_to_bound`` in the tmem
+       unit test (each bound reached exactly)
    * - O3
-     - Architecture says ready drops for one cycle, while Interface allows
+     - Architecture said ready drops for one cycle, while Interface allowed
        a low ready after an idle cycle as well, so an operand request
-       arriving after an idle low cycle is granted one cycle later than
-       Architecture implies.
+       arriving after an idle low cycle was granted one cycle later than
+       Architecture implied.
      - Lesser
-     - Not yet settled. Interface is the rule that the RTL follows.
+     - Both now state the reserved banks of O1, set a cycle ahead and
+       cleared for one cycle after a denial.
      - ``stall_bounds_reached`` and ``reset_mid_traffic`` in the tmem unit
        test
    * - O4

@@ -186,11 +186,11 @@ would then not have started from unknown state.
   that compare every output and register of the module with its faulty copy, not by eqy or mcy
   as the requirements name. eqy took about 758 s on row 1, whose walker multiplies defeat its
   partition proofs, against 198 s for the miter.
-- The tile memory's operand ready drops for one cycle when a lane on any bank has waited 4
-  cycles, not only on the banks of the request. A review of the change (design review, O1 to
-  O6) showed that a sparse FP4 MMA at N = 8 then loses about one operand cycle per pass while a
-  LOAD streams into tile memory. No test measures the operand rate with lane traffic. Five
-  points of wording that the review found in Interface and Architecture are not yet settled.
+- A review of the registered operand port of the tile memory (design review, O1 to O6) left
+  four points of wording in Interface and Architecture unsettled (O4 to O6 and the stall bound
+  of a request held through reset). Its main finding, O1, is fixed, and the fix has not been
+  reviewed again. No test measures the operand rate of a sparse MMA while a LOAD streams into
+  tile memory.
 - Four unit outputs still reach logic in the next unit without a register on either side, so
   the unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma
   and epi, seq's accumulator read request and acc's read ready, which answers it and epi's
