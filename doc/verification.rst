@@ -425,11 +425,13 @@ that no test reaches yet is listed, with its reason, in
 same way as a known test failure. It is reported but does not fail the
 run, and once a run hits it the script fails until the entry is removed.
 
-The table gives the figures of one ``make test`` run (550 passed, one
-known failure) read by ``make coverage``: 260 runs of the unit and
-top-level testbenches, the full dot array and the default top-level build
-included. The reduced top-level builds are built without coverage and
-add nothing. The report took 17.5 s.
+The table gives the figures of the ``make test`` run (554 passed, one
+known failure) of the two-core CI run in Run time, read by ``make
+coverage``: 264 runs of the unit and top-level testbenches, the full dot
+array and the default top-level build included. The reduced top-level
+builds are built without coverage and add nothing. Every unit is above
+90% of lines and of branches, and every bin of the 50 cover points was
+hit. The report took 10 s.
 
 .. list-table::
    :header-rows: 1
@@ -440,10 +442,9 @@ add nothing. The report took 17.5 s.
      - Branches
      - Unhit, in short
    * - cmd
-     - 123 of 138, 89.1%
+     - 138 of 138, 100%
      - 135 of 136, 99.3%
-     - 15 case items that return from a function, and the overflow count
-       saturating at 0xFFFF
+     - the error log's overflow count saturating at 0xFFFF
    * - bar
      - 23 of 23, 100%
      - 24 of 24, 100%
@@ -455,20 +456,20 @@ add nothing. The report took 17.5 s.
        it starts, a kill of a newly started LOAD, the walker's default
        state, and 4 if branches that return from a function
    * - tmem
-     - 35 of 36, 97.2%
-     - 33 of 34, 97.1%
+     - 32 of 33, 97.0%
+     - 37 of 38, 97.4%
      - an age counter and a lane wait counter at their maximum
    * - seq
-     - 120 of 130, 92.3%
-     - 169 of 174, 97.1%
-     - 10 case items that return from a function, the hold for a block
-       recurring inside the hazard window, and forwarding of a result in
-       the cycle it leaves the array
+     - 123 of 133, 92.5%
+     - 175 of 180, 97.2%
+     - 8 case items that return from a function, two loops over the
+       stages of the hazard window, the hold for a block recurring inside
+       it, and forwarding of a result in the cycle it leaves the array
    * - opc
-     - 70 of 78, 89.7%
-     - 39 of 42, 92.9%
-     - 6 case items that return from a function, and the branch of the
-       build without FP4
+     - 78 of 78, 100%
+     - 41 of 42, 97.6%
+     - the branch of the build without FP4, which no coverage build
+       contains
    * - dot
      - 83 of 83, 100%
      - 48 of 48, 100%
@@ -478,63 +479,29 @@ add nothing. The report took 17.5 s.
      - 14 of 14, 100%
      -
    * - epi
-     - 125 of 125, 100%
-     - 154 of 154, 100%
+     - 128 of 128, 100%
+     - 152 of 152, 100%
      -
    * - top
      - no points
      - no points
      - ``ywm_top`` holds only instances and continuous assignments
    * - common
-     - 18 of 22, 81.8%
+     - 18 of 18, 100%
      - 26 of 26, 100%
-     - ``esize_bytes`` of the package, which no module calls
+     -
    * - all
-     - 724 of 764, 94.8%
-     - 958 of 974, 98.4%
+     - 750 of 763, 98.3%
+     - 968 of 982, 98.6%
      -
 
 Verilator 5.052 never counts a case item or an if branch whose statement
 returns from a function, although it counts the function. A small test
 case shows it: a function called 11 times reports 0 for each of its case
-items. The report names these points (35 in the table, 30 of them line
-points) but does not exclude them, because the logic is reachable.
-
-Since that run, the functions of cmd decode and opc assign their result
-and return once, so that their 21 case items and if branches are counted,
-and ``esize_bytes``, which no module called, has been removed from the
-package. The functions of seq and tdma still return from 14 points.
-``make test`` and ``make coverage`` have not been run again. We ran the
-unit tests of the affected units with coverage
-(``YWM_COVERAGE=1 PYTHONPATH=dv python3 -m pytest -n 2 dv/unit/UNIT``) and
-counted their data as ``scripts/coverage.py`` does.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 24 22 38
-
-   * - Unit
-     - Lines
-     - Branches
-     - Runs, and what is unhit
-   * - cmd
-     - 138 of 138, 100%
-     - 135 of 136, 99.3%
-     - ``dv/unit/cmd``, 5 runs. The overflow count saturating at 0xFFFF.
-   * - opc
-     - 78 of 78, 100%
-     - 41 of 42, 97.6%
-     - ``dv/unit/dot``, 32 runs. The branch of the build without FP4,
-       which no coverage build contains.
-   * - common
-     - 12 of 12, 100%
-     - 6 of 6, 100%
-     - ``dv/unit/cmd``, ``dv/unit/dot`` and ``dv/unit/tdma``, 67 runs,
-       which hold 12 of the line points of the package and the
-       assertion macros
-
-All of these cases passed. The existing cases already ran every item that
-is now counted, so no case was added for coverage.
+items. The functions of cmd decode and opc assign their result and return
+once, so their case items are counted. Those of seq and tdma still return
+from points that the report counts as 14 (seq 10, tdma 4). The report
+names them but does not exclude them, because the logic is reachable.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
