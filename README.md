@@ -201,16 +201,12 @@ would then not have started from unknown state.
 - `make netlist-xcheck` covers bar and cmd only. The synthesized whole block has not been
   simulated, neither from unknown state (command ready, APB ready, the AXI valids and readys and
   the interrupt) nor in a top-level test.
-- `make coverage` over the runs of the last `make test` gave 94.8% of lines (724 of 764) and
-  98.4% of branches (958 of 974) of the RTL, above the 90% targets, but three units were below
-  90% of lines: cmd 89.1%, opc 89.7% and the package with the assertion macros 81.8% (per unit
-  in Verification). Of the 40 unhit line points, 30 were case items and if branches that return
-  from a function, which Verilator 5.052 does not count although they run (and 5 of the 16
-  unhit branch points). The cmd and opc functions now return once and the unused `esize_bytes`
-  is gone, and the unit tests of cmd, dot and tdma alone then give 100% of the lines of cmd,
-  opc and the package, but `make test` and `make coverage` have not been run since. The seq
-  and tdma functions keep 14 such points. The error log's overflow count saturating at 0xFFFF
-  and opc's branch of the build without FP4 are not tested.
+- `make coverage` over the runs of `make test` gives 98.3% of lines (750 of 763) and 98.6% of
+  branches (968 of 982) of the RTL, every unit above 90%, and every cover point bin hit (per
+  unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
+  of the build without FP4, which no coverage build contains, are not tested. Verilator 5.052
+  does not count 14 case items and if branches of seq and tdma functions that return from
+  inside them, although they run.
 - The LOAD and STORE completion and byte-count proofs of `make formal` hold for small boxes only
   (at most 64 elements a row and 1 or 2 in each outer dimension) and for engines built with two
   read or write tags, leave STORE_ACC out, and show that a command completes at most once and
