@@ -1479,67 +1479,70 @@ CI runs ``make lint test elab coverage formal mutants``.
 Run time
 ~~~~~~~~
 
-We ran ``.ci/run`` on a clean clone with an empty HOME on the 8-core,
-24 GB machine, with one change for the measurement: each target of
-``make lint test elab coverage formal mutants`` ran as its own ``make``
-call and was timed, and a later target ran even if an earlier one failed.
-Other jobs still loaded the machine during lint and the first part of the
-tests. The figures are wall times of that run.
+We ran ``.ci/run`` on a clean clone of the repository with a new, empty
+HOME, restricted to two cores (``taskset -c 0,1 .ci/run``), on the 8-core,
+24 GB machine. Other jobs ran on the other six cores at the same time
+(synthesis, lint, elaboration and test work, at a load average of about
+10 to 25),
+sharing memory bandwidth and the last-level cache, so the figures are
+above those of an idle two-core machine. The stage times below are taken
+from the moment each make target printed its first command. The run
+started on commit deb39ca. The commits after it changed the tile memory's
+operand port (design review, O1), added two short tile memory unit cases
+and changed documents.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 46 20
+   :widths: 40 40 20
 
    * - Stage
-     - Measured
+     - Two cores
      - Run by
-   * - Lint of the four builds side by side
-     - 406 s, passed
+   * - Python environment and tool checks
+     - 25 s
+     - ``.ci/run``
+   * - Lint of the four builds, two at a time
+     - 234 s
      - ``make lint``
-   * - Tests (550 passed, one known failure), with coverage counters
-     - 1,938 s, passed. The first cases of the two dot array testbenches
-       waited 1,300 s and 1,204 s for their builds, the first top-level
-       cases up to 861 s.
+   * - Tests (554 passed, one known failure), with coverage counters
+     - 1,956 s
      - ``make test``
-   * - Elaboration, four builds and six unit runs
-     - 446 s, passed
+   * - Elaboration, four builds and the opc and dot unit runs
+     - 597 s
      - ``make elab``
    * - Coverage report of the runs of ``make test``
-     - 16 s, passed
+     - 10 s
      - ``make coverage``
-   * - Proofs (5 passed, 2 known failures that run to their 900 s limit)
-     - 903 s, passed
+   * - Proofs (18 passed)
+     - 150 s
      - ``make formal``
-   * - Every row of the mutation table
-     - Baseline of the named cases and the equivalence proofs 849 s,
-       passed. About ten minutes later 19 rows were killed and 6 proved
-       equivalent, and rows 9, 29, 31, 32, 38, 39, 40 and 41 were still
-       running when these figures were written, so no total is given.
+   * - Every row of the mutation table (27 killed, 6 proved equivalent,
+       one copy)
+     - 437 s
      - ``make mutants``
+   * - Whole run
+     - 3,409 s (57 minutes), passed
+     - ``.ci/run``
 
-Since that run the completion proofs close by induction and have no
-known failure left. ``make formal`` then took 199 s and about 6.5
-CPU-minutes on its own (see Formal proofs). The whole CI run has not been
-repeated.
+The same run on all eight cores (``.ci/run`` without ``taskset``), on commit
+a8c8eec, with the synthesis of ``make synth`` still running on two of
+them, passed in 100 s (2 minutes): environment 23 s, lint
+93 s, tests 784 s (556 passed, 1 known failure), elaboration 275 s, coverage
+9 s, proofs 82 s and mutants 200 s (four copies). That is within the half-hour aim.
 
-From the kernel's CPU counters, lint, tests, elaboration, coverage and the
-first minutes of the proofs used about 290 CPU-minutes. On two cores the
-same work needs at least 145 minutes, more than the 120 minutes that a CI
-run is given, so ``.ci/run`` cannot pass on a two-core machine as it
-stands. A run restricted to two cores (``taskset -c 0,1``) has not been
-made. The last run before the hierarchical dot unit, the coverage
-counters and the new stages used 308 CPU-minutes for all of its stages,
-so the hierarchical block has not brought the total down. What the
-coverage counters cost on their own has not been measured.
+Most of the time goes into the tests. Their simulator builds now take a
+small part of it, and the top-level cases are bound by the Python
+testbench and model rather than by the simulator. These choices keep CI
+short without dropping or weakening a check:
 
-Most of the time goes into simulator builds: the four top-level
-configurations, the dot array and about twenty unit testbenches. The
-simulations themselves are short. These choices keep CI short without
-dropping or weakening a check:
-
-* ``make test`` hands out the longest cases first (the accuracy runs,
-  then the epilogue and GEMM cases), so that none of them starts late and
-  holds up the end of the run. The proofs run in ``make formal``.
+* opc's slot and candidate unpack functions carry Verilator's
+  ``no_inline_task`` metacomment, so the simulator keeps each as one C++
+  function instead of a copy at each of its 640 call sites. Alone, opc
+  then verilates in about 5 s and 180 MB instead of 144 s and 2.2 GB,
+  into 9.5 MB of C++ instead of 316 MB. The default top-level build of
+  ``make test`` took 310 s of CPU in all on two cores at a peak of
+  620 MB, and the lint of one build went from about 260 s to about
+  130 s of CPU. Slang and Yosys ignore the metacomment.
 * The dot unit is a hierarchical block (``dv/common/ywm_hier.vlt``). A
   build that holds the dot array verilates and compiles each parameter
   set of the unit once, and its 64 instances share that model. Verilator
@@ -1547,12 +1550,10 @@ dropping or weakening a check:
   unless a parameters file is named, so the build names an empty one.
   Random initial values follow the seed inside the block as elsewhere,
   but a register that no reset sets draws a different value than in a
-  flat build, because the draw depends on the instance path. On a shared
-  machine limited to two cores, the dot array testbench of ``make test``
-  then converted in about 6 minutes instead of 23, at a peak of 2.3 GB
-  instead of 4.8 GB, into 431 C++ files for the top and 15 for the unit
-  instead of 928. The default top-level build of ``make test`` converted
-  in about 8 minutes at a peak of 2.5 GB, against 4.3 GB before.
+  flat build, because the draw depends on the instance path.
+* ``make test`` hands out the longest cases first (the accuracy runs,
+  then the epilogue and GEMM cases), so that none of them starts late and
+  holds up the end of the run.
 * Every job count follows the cores that the run may use (``nproc`` in
   make, ``os.sched_getaffinity`` in Python), so a run under ``taskset``
   or on a two-core machine scales down. That covers the pytest workers
@@ -1564,10 +1565,7 @@ dropping or weakening a check:
 * The code that runs once (Verilator's ``__Slow`` files with the
   constructors, initial blocks and settle) is compiled at ``-O0`` in every
   build, and so is the whole model of each reduced build, which serves one
-  test of a few seconds. Sampled files of the build without sparsity took
-  30% less CPU at ``-O0`` for the run-once code and 44% less for the
-  model code. The three reduced-build cases then run in 11 to 16 s each.
-  Verilator's ``--verilate-jobs 4`` gave no gain on this design.
+  test.
 * Every C++ compile goes through ccache where it is installed (the CI
   script installs it). ccache keys each object on the generated file,
   its headers and the compiler options, so a file that a mutant changes
@@ -1575,62 +1573,17 @@ dropping or weakening a check:
 * Each row of the mutation table names the test cases that catch its
   fault, chosen among the failing ones by the smallest testbench build
   and then the shortest run, so that no row runs a whole test file.
-  ``make mutants`` refuses a row that names one. The named cases first
-  run on the unchanged tree with the builds of ``make test``.
-* ``make mutants`` runs four copies at once on an 8-core, 24 GB machine.
-  Before the dot unit became a hierarchical block, an opc mutant changed
-  385 of the 928 generated C++ files of the dot array, because Verilator
-  inlines opc's unpack functions into the code of every slot. That count
-  has not been taken again since.
+  The equivalent rows are proved by miters in SymbiYosys.
 * ``make elab`` reads opc and the dot units as black boxes (see
-  Elaboration check) and runs five Yosys jobs side by side on the same
-  machine. Read whole, a full-size build took 616 to 660 s and 11.5 GB,
-  so the builds had to run one after another.
+  Elaboration check). On two cores each build took about 100 to 120 s
+  and each of the three opc runs about 225 s.
 
-The present mutation and elaboration scripts have been timed only on the
-same 8-core machine while other work kept its load average between 25 and
-40, so their figures are far above those of an idle machine:
-
-* The elaboration check with two jobs (``ELAB_JOBS=2``) read each build in
-  529 to 639 s, each opc run in 389 to 653 s and each dot unit run in 13 to 18 s.
-  In a first run two builds passed the 900 s limit of a job and failed,
-  so a second run was given 3,000 s (``scripts/elab.py --timeout 3000``).
-  The second run passed all ten jobs in 2,219 s. An opc run took about
-  335 s of CPU, and Yosys peaked at 1.9 GB per build and 3.9 GB per opc
-  run.
-* ``make mutants`` was run in two parts with two copies
-  (``scripts/mutants.py run --jobs 2 --ids``, as ``make mutants
-  MUTANT_JOBS=2`` runs it), on six cores shared with other work at a load
-  average of about 24. The unit tests and dot tests that the table names
-  had first run in the same build folder with ``YWM_COVERAGE=1``, as
-  ``make test`` runs them, so that the baseline found their builds. Wall
-  and CPU times are those that the run printed, the CPU time read from
-  the kernel's counters of each pytest process and its children, and the
-  totals those of ``/usr/bin/time -v``.
-* The first part held the 29 rows on the tdma, seq, acc, epi and cmd
-  testbenches and the six proofs. It took 424 s of wall time and 490 s of
-  CPU time, and every row was killed or proved equivalent. Its baseline
-  of 15 cases and proofs took 227 s (189 s of CPU). In it the proofs took
-  198 s (row 1), 4 s (rows 8 and 15), 22 s, 33 s and 39 s (rows 22, 23
-  and 25) and 37 s (the check that the miter of row 23 can fail). Each
-  of the 23 faults then took 10 to 44 s on its copy (8 to 36 s of CPU),
-  the build of its testbench included. Rows 9 and 31 took 16 s and 15 s.
-* The second part held rows 38 and 39, on the 8 x 8 dot array
-  testbench, after its build by the dot tests. Its baseline of two cases
-  took 9 s. Row 38 was killed in 695 s of wall time and 1,100 s of CPU
-  time, nearly all of it the new build of the array, and row 39 in 606 s
-  and 1,006 s of CPU. The part took 1,312 s of wall time and 2,115 s of
-  CPU time. The cache served 52 of the 1,079 compiles of the two builds,
-  those of the dot unit. The faults change the generated code of the
-  array's top model so widely (523 C++ files in place of 546) that nearly
-  all of it is compiled again, so a hierarchical opc block would be the
-  next step to shorten these rows. Rows 30 and 33, on the 2 x 2 array
-  without sparsity, have not been run with the present script, and
-  ``make mutants`` has not been timed as one run.
-* Before the source names were made relative to the repository root, the
-  copy of the command unit testbench for row 11 compiled 5 of its 31 C++
-  files again, and 3 with relative names, so on that testbench the change
-  saves little.
+``make mutants`` was also run on its own from an empty build folder, with
+two copies on six cores that other work shared (``make mutants
+MUTANT_JOBS=2`` under ``taskset -c 2-7``). It built its testbenches in
+the baseline, killed 27 rows and proved 6 equivalent in 455 s of wall
+time and 1,009 s of CPU time. Rows 38 and 39, on the 8 x 8 dot array,
+took 47 s and 70 s, and every other row 6 to 22 s.
 
 Known issues
 ------------
