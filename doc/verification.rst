@@ -1526,8 +1526,8 @@ and changed documents.
 
 The same run on all eight cores (``.ci/run`` without ``taskset``), on commit
 a8c8eec, with the synthesis of ``make synth`` still running on two of
-them, passed in 100 s (2 minutes): environment 23 s, lint
-93 s, tests 784 s (556 passed, 1 known failure), elaboration 275 s, coverage
+them, passed in 1,466 s (24 minutes): environment 23 s, lint
+93 s, tests 784 s (556 passed, one known failure), elaboration 275 s, coverage
 9 s, proofs 82 s and mutants 200 s (four copies). That is within the half-hour aim.
 
 Most of the time goes into the tests. Their simulator builds now take a
