@@ -194,12 +194,16 @@ The store walker enumerates the box the same way. A STORE reads its source
 chunks through the 4-lane DMA read port. A STORE_ACC first sends the
 epilogue its parameters and the in-bounds row and column ranges, then
 consumes epilogue beats (one row at a time, up to 64 bytes per beat, then
-the absolute-maximum word). The walker then walks the one-element box of
-the absolute maximum under the same command, so its burst follows the
-tile's and the command is done only after both. Each burst takes one of 16
-write tags, used as AWID. An AW that overlaps an outstanding write burst
-waits for that burst's B response. A command is done when all its B
-responses are in.
+the absolute-maximum word). The realign stage shifts each epilogue beat
+onto the AXI byte lanes of its row. A beat passes it in the cycle it
+arrives unless the W register is stalled, in which case it waits in a two-
+beat buffer. The ready to epi is taken from the count of that buffer, so a
+WREADY stall reaches epi one cycle later and the two entries hold what epi
+sends meanwhile. The walker then walks the one-element box of the absolute
+maximum under the same command, so its burst follows the tile's and the
+command is done only after both. Each burst takes one of 16 write tags,
+used as AWID. An AW that overlaps an outstanding write burst waits for that
+burst's B response. A command is done when all its B responses are in.
 
 MMA step
 ~~~~~~~~
@@ -529,11 +533,10 @@ the RTL's and has not been checked against a synthesized path.
      - Yes
      - Valid is a compare of the walker state
    * - tdma epilogue beat ready (epi)
-     - No
-     - Formed from the realign stage's descriptor FIFO and the W register,
-       which follows the AXI WREADY input within the cycle. A ready from a
-       register needs a two-beat buffer of 512-bit beats in tdma (about
-       1,100 flops). Not built yet.
+     - Yes
+     - A compare of the count of the two-beat epilogue buffer (1,042 data
+       flops), which takes the place of a ready formed from the W register
+       and the AXI WREADY input
    * - tmem reserved banks (seq)
      - Yes
      - seq ANDs the mask with its registered operand request and reduces

@@ -32,6 +32,8 @@ export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
 # unit without an entry is laid out at full size.
 PNR_PARAMS_ywm_dot_array := Rows 1 Cols 1
 PNR_PARAMS_ywm_bar := Barriers 4
+PNR_PARAMS_ywm_cmd := Depth 4 Barriers 4
+PNR_PARAMS_ywm_tdma := ReadTags 4 WriteTags 4
 
 ifeq ($(FLOW_VARIANT),pnr)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(DESIGN_NAME))

@@ -8,7 +8,10 @@ module ywm_cmd
     parameter bit EnFp4 = 1'b1,
     parameter bit EnFp8Out = 1'b1,
     // Set only by the unit testbench, to check the rules of features not built yet.
-    parameter bit BuildAll = 1'b0
+    parameter bit BuildAll = 1'b0,
+    // Entries per queue and barriers tracked, reduced for layout only
+    parameter int unsigned Depth = QueueDepth,
+    parameter int unsigned Barriers = NumBarriers
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -99,7 +102,7 @@ module ywm_cmd
   opcode_e [NumQueues-1:0] log_opcode;
   err_e [NumQueues-1:0] log_err;
   logic [NumQueues-1:0][AxiAddrWidth-1:0] log_detail;
-  logic [NumBarriers-1:0] initialized_q;
+  logic [Barriers-1:0] initialized_q;
   logic [NumBarriers-1:0] wait_ready;
   logic [3:0] full_by_route;  // route never names queue 3
 
@@ -123,7 +126,8 @@ module ywm_cmd
         .EnSparse(EnSparse),
         .EnFp4   (EnFp4),
         .EnFp8Out(EnFp8Out),
-        .BuildAll(BuildAll)
+        .BuildAll(BuildAll),
+        .Depth   (Depth)
     ) u_queue (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
@@ -199,15 +203,17 @@ module ywm_cmd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       initialized_q <= '0;
-    end else if (bar_init_q.valid) begin
-      initialized_q[bar_init_q.bar] <= 1'b1;
+    end else begin
+      for (int b = 0; b < Barriers; b++) begin
+        if (bar_init_q.valid && 32'(bar_init_q.bar) == b) initialized_q[b] <= 1'b1;
+      end
     end
   end
 
   // A wait on the barrier that the INIT register names is held for that
   // cycle, because the phase vector still shows the state before the INIT.
   always_comb begin
-    wait_ready = initialized_q;
+    wait_ready = NumBarriers'(initialized_q);
     if (bar_init_q.valid) wait_ready[bar_init_q.bar] = 1'b0;
   end
 
@@ -360,6 +366,7 @@ module ywm_cmd
   );
 
   // CHECKS
+  `YWM_STATIC_ASSERT(barriers_in_range, Barriers >= 1 && Barriers <= NumBarriers)
   `YWM_ASSERT(ready_low_in_reset, !rst_ni |-> !cmd_ready_o, clk_i, 1'b1)
   `YWM_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
   `YWM_ASSERT_ONEHOT0(one_init_grant, init_gnt)

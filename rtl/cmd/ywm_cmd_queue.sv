@@ -6,7 +6,8 @@ module ywm_cmd_queue
     parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1,
     parameter bit EnFp8Out = 1'b1,
-    parameter bit BuildAll = 1'b0
+    parameter bit BuildAll = 1'b0,
+    parameter int unsigned Depth = QueueDepth  // reduced for layout only
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -64,19 +65,20 @@ module ywm_cmd_queue
 
   localparam bit HasTable = Queue != Q_MMA;
   localparam bit HasBytes = Queue == Q_LOAD;
-  localparam int unsigned PtrWidth = SlotWidth + 1;
+  localparam int unsigned IndexWidth = $clog2(Depth);
+  localparam int unsigned PtrWidth = IndexWidth + 1;
 
   typedef logic [PtrWidth-1:0] ptr_t;
 
   // STORAGE AND ENTRY STATE
-  cmd_t [QueueDepth-1:0] entry_q;
-  logic [QueueDepth-1:0] dispatched_q;  // left the dispatch stage
-  logic [QueueDepth-1:0] in_engine_q;  // handed to the engine, done not yet in
-  logic [QueueDepth-1:0] done_q;
-  logic [QueueDepth-1:0] cancel_q;
-  err_e [QueueDepth-1:0] err_q;
-  logic [QueueDepth-1:0][AxiAddrWidth-1:0] detail_q;
-  logic [QueueDepth-1:0][31:0] bytes_q;
+  cmd_t [Depth-1:0] entry_q;
+  logic [Depth-1:0] dispatched_q;  // left the dispatch stage
+  logic [Depth-1:0] in_engine_q;  // handed to the engine, done not yet in
+  logic [Depth-1:0] done_q;
+  logic [Depth-1:0] cancel_q;
+  err_e [Depth-1:0] err_q;
+  logic [Depth-1:0][AxiAddrWidth-1:0] detail_q;
+  logic [Depth-1:0][31:0] bytes_q;
 
   ptr_t wr_ptr_q;
   ptr_t fetch_ptr_q;
@@ -92,14 +94,17 @@ module ywm_cmd_queue
   logic [31:0] wdog_count_q;
   logic stop;
 
+  logic [IndexWidth-1:0] done_slot;
+
+  assign done_slot = done_i.slot[IndexWidth-1:0];
   assign occupancy = wr_ptr_q - ret_ptr_q;
-  assign full_o = occupancy[SlotWidth];
-  assign free_o = FreeWidth'(QueueDepth) - FreeWidth'(occupancy);
+  assign full_o = occupancy[IndexWidth];
+  assign free_o = FreeWidth'(Depth) - FreeWidth'(occupancy);
   assign stop = halted_q || fault_pending_q;
 
   // VALIDATION PIPELINE
   logic s1_valid_q, s2_valid_q, s3_valid_q, d_valid_q;
-  logic [SlotWidth-1:0] s1_slot_q, s2_slot_q, s3_slot_q, d_slot_q;
+  logic [IndexWidth-1:0] s1_slot_q, s2_slot_q, s3_slot_q, d_slot_q;
   cmd_t s1_cmd_q, s2_cmd_q, s3_cmd_q, d_cmd_q;
   logic d_leave;
   logic s3_move, s2_move, s1_move, fetch;
@@ -126,8 +131,8 @@ module ywm_cmd_queue
   // Stage payloads have no reset: each is read only while its valid bit is set.
   always_ff @(posedge clk_i) begin
     if (fetch) begin
-      s1_slot_q <= fetch_ptr_q[SlotWidth-1:0];
-      s1_cmd_q  <= entry_q[fetch_ptr_q[SlotWidth-1:0]];
+      s1_slot_q <= fetch_ptr_q[IndexWidth-1:0];
+      s1_cmd_q  <= entry_q[fetch_ptr_q[IndexWidth-1:0]];
     end
     if (s1_move) begin
       s2_slot_q <= s1_slot_q;
@@ -337,7 +342,7 @@ module ywm_cmd_queue
   end
 
   assign new_fault = (head_done && head_done_err != ERR_NONE) ||
-      (done_i.valid && done_i.err != ERR_NONE && !cancel_q[done_i.slot]);
+      (done_i.valid && done_i.err != ERR_NONE && !cancel_q[done_slot]);
 
   // WATCHDOG
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,7 +357,7 @@ module ywm_cmd_queue
 
   // ENGINE REQUEST REGISTER
   logic r_valid_q;
-  logic [SlotWidth-1:0] r_slot_q;
+  logic [IndexWidth-1:0] r_slot_q;
   cmd_t r_cmd_q;
   tensor_desc_t r_tensor_q;
   tensor_desc_t r_amax_q;
@@ -375,7 +380,7 @@ module ywm_cmd_queue
   end
 
   assign req_valid_o = r_valid_q;
-  assign req_slot_o = r_slot_q;
+  assign req_slot_o = SlotWidth'(r_slot_q);
   assign req_cmd_o = r_cmd_q;
   assign req_tensor_o = r_tensor_q;
   assign req_amax_tensor_o = r_amax_q;
@@ -385,8 +390,8 @@ module ywm_cmd_queue
   // A command that arrives on a barrier sends its arrival from a register and
   // retires in the cycle its registered answer comes back, so no path runs
   // from the queue through the barriers and back within one cycle.
-  logic [SlotWidth-1:0] ret_slot;
-  logic [SlotWidth-1:0] next_slot;
+  logic [IndexWidth-1:0] ret_slot;
+  logic [IndexWidth-1:0] next_slot;
   // Header views: only the retirement fields are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_hdr_t ret_hdr;
@@ -403,12 +408,12 @@ module ywm_cmd_queue
   logic next_arrives;
   logic send;
   logic send_next;
-  logic [SlotWidth-1:0] send_slot;
+  logic [IndexWidth-1:0] send_slot;
   logic answer_q;  // the head's answer is on arrive_err_i
   bar_arrive_t arrive_q;
 
-  assign ret_slot = ret_ptr_q[SlotWidth-1:0];
-  assign next_slot = ret_slot + SlotWidth'(1);
+  assign ret_slot = ret_ptr_q[IndexWidth-1:0];
+  assign next_slot = ret_slot + IndexWidth'(1);
   assign ret_hdr = entry_q[ret_slot].hdr;
   assign next_hdr = entry_q[next_slot].hdr;
   assign ret_cancel = cancel_q[ret_slot];
@@ -482,11 +487,11 @@ module ywm_cmd_queue
   // is read only between its push and its retirement, and a detail only at
   // the retirement of a command that wrote it.
   always_ff @(posedge clk_i) begin
-    if (push_i) entry_q[wr_ptr_q[SlotWidth-1:0]] <= push_cmd_i;
+    if (push_i) entry_q[wr_ptr_q[IndexWidth-1:0]] <= push_cmd_i;
     if (head_done) begin
       detail_q[d_slot_q] <= head_done_err == ERR_WATCHDOG ? AxiAddrWidth'(head_hdr.wait_bar) : '0;
     end
-    if (done_i.valid) detail_q[done_i.slot] <= done_i.addr;
+    if (done_i.valid) detail_q[done_slot] <= done_i.addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -498,10 +503,10 @@ module ywm_cmd_queue
       err_q <= '0;
     end else begin
       if (push_i) begin
-        dispatched_q[wr_ptr_q[SlotWidth-1:0]] <= 1'b0;
-        done_q[wr_ptr_q[SlotWidth-1:0]] <= 1'b0;
-        cancel_q[wr_ptr_q[SlotWidth-1:0]] <= stop;
-        err_q[wr_ptr_q[SlotWidth-1:0]] <= ERR_NONE;
+        dispatched_q[wr_ptr_q[IndexWidth-1:0]] <= 1'b0;
+        done_q[wr_ptr_q[IndexWidth-1:0]] <= 1'b0;
+        cancel_q[wr_ptr_q[IndexWidth-1:0]] <= stop;
+        err_q[wr_ptr_q[IndexWidth-1:0]] <= ERR_NONE;
       end
       if (d_leave) begin
         dispatched_q[d_slot_q] <= 1'b1;
@@ -513,9 +518,9 @@ module ywm_cmd_queue
       end
       if (to_engine) in_engine_q[d_slot_q] <= 1'b1;
       if (done_i.valid) begin
-        in_engine_q[done_i.slot] <= 1'b0;
-        done_q[done_i.slot] <= 1'b1;
-        err_q[done_i.slot] <= done_i.err;
+        in_engine_q[done_slot] <= 1'b0;
+        done_q[done_slot] <= 1'b1;
+        err_q[done_slot] <= done_i.err;
       end
       // Everything still queued behind a faulted command is cancelled,
       // including commands accepted in this cycle.
@@ -526,7 +531,7 @@ module ywm_cmd_queue
   // LOAD BYTES
   if (HasBytes) begin : g_bytes
     always_ff @(posedge clk_i) begin
-      if (done_i.valid) bytes_q[done_i.slot] <= done_i.bytes;
+      if (done_i.valid) bytes_q[done_slot] <= done_i.bytes;
     end
   end else begin : g_no_bytes
     assign bytes_q = '0;
@@ -564,22 +569,23 @@ module ywm_cmd_queue
   assign halted_o = halted_q;
   assign empty_o = occupancy == '0;
   assign head_waiting_o = head_waiting;
-  assign disp_ptr_o = disp_ptr_q[SlotWidth-1:0];
-  assign ret_ptr_o = ret_ptr_q[SlotWidth-1:0];
+  assign disp_ptr_o = SlotWidth'(disp_ptr_q[IndexWidth-1:0]);
+  assign ret_ptr_o = SlotWidth'(ret_ptr_q[IndexWidth-1:0]);
   assign occupancy_o = FreeWidth'(occupancy);
   assign retired_o = retired_q;
 
   // CHECKS
+  `YWM_STATIC_ASSERT(depth_power_of_two, Depth >= 2 && Depth <= QueueDepth && (Depth & (Depth - 1)) == 0)
   `YWM_ASSERT_HANDSHAKE(engine_req, req_valid_o, req_ready_i, {req_slot_o, req_cmd_o})
   `YWM_ASSERT(no_push_when_full, push_i |-> !full_o)
-  `YWM_ASSERT(occupancy_in_range, occupancy <= ptr_t'(QueueDepth))
-  `YWM_ASSERT(free_matches_occupancy, 32'(free_o) + 32'(occupancy) == QueueDepth)
+  `YWM_ASSERT(occupancy_in_range, occupancy <= ptr_t'(Depth))
+  `YWM_ASSERT(free_matches_occupancy, 32'(free_o) + 32'(occupancy) == Depth)
   `YWM_ASSERT(dispatch_after_retire, ptr_t'(disp_ptr_q - ret_ptr_q) <= occupancy)
   `YWM_ASSERT(fetch_after_dispatch,
               ptr_t'(fetch_ptr_q - disp_ptr_q) <= ptr_t'(wr_ptr_q - disp_ptr_q))
-  `YWM_ASSERT(head_is_dispatch_pointer, d_valid_q |-> d_slot_q == disp_ptr_q[SlotWidth-1:0])
-  `YWM_ASSERT(done_once, done_i.valid |-> in_engine_q[done_i.slot])
-  `YWM_ASSERT(done_slot_dispatched, done_i.valid |-> dispatched_q[done_i.slot])
+  `YWM_ASSERT(head_is_dispatch_pointer, d_valid_q |-> d_slot_q == disp_ptr_q[IndexWidth-1:0])
+  `YWM_ASSERT(done_once, done_i.valid |-> in_engine_q[done_slot])
+  `YWM_ASSERT(done_slot_dispatched, done_i.valid |-> dispatched_q[done_slot])
   `YWM_ASSERT(retire_after_engine, retire |-> !in_engine_q[ret_slot] && dispatched_q[ret_slot])
   `YWM_ASSERT(retire_before_dispatch_pointer, retire |-> ret_ptr_q != disp_ptr_q)
   `YWM_ASSERT(outstanding_matches, 32'(outstanding_q) == 32'($countones(in_engine_q)))

@@ -1,7 +1,11 @@
 // Tile DMA with a load engine and a store engine sharing one AXI4 manager port.
 module ywm_tdma
   import ywm_pkg::*;
-(
+#(
+    // AXI read and write bursts in flight, reduced for layout only
+    parameter int unsigned ReadTags = NumReadTags,
+    parameter int unsigned WriteTags = NumWriteTags
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -41,7 +45,9 @@ module ywm_tdma
 
   `include "ywm_assert.svh"
 
-ywm_tdma_load u_load (
+  ywm_tdma_load #(
+      .NumTags(ReadTags)
+  ) u_load (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_valid_i  (load_req_valid_i),
@@ -59,7 +65,9 @@ ywm_tdma_load u_load (
       .r_i          (axi_rsp_i.r)
   );
 
-  ywm_tdma_store u_store (
+  ywm_tdma_store #(
+      .NumTags(WriteTags)
+  ) u_store (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .req_valid_i     (store_req_valid_i),

@@ -212,6 +212,8 @@ module ywm_tdma_load
   );
 
   // READ TAGS AND AR
+  localparam int unsigned TagIndexWidth = $clog2(NumTags);
+
   read_tag_t [NumTags-1:0] tag_q;
   logic [NumTags-1:0] tag_valid_q;
   logic [ReadTagWidth-1:0] free_tag;
@@ -311,10 +313,10 @@ module ywm_tdma_load
         tag_q[r_q.id].addr <= r_tag.addr + (r_tag.wide ? AxiAddrWidth'(64) : AxiAddrWidth'(16));
         tag_q[r_q.id].chunk <= r_tag.chunk + (r_tag.wide ? ChunkAddrWidth'(4) : ChunkAddrWidth'(1));
         tag_q[r_q.id].left <= r_tag.left - 1'b1;
-        if (r_q.last) tag_valid_q[r_q.id] <= 1'b0;
+        if (r_q.last) tag_valid_q[TagIndexWidth'(r_q.id)] <= 1'b0;
       end
       if (ar_load) begin
-        tag_valid_q[free_tag] <= 1'b1;
+        tag_valid_q[TagIndexWidth'(free_tag)] <= 1'b1;
         tag_q[free_tag].ctx   <= burst.ctx;
         tag_q[free_tag].wide  <= burst.wide;
         tag_q[free_tag].left  <= burst.len;
@@ -511,9 +513,9 @@ module ywm_tdma_load
   // CHECKS
   `YWM_ASSERT_HANDSHAKE(ar_hs, ar_valid_o, ar_ready_i, ar_o)
   `YWM_ASSERT_HANDSHAKE(req_hs, req_valid_i, req_ready_o, req_i)
-  `YWM_ASSERT(r_tag_known, r_valid_q |-> tag_valid_q[r_q.id])
+  `YWM_ASSERT(r_tag_known, r_valid_q |-> tag_valid_q[TagIndexWidth'(r_q.id)])
   `YWM_ASSERT(r_last_matches_len, r_valid_q |-> (r_q.last == (r_tag.left == '0)))
-  `YWM_ASSERT(tag_alloc_free, ar_load |-> !tag_valid_q[free_tag])
+  `YWM_ASSERT(tag_alloc_free, ar_load |-> !tag_valid_q[TagIndexWidth'(free_tag)])
   `YWM_ASSERT(ar_len_max, ar_valid_o |-> (ar_o.len <= 8'd15))
   `YWM_ASSERT(
       ar_no_page_cross,

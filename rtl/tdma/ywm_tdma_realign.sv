@@ -16,9 +16,7 @@ module ywm_tdma_realign
 
     input  logic      epi_valid_i,
     output logic      epi_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // byte count follows from the row length
     input  epi_beat_t epi_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic   beat_valid_o,
     input  logic   beat_ready_i,
@@ -80,6 +78,40 @@ module ywm_tdma_realign
       .count_o(desc_count_unused)
   );
 
+  // EPILOGUE BEAT BUFFER
+  // The ready to epi comes from the count register alone, so that it never follows WREADY
+  // within the cycle. A beat passes the empty buffer in its own cycle, and two entries hold
+  // what epi sends before it sees the ready fall.
+  localparam int unsigned BeatDepth = 2;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // byte count follows from the row length
+  epi_beat_t epi_head, epi_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  epi_beat_t epi_next_unused;
+  logic epi_empty, epi_full, epi_avail, epi_take, epi_two_unused;
+  logic [$clog2(BeatDepth+1)-1:0] epi_count_unused;
+
+  assign epi_ready_o = !epi_full;
+  assign epi_avail = !epi_empty || epi_valid_i;
+  assign epi_head = epi_empty ? epi_i : epi_held;
+
+  ywm_tdma_fifo #(
+      .Depth (BeatDepth),
+      .data_t(epi_beat_t)
+  ) u_beats (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (epi_valid_i && epi_ready_o && !(epi_empty && epi_take)),
+      .data_i (epi_i),
+      .pop_i  (epi_take && !epi_empty),
+      .data_o (epi_held),
+      .next_o (epi_next_unused),
+      .empty_o(epi_empty),
+      .full_o (epi_full),
+      .two_o  (epi_two_unused),
+      .count_o(epi_count_unused)
+  );
+
   // STEP THROUGH OUTPUT BEATS
   logic [4:0] beat_q;
   logic [AxiDataWidth-1:0] prev_q, cur;
@@ -92,13 +124,13 @@ module ywm_tdma_realign
   assign need_epi = (beat_q < desc.epi_beats);
   assign lane_base = 16'(beat_q) << 6;
   assign emit = desc.in && (lane_base + 16'(LaneBytes) > desc.lo) && (lane_base < desc.hi);
-  assign step = !desc_empty && (!need_epi || epi_valid_i) && (!emit || beat_ready_i);
-  assign epi_ready_o = !desc_empty && need_epi && (!emit || beat_ready_i);
+  assign step = !desc_empty && (!need_epi || epi_avail) && (!emit || beat_ready_i);
+  assign epi_take = step && need_epi;
   assign desc_pop = step && (beat_q == desc.out_beats - 1'b1);
   assign row_done_o = desc_pop && desc.last;
   assign row_done_ctx_o = desc.ctx;
 
-  assign cur = need_epi ? epi_i.data : '0;
+  assign cur = need_epi ? epi_head.data : '0;
   assign window = {cur, prev_q} >> (10'(7'd64 - 7'(desc.offset)) << 3);
 
   always_comb begin
@@ -108,7 +140,7 @@ module ywm_tdma_realign
     end
     beat_o.last = 1'b0;
   end
-  assign beat_valid_o = !desc_empty && emit && (!need_epi || epi_valid_i);
+  assign beat_valid_o = !desc_empty && emit && (!need_epi || epi_avail);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,13 +152,12 @@ module ywm_tdma_realign
     end
   end
 
-  assign busy_o = !desc_empty;
+  assign busy_o = !desc_empty || !epi_empty;
 
   // CHECKS
-  `YWM_ASSERT(
-      epi_row_last,
-      (epi_valid_i && epi_ready_o) |-> (epi_i.row_last == (beat_q == desc.epi_beats - 1'b1)))
-  `YWM_ASSERT(epi_amax_row, (epi_valid_i && epi_ready_o) |-> (epi_i.amax == desc.amax))
+  `YWM_ASSERT(epi_row_last, epi_take |-> (epi_head.row_last == (beat_q == desc.epi_beats - 1'b1)))
+  `YWM_ASSERT(epi_amax_row, epi_take |-> (epi_head.amax == desc.amax))
+  `YWM_ASSERT_HANDSHAKE(epi_beat_hs, epi_valid_i, epi_ready_o, epi_i)
   `YWM_ASSERT(out_beats_cover, !desc_empty |-> (desc.out_beats >= desc.epi_beats))
 
 endmodule

@@ -636,7 +636,7 @@ module ywm_tdma_store
   `YWM_ASSERT(
       done_within_expected,
       (ctx_valid_q[head_q] && !ctx_killed_q[head_q]) |-> (ctx_done_bytes_q[head_q] <= ctx_expected_q[head_q]))
-  `YWM_ASSERT(acc_needs_epi, (epi_beat_valid_i && epi_beat_ready_o) |-> align_busy)
+  `YWM_ASSERT(acc_needs_epi, (epi_beat_valid_i && epi_beat_ready_o) |-> (walk_busy || align_busy))
   `YWM_ASSERT(no_tag_without_ctx, ctx_count_q == '0 |-> tag_busy == '0)
   for (genvar t = 0; t < NumTags; t++) begin : g_tag_owner
     `YWM_ASSERT(tag_has_owner, tag_q[t].valid |-> ctx_valid_q[tag_q[t].ctx])

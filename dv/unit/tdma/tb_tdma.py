@@ -1031,6 +1031,42 @@ async def store_acc_bandwidth(dut):
 
 
 @cocotb.test()
+async def store_acc_wready_toggle(dut):
+    """STORE_ACC while WREADY alternates every cycle and, in other windows, at random."""
+    env = Env(dut, 31)
+    await env.start()
+    pick = random.Random(env.rng.getrandbits(32))
+
+    # WREADY windows of 128 cycles, toggling and random in turn
+    def w_ready(cycle):
+        if (cycle // 128) % 2 == 0:
+            return cycle % 2 == 0
+        return pick.random() < 0.5
+
+    env.axi.w_ready_rule = w_ready
+    t0 = Tensor(MEM_BASE + 0x1000, 4, [256, 64, 1, 1], [0, 1024, 65536, 65536])
+    t1 = Tensor(MEM_BASE + 0x20000, 4, [100, 50, 2, 1], [0, 416, 416 * 50, 416 * 100])
+    t2 = Tensor(MEM_BASE + 0x40000, 4, [40, 70, 1, 1], [0, 160, 160 * 70, 160 * 70])
+    cases = [
+        (t0, [0, 0, 0, 0], 0, 0, 256),
+        (t1, [3, -5, 1, 0], 1, 1, 104),
+        (t1, [-9, 20, 0, 0], 0, 3, 24),
+        (t2, [17, 30, 0, 0], 1, 20, 96),
+        (t2, [1, -60, 0, 0], 0, 29, 8),
+    ]
+    await run_store_acc(env, cases)
+
+    # The boxes do not overlap, so each byte of every box is strobed exactly once, so no beat was lost or sent twice.
+    expected = set()
+    for tensor, start, tile, col_block, n in cases:
+        expected |= set(expect_store_acc(env.acc_word, tensor, start, tile, col_block, n))
+    repeated = sorted(a for a, times in env.axi.written.items() if times != 1)
+    missing = sorted(expected - set(env.axi.written))
+    assert not repeated, f"{len(repeated)} bytes strobed more than once, first {repeated[0]:#x}"
+    assert not missing, f"{len(missing)} bytes never strobed, first {missing[0]:#x}"
+
+
+@cocotb.test()
 async def dim3_walk(dut):
     """LOAD and STORE boxes three deep in dimension 3 with a padded dimension-3 stride."""
     env = Env(dut, 32)

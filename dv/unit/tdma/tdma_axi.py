@@ -35,6 +35,7 @@ class AxiMemory:
         self.write_allowed = set()  # bytes a write may strobe
         self.written = {}  # byte address -> times strobed
         self.ready_prob = 0.7
+        self.w_ready_rule = None  # cycle -> WREADY while a burst is open, in place of ready_prob
         self.beat_prob = 0.85
         self.outstanding_writes = []  # (lo, hi, id) from AW until B handshake
         self.aw_log = []  # (cycle, lo, hi)
@@ -251,7 +252,10 @@ class AxiMemory:
                 if burst["beat"] > burst["len"]:
                     self.aw_queue.pop(0)
                     burst["due"] = self.cycle + self.rng.randint(*self.write_latency)
-            ready = bool(self.aw_queue) and self.rng.random() < self.ready_prob
+            if self.w_ready_rule:
+                ready = bool(self.aw_queue) and self.w_ready_rule(self.cycle)
+            else:
+                ready = bool(self.aw_queue) and self.rng.random() < self.ready_prob
             dut.m_axi_wready.value = int(ready)
 
     async def _b(self):

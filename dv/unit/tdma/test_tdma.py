@@ -33,6 +33,7 @@ TESTS = [
     "load_bandwidth",
     "store_bandwidth",
     "store_acc_bandwidth",
+    "store_acc_wready_toggle",
     "dim3_walk",
     "load_fill_both_sides",
 ]
