@@ -196,14 +196,15 @@ epilogue its parameters and the in-bounds row and column ranges, then
 consumes epilogue beats (one row at a time, up to 64 bytes per beat, then
 the absolute-maximum word). The realign stage shifts each epilogue beat
 onto the AXI byte lanes of its row. A beat passes it in the cycle it
-arrives unless the W register is stalled, in which case it waits in a two-
-beat buffer. The ready to epi is taken from the count of that buffer, so a
-WREADY stall reaches epi one cycle later and the two entries hold what epi
-sends meanwhile. The walker then walks the one-element box of the absolute
-maximum under the same command, so its burst follows the tile's and the
-command is done only after both. Each burst takes one of 16 write tags,
-used as AWID. An AW that overlaps an outstanding write burst waits for that
-burst's B response. A command is done when all its B responses are in.
+arrives, and while the stage is stalled (by the W register or by a row not
+yet walked) it waits in a two-beat buffer. The ready to epi is taken from
+the count of that buffer, so a WREADY stall reaches epi one cycle later and
+the two entries hold what epi sends meanwhile. The walker then walks the
+one-element box of the absolute maximum under the same command, so its
+burst follows the tile's and the command is done only after both. Each
+burst takes one of 16 write tags, used as AWID. An AW that overlaps an
+outstanding write burst waits for that burst's B response. A command is
+done when all its B responses are in.
 
 MMA step
 ~~~~~~~~

@@ -175,7 +175,8 @@ the same file. The top-level test files get the shipped builds from
      - LOAD edges and zero fill for every element size, merged rows,
        overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
        walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and its absolute-maximum
-       write, AXI errors with the tags full and with older LOADs in flight,
+       write, STORE_ACC with WREADY toggling every cycle and at random
+       (every byte strobed exactly once), AXI errors with the tags full and with older LOADs in flight,
        aborts (also in the first cycles after a LOAD is taken), reset in
        mid-traffic, and load, store and STORE_ACC
        bandwidth. Five of the cases run again on the tile memory of the
@@ -1050,7 +1051,7 @@ the stage it passes, which the invariants below rule out.
 The harness computes the box bytes and the in-bounds bytes from each
 request on its own, and the RTL assertions compute them the same way
 without the size limits. The RTL checks run in every Verilator test that
-includes the engines. All 30 cases of the tdma unit test pass with them
+includes the engines. All 31 cases of the tdma unit test pass with them
 and with the ID range checks. The top-level tests have not been run again
 since the tag count became a parameter. The checks keep their own copies of the request order, the
 box bytes and the granted chunks, which exist only for the checks and are
@@ -1605,10 +1606,9 @@ Not covered yet
   top-level test writes its cover points only when it reaches the
   scoreboard's final comparison, so ``registers_after_reset``, which ends
   without it, adds none.
-* Four unit outputs reach logic in the next unit without a register on
+* Three unit outputs reach logic in the next unit without a register on
   either side (Architecture, Unit boundaries): tmem's lane grants, seq's
-  accumulator read request, acc's read ready and tdma's epilogue beat
-  ready. The layouts of ``make pnr``
+  accumulator read request and acc's read ready. The layouts of ``make pnr``
   do not time these paths whole, and no test can show them, because the
   simulation has no wire delay.
 * The overflow count of the error log saturating at 0xFFFF (Interface,

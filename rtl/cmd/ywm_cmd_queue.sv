@@ -575,7 +575,8 @@ module ywm_cmd_queue
   assign retired_o = retired_q;
 
   // CHECKS
-  `YWM_STATIC_ASSERT(depth_power_of_two, Depth >= 2 && Depth <= QueueDepth && (Depth & (Depth - 1)) == 0)
+  `YWM_STATIC_ASSERT(depth_power_of_two,
+                     Depth >= 2 && Depth <= QueueDepth && (Depth & (Depth - 1)) == 0)
   `YWM_ASSERT_HANDSHAKE(engine_req, req_valid_o, req_ready_i, {req_slot_o, req_cmd_o})
   `YWM_ASSERT(no_push_when_full, push_i |-> !full_o)
   `YWM_ASSERT(occupancy_in_range, occupancy <= ptr_t'(Depth))

@@ -3,7 +3,7 @@ module ywm_tdma
   import ywm_pkg::*;
 #(
     // AXI read and write bursts in flight, reduced for layout only
-    parameter int unsigned ReadTags = NumReadTags,
+    parameter int unsigned ReadTags  = NumReadTags,
     parameter int unsigned WriteTags = NumWriteTags
 ) (
     input logic clk_i,
@@ -45,7 +45,7 @@ module ywm_tdma
 
   `include "ywm_assert.svh"
 
-  ywm_tdma_load #(
+ywm_tdma_load #(
       .NumTags(ReadTags)
   ) u_load (
       .clk_i        (clk_i),

@@ -94,15 +94,20 @@ parameter is laid out at the reduced size set in `syn/config.mk`.
 | Unit | Layout build |
 |---|---|
 | dot | `ywm_dot_array` with `Rows` = `Cols` = 1 |
-| cmd | full size, no queue-depth parameter yet |
+| cmd | `Depth` = 4 (of 32 entries per queue), `Barriers` = 4 (of 32) |
 | bar | `Barriers` = 4 (of 32) |
-| tdma | full size, no tag-count parameter yet |
+| tdma | `ReadTags` = 4 (of 32), `WriteTags` = 4 (of 16) |
 | tmem, acc | full size, with the RAMs as platform macros through `ywm_ram_1p` and `ywm_ram_1r1w` |
 | epi, opc, seq | full size |
 
+The size parameters of cmd and tdma change only the queue entries, the barrier flags and the tag
+tables, and the default build does not set them. At the layout size a command that waits on a
+barrier from 4 up is held until its watchdog fires. The flow's synthesis gives 116,845 cells for
+cmd and 110,347 for tdma at these sizes, so both remain past 40,000 cells (see Known issues).
+
 Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a minimum of 20 ps,
 and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port meets a register of
-a neighbouring unit. The architecture notes (Unit boundaries) list the four unit outputs that
+a neighbouring unit. The architecture notes (Unit boundaries) list the three unit outputs that
 do not. A unit's reset is timed like any input, with recovery and removal checks.
 The only exception is the false path from the block's own `rst_ni`, which enters the reset
 synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
@@ -152,6 +157,8 @@ would then not have started from unknown state.
 | bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
 | Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
+| cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 116,845 cells, 14,869 um2, 279 s wall time and 1.34 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
+| tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
 | CI run as above on all eight cores, two of them still running synthesis | 1,466 s (24 minutes), passed: lint 93 s, tests 784 s, elaboration 275 s, coverage 9 s, proofs 82 s, mutants 200 s | half an hour (aim) | `.ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
@@ -182,8 +189,11 @@ would then not have started from unknown state.
 - Only bar (4 barriers) has passed `make pnr` so far. The dot unit, the 2 x 2 array that the
   requirements name (four dot units, about 228,000 cells), cmd, tdma, tmem, acc, epi, opc and seq
   (cells under Measured results) have not been run, because each needs more memory than the shared
-  machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma have no
-  queue-depth or tag-count parameter yet, so `make pnr` takes them at full size.
+  machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells.
+- cmd and tdma stay past 40,000 cells at their layout sizes: 116,845 and 110,347 cells after the
+  flow's synthesis, against 255,192 and 127,418 at full size. Most of their cells do not follow
+  the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
+  the requirements set for a layout.
 - The six equivalent mutants (rows 1, 8, 15, 22, 23 and 25) are proved by SymbiYosys miters
   that compare every output and register of the module with its faulty copy, not by eqy or mcy
   as the requirements name. eqy took about 758 s on row 1, whose walker multiplies defeat its
@@ -193,11 +203,10 @@ would then not have started from unknown state.
   of a request held through reset). Its main finding, O1, is fixed, and the fix has not been
   reviewed again. No test measures the operand rate of a sparse MMA while a LOAD streams into
   tile memory.
-- Four unit outputs still reach logic in the next unit without a register on either side, so
+- Three unit outputs still reach logic in the next unit without a register on either side, so
   the unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma
   and epi, seq's accumulator read request and acc's read ready, which answers it and epi's
-  request in the same cycle, and tdma's epilogue beat ready, which follows the AXI WREADY
-  input. `make synth` times them in the assembled block, without wires. The
+  request in the same cycle. `make synth` times them in the assembled block, without wires. The
   architecture notes (Unit boundaries) give the reason for each and the change that would
   register it.
 - `make netlist-xcheck` covers bar and cmd only. The synthesized whole block has not been
