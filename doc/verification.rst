@@ -1374,7 +1374,7 @@ Targets
      - ``make test`` (``gemm_fp16_256_fp16_out``)
    * - GEMM utilization, FP8 (E4M3), FP16 output
      - ≥ 80%
-     - 83.0%
+     - 83.1%
      - ``make test`` (``gemm_fp8_256``)
    * - GEMM utilization, FP8 (E4M3), raw FP32 output
      - Reported only

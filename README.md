@@ -133,7 +133,7 @@ would then not have started from unknown state.
 |---|---|---|---|
 | FP16 256 x 256 x 256 GEMM from memory, 160-cycle latency, store included, raw FP32 output | 87.8% of peak MAC slots | 85% | `make test` |
 | FP16 GEMM as above, FP16 output through the epilogue | 88.3% | 85% | `make test` |
-| E4M3 GEMM as above, FP16 output through the epilogue | 83.0% | 80% | `make test` |
+| E4M3 GEMM as above, FP16 output through the epilogue | 83.1% | 80% | `make test` |
 | E4M3 GEMM as above, raw FP32 output | 82.2% | reported only | `make test-top-long` |
 | Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test and top level) |
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
