@@ -80,7 +80,7 @@ make lint test elab coverage formal mutants
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
 | `make -C syn seq-breakdown` | a quick area estimate of seq in generic Yosys gates, by submodule, register and RTL section (about 6 to 9 minutes) |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of every unit in turn, or of one (`make pnr-bar`), with the stock OpenROAD flow (outside CI, see Layout) |
-| `make netlist-xcheck` | the synthesized netlist of a layout build in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output (bar at 4 barriers and cmd at full size) |
+| `make netlist-xcheck` | the synthesized netlist of a layout build in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output (bar and cmd at their layout sizes) |
 
 ## Layout
 
@@ -156,7 +156,8 @@ would then not have started from unknown state.
 | bar at 4 barriers laid out, ASAP7, 3,125 ps | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
-| Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
+| Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck`, with cmd built at full size |
+| Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 116,845 cells, 14,869 um2, 279 s wall time and 1.34 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
 | tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
