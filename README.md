@@ -101,9 +101,10 @@ parameter is laid out at the reduced size set in `syn/config.mk`.
 | epi, opc, seq | full size |
 
 The size parameters of cmd and tdma change only the queue entries, the barrier flags and the tag
-tables, and the default build does not set them. At the layout size a wait on a barrier from 4
-up is never released and ends only through the queue watchdog. The flow's synthesis gives 116,845 cells for
-cmd and 110,347 for tdma at these sizes, so both remain past 40,000 cells (see Known issues).
+tables, and the default build does not set them. At the layout size a wait on a barrier from 4 up
+is never released and ends only through the queue watchdog. The flow's synthesis gives 116,845
+cells for cmd and 110,347 for tdma at these sizes, so both remain past 40,000 cells (see Known
+issues).
 
 Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a minimum of 20 ps,
 and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port meets a register of
