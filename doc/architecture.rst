@@ -604,6 +604,34 @@ the RTL's and has not been checked against a synthesized path.
      - Yes
      -
 
+``make synth`` also lists the crossings from the synthesized netlists and
+times each one in the assembled block. A unit output counts when it is not
+driven from a register through buffers or inverters alone, so any gate
+after the register, or a feed-through from one of the unit's inputs, puts
+it on the list. A crossing is such an output connected, directly or through
+logic of the top level, to an input of another unit that meets logic before
+a register. The block ports are treated the same way, as outputs and
+inputs of a unit outside the block. The list is therefore wider than the
+rows marked No above, and every crossing on it must belong to a row that
+gives the logic after the register or the reason for none. For each
+crossing the report gives the bits, whether the top level adds logic, and
+the worst setup slack over the pins that it drives, with the arrival at the
+receiving unit and the time that the receiving unit still needs. The units
+have not been synthesized again since the table was written, so the list
+has not yet been compared with it.
+
+Crossings chain where a unit passes an input to an output without a
+register, and some return to the unit they started in:
+
+* The tmem lane grants depend on every lane request, so the write lane
+  enables that tdma masks with its kill flags pass through tmem and return
+  to tdma, and reach epi's grants too.
+* The acc readies depend on seq's read request, which is formed from the
+  issue decision, and on epi's read request. They end in seq's issue and in
+  epi.
+* tdma's request readies follow cmd's abort register through an OR and end
+  in cmd's queues.
+
 Build options
 -------------
 

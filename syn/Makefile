@@ -25,6 +25,9 @@ UNITS := ywm_opc ywm_seq ywm_dot_unit ywm_tmem ywm_cmd ywm_tdma ywm_acc ywm_epi 
 GLUE_NETLIST := $(RESULTS)/ywm_top/hier/1_2_yosys.v
 BLOCK_NETLIST := $(RESULTS)/ywm_top/hier/ywm_top_block.v
 REPORT := $(REPORTS)/block_timing.rpt
+BOUNDARY_DATA := $(REPORTS)/boundary_paths.json
+BOUNDARY_PINS := $(REPORTS)/boundary_pins.tsv
+BOUNDARY_DELAYS := $(REPORTS)/boundary_delays.tsv
 
 # The 64 dot units enter the block as a timing model of one unit, because
 # a netlist of all of them takes about 14 GB in the timer.
@@ -64,7 +67,7 @@ synth:
 	echo "make synth run time: $$(( $$(date +%s) - start )) s" | tee -a $(REPORT); \
 	exit $$status
 
-netlists: $(MODEL_STAMPS) $(BLOCK_NETLIST)
+netlists: $(MODEL_STAMPS) $(BLOCK_NETLIST) $(BOUNDARY_DATA)
 
 # The flow decides itself whether a netlist is out of date.
 $(RESULTS)/%/base/1_2_yosys.v: FORCE
@@ -101,13 +104,28 @@ $(MODELS)/%.cells: $(RESULTS)/%/base/1_2_yosys.v
 		[ -s $(MODELS)/$*_WC.lib ] && [ -s $(MODELS)/$*_BC.lib ] || exit 1; \
 	fi
 
+# Paths that leave one unit and end in another without a register on either
+# side are timed in no layout, because make pnr lays the block out unit by
+# unit. They are listed from the netlists here and timed with the block.
+UNIT_NETLISTS := $(foreach unit,$(UNITS),$(RESULTS)/$(unit)/base/1_2_yosys.v)
+
+$(BOUNDARY_DATA): boundary_paths.py $(UNIT_NETLISTS) $(GLUE_NETLIST)
+	@mkdir -p $(REPORTS)
+	@echo "listing unit-boundary paths"
+	@$(PYTHON) boundary_paths.py find --glue $(GLUE_NETLIST) $(addprefix --netlist ,$(UNIT_NETLISTS)) \
+		--liberty $(call LIB_LIST,WC_LIB_FILES) --data $@ --pins $(BOUNDARY_PINS)
+
 timing:
 	@mkdir -p $(REPORTS)
 	@echo "timing ywm_top"
+	@rm -f $(BOUNDARY_DELAYS)
 	@$(STA_ENV) DESIGN_NAME=ywm_top BLOCK_NETLIST=$(BLOCK_NETLIST) TIMING_REPORT=$(REPORT) \
-		MODEL_UNITS="$(MODEL_UNITS)" $(call STA,$(NUM_CORES)) > $(LOGS)/block_timing.log 2>&1; status=$$?; \
+		MODEL_UNITS="$(MODEL_UNITS)" BOUNDARY_PINS=$(BOUNDARY_PINS) BOUNDARY_DELAYS=$(BOUNDARY_DELAYS) \
+		$(call STA,$(NUM_CORES)) > $(LOGS)/block_timing.log 2>&1; status=$$?; \
 	tail -1 $(LOGS)/block_timing.log >> $(REPORT); \
 	for unit in $(MODEL_UNITS); do cat $(REPORTS)/$${unit}_timing.rpt >> $(REPORT); done; \
+	$(PYTHON) boundary_paths.py report --data $(BOUNDARY_DATA) --delays $(BOUNDARY_DELAYS) \
+		>> $(REPORT) || status=1; \
 	cat $(REPORT); exit $$status
 
 synth-unit:

@@ -269,6 +269,81 @@ puts $report [format "total negative setup slack at %s: %.1f ps" $setup_corner \
 report_checks -path_delay max -corner $setup_corner -format full_clock_expanded \
   -fields {fanout cap slew} > [file rootname $::env(TIMING_REPORT)]_worst_path.rpt
 
+# UNIT-BOUNDARY PATHS
+# Each unregistered crossing found in the netlists is given by the worst
+# slack over the leaf pins that it drives in the receiving unit, with the
+# arrival there and the rest of the period after the required time, which
+# is the receiving unit's logic and setup. Both come from the one timing
+# update, because a path search per crossing would search the whole block
+# again.
+if { $hierarchical && [info exists ::env(BOUNDARY_PINS)] } {
+  sta::find_requireds
+  set worst {}
+  set file [open $::env(BOUNDARY_PINS)]
+  while { [gets $file line] >= 0 } {
+    set fields [split $line "\t"]
+    if { [llength $fields] != 3 } {
+      error "$::env(BOUNDARY_PINS): unparsed line: $line"
+    }
+    lassign $fields number kind name
+    if { $kind eq "port" } {
+      set loads [list [sta::find_pin $name]]
+      if { $loads eq "NULL" } {
+        error "$::env(BOUNDARY_PINS): no port $name"
+      }
+    } else {
+      set pin [get_pins -quiet $name]
+      if { [llength $pin] != 1 } {
+        error "$::env(BOUNDARY_PINS): no pin $name"
+      }
+      set receiver "[string range $name 0 [string last / $name]]"
+      set loads {}
+      foreach load [sta::net_load_pins [get_nets -of_objects $pin]] {
+        if { [string first $receiver [get_full_name $load]] == 0 } {
+          lappend loads $load
+        }
+      }
+    }
+    foreach load $loads {
+      set path [sta::vertex_worst_slack_path [lindex [sta::Pin_vertices $load] 0] max]
+      if { $path eq "NULL" } {
+        continue
+      }
+      set slack [expr { [sta::Path_slack $path] * 1e12 }]
+      if { ![dict exists $worst $number] || $slack < [lindex [dict get $worst $number] 0] } {
+        # The pins run back to the clock source, so the start is an input
+        # port or the last pin before the clock network. The timer crashes
+        # on is_clock of a port, so ports are caught first.
+        set start {}
+        foreach point [lrange [sta::Path_pins $path] 1 end] {
+          if { ![get_property $point is_port] && [get_property $point is_clock] } {
+            break
+          }
+          set start [get_full_name $point]
+          if { [get_property $point is_port] } {
+            break
+          }
+        }
+        dict set worst $number [list $slack [expr { [sta::Path_arrival $path] * 1e12 }] \
+          [expr { $period - [sta::Path_required $path] * 1e12 }] $start [get_full_name $load]]
+      }
+    }
+    dict set numbers $number 1
+  }
+  close $file
+
+  set delays [open $::env(BOUNDARY_DELAYS) w]
+  foreach number [lsort -integer [dict keys $numbers]] {
+    if { ![dict exists $worst $number] } {
+      puts $delays "$number\tnone"
+      continue
+    }
+    lassign [dict get $worst $number] slack arrival rest start load
+    puts $delays [format "%d\t%.1f\t%.1f\t%.1f\t%s\t%s" $number $slack $arrival $rest $start $load]
+  }
+  close $delays
+}
+
 # UNIT MODEL
 if { [info exists ::env(WRITE_MODEL)] } {
   foreach corner $corners {
