@@ -28,6 +28,7 @@ REPORT := $(REPORTS)/block_timing.rpt
 BOUNDARY_DATA := $(REPORTS)/boundary_paths.json
 BOUNDARY_PINS := $(REPORTS)/boundary_pins.tsv
 BOUNDARY_DELAYS := $(REPORTS)/boundary_delays.tsv
+SEQ_BREAKDOWN := $(REPORTS)/seq_breakdown.rpt
 
 # The 64 dot units enter the block as a timing model of one unit, because
 # a netlist of all of them takes about 14 GB in the timer.
@@ -67,7 +68,7 @@ synth:
 	echo "make synth run time: $$(( $$(date +%s) - start )) s" | tee -a $(REPORT); \
 	exit $$status
 
-netlists: $(MODEL_STAMPS) $(BLOCK_NETLIST) $(BOUNDARY_DATA)
+netlists: $(MODEL_STAMPS) $(BLOCK_NETLIST) $(BOUNDARY_DATA) $(SEQ_BREAKDOWN)
 
 # The flow decides itself whether a netlist is out of date.
 $(RESULTS)/%/base/1_2_yosys.v: FORCE
@@ -126,6 +127,7 @@ timing:
 	for unit in $(MODEL_UNITS); do cat $(REPORTS)/$${unit}_timing.rpt >> $(REPORT); done; \
 	$(PYTHON) boundary_paths.py report --data $(BOUNDARY_DATA) --delays $(BOUNDARY_DELAYS) \
 		>> $(REPORT) || status=1; \
+	cat $(SEQ_BREAKDOWN) >> $(REPORT) || status=1; \
 	cat $(REPORT); exit $$status
 
 synth-unit:
@@ -135,24 +137,39 @@ synth-unit:
 		TIMING_REPORT=$(REPORTS)/$(UNIT)_timing.rpt $(call STA,$(NUM_CORES)) > $(LOGS)/$(UNIT)_timing.log 2>&1; \
 	status=$$?; cat $(REPORTS)/$(UNIT)_timing.rpt; exit $$status
 
-# Generic gates of seq from Yosys without technology mapping, counted by
-# submodule, register and RTL section. It takes about 8 minutes and 2 GB,
-# against about 45 minutes for the ASAP7 netlist of make synth.
+# SEQ BREAKDOWN
+# seq's cells by submodule, register and RTL section. Its ASAP7 netlist names
+# only the flops, so the rest is split on a generic netlist from Yosys without
+# technology mapping, which takes about 5 minutes and 1.2 GB beside the unit
+# synthesis. make synth appends both to its report. seq-breakdown gives the
+# generic part alone and needs no flow.
 REPO := $(abspath $(CURDIR)/..)
 BREAKDOWN := $(WORK)/seq_breakdown
+SEQ_JSON := $(BREAKDOWN)/ywm_seq.json
+SEQ_SOURCES := $(addprefix $(REPO)/,$(shell grep -hv '^+' $(REPO)/rtl/pkg/ywm_pkg.f $(REPO)/rtl/seq/ywm_seq.f)) \
+	$(wildcard $(REPO)/rtl/include/*)
 
-seq-breakdown:
+$(SEQ_JSON): $(SEQ_SOURCES)
 	@mkdir -p $(BREAKDOWN)
+	@echo "synthesizing ywm_seq in generic gates"
 	@start=$$(date +%s); \
 	cd $(REPO) && yosys -q -l $(BREAKDOWN)/yosys.log -p "\
 		read_slang -U SYNTHESIS -D YWM_NO_ASSERT --unroll-limit 1000000 --top ywm_seq \
 			-f rtl/pkg/ywm_pkg.f -f rtl/seq/ywm_seq.f; \
 		synth -top ywm_seq -noabc; \
 		tee -q -o $(BREAKDOWN)/stat.txt stat; \
-		write_json $(BREAKDOWN)/ywm_seq.json" && \
-	python3 $(CURDIR)/seq_breakdown.py $(BREAKDOWN)/ywm_seq.json > $(BREAKDOWN)/breakdown.rpt && \
-	echo "make -C syn seq-breakdown run time: $$(( $$(date +%s) - start )) s" >> $(BREAKDOWN)/breakdown.rpt && \
-	cat $(BREAKDOWN)/breakdown.rpt
+		write_json $@.part" && mv $@.part $@ && \
+	echo "generic synthesis of ywm_seq: $$(( $$(date +%s) - start )) s" > $(BREAKDOWN)/run_time.txt
+
+# Source lines in the generic netlist are relative to the repository.
+$(SEQ_BREAKDOWN): $(SEQ_JSON) $(RESULTS)/ywm_seq/base/1_2_yosys.v seq_breakdown.py boundary_paths.py
+	@mkdir -p $(REPORTS)
+	@cd $(REPO) && { $(PYTHON) $(CURDIR)/seq_breakdown.py $(SEQ_JSON) --asap7 $(RESULTS)/ywm_seq/base/1_2_yosys.v \
+		--liberty $(call LIB_LIST,WC_LIB_FILES) && cat $(BREAKDOWN)/run_time.txt; } > $@.part && mv $@.part $@
+
+seq-breakdown: $(SEQ_JSON)
+	@cd $(REPO) && { $(PYTHON) $(CURDIR)/seq_breakdown.py $(SEQ_JSON) && cat $(BREAKDOWN)/run_time.txt; } \
+		> $(BREAKDOWN)/breakdown.rpt; status=$$?; cat $(BREAKDOWN)/breakdown.rpt; exit $$status
 
 # LAYOUT
 # Units in layout order, each at its size in config.mk. The dot array is

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Cells of a generic Yosys netlist of seq, by submodule and by register or RTL section."""
-
 import argparse
 import collections
 import json
@@ -8,8 +6,16 @@ import re
 import sys
 from pathlib import Path
 
+import boundary_paths
+
 SECTION = re.compile(r"^\s*// ([A-Z][A-Z0-9 ,/-]*[A-Z0-9])\s*$")
 SOURCE = re.compile(r"^(.*?):(\d+)\.")
+FILE_SUBMODULES = {"ywm_seq_fetch": "u_fetch", "ywm_seq_opbuf": "u_opbuf", "ywm_seq_issue": "u_issue"}
+
+# Flop instances of a mapped netlist are named after their register bit.
+FLOP_SUFFIX = re.compile(r"\$_\w+_$")
+BIT_INDEX = re.compile(r"\[\d+\]$")
+TECH_INSTANCE = re.compile(r"^\s+([A-Za-z_][A-Za-z0-9_]*)\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*\(\s*$")
 
 
 def sections_of(path, cache):
@@ -36,18 +42,24 @@ def flop_name(cell, bit_names):
     return min(names, key=lambda name: (not name.endswith("_q"), -name.count("."), name))
 
 
-def submodule_of(name):
+def submodule_of(name, top):
     parts = name.split(".")
-    return parts[0] if len(parts) > 1 and parts[0].startswith("u_") else "ywm_seq"
+    return parts[0] if len(parts) > 1 and parts[0].startswith("u_") else top
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("netlist")
-    parser.add_argument("--top", default="ywm_seq")
-    args = parser.parse_args()
+def table(header, rows):
+    widths = [max(len(str(row[column])) for row in [header] + rows) for column in range(len(header))]
+    lines = []
+    for row in [header] + rows:
+        fields = [str(field).ljust(width) if column == 0 or not isinstance(field, int) else
+                  str(field).rjust(width) for column, (field, width) in enumerate(zip(row, widths))]
+        lines.append("  ".join(fields).rstrip())
+    return lines
 
-    module = json.loads(Path(args.netlist).read_text())["modules"][args.top]
+
+# GENERIC GATES
+def generic(path, top):
+    module = json.loads(Path(path).read_text())["modules"][top]
 
     # Registers keep their RTL names on the flop outputs.
     bit_names = collections.defaultdict(list)
@@ -73,7 +85,7 @@ def main():
             if name is None:
                 unplaced += 1
                 continue
-            submodule = submodule_of(name)
+            submodule = submodule_of(name, top)
             submodule_cells[submodule] += 1
             submodule_flops[submodule] += 1
             registers[(submodule, name.split(".")[-1])] += 1
@@ -83,11 +95,10 @@ def main():
             # gates of Yosys's own mapping library or without any source line
             unplaced += 1
             continue
-        path, line = match.group(1), int(match.group(2))
-        stem = Path(path).stem
-        submodule = {"ywm_seq_fetch": "u_fetch", "ywm_seq_opbuf": "u_opbuf",
-                     "ywm_seq_issue": "u_issue"}.get(stem, stem)
-        label = sections_of(path, cache)[line - 1]
+        source, line = match.group(1), int(match.group(2))
+        stem = Path(source).stem
+        submodule = FILE_SUBMODULES.get(stem, stem)
+        label = sections_of(source, cache)[line - 1]
         submodule_cells[submodule] += 1
         logic[(submodule, label)] += 1
         if kind in ("$_MUX_", "$_NMUX_"):
@@ -95,24 +106,101 @@ def main():
 
     total = sum(submodule_cells.values())
     flops = sum(submodule_flops.values())
-    print(f"{args.top}: {total + unplaced} generic cells, {flops} flops")
-    if unplaced:
-        print(f"of them without a register name or an RTL source line: {unplaced}")
-    print()
-    print(f"{'submodule':12} {'cells':>9} {'flops':>8}")
-    for submodule, cells in submodule_cells.most_common():
-        print(f"{submodule:12} {cells:9} {submodule_flops[submodule]:8}")
+    lines = [
+        "SEQ IN GENERIC GATES",
+        "",
+        "Yosys without technology mapping. A gate is counted under the capitalized",
+        "section comment above its RTL line, and mux counts $_MUX_ and $_NMUX_ gates.",
+        "",
+        f"{top}: {total + unplaced} generic cells, {flops} flops",
+        f"without a register name or an RTL source line: {unplaced}",
+        "",
+    ]
+    lines += table(("submodule", "cells", "flops"),
+                   [(name, cells, submodule_flops[name]) for name, cells in submodule_cells.most_common()])
+    lines.append("")
+    lines += table(("submodule", "register", "flops"),
+                   [(submodule, name, count) for (submodule, name), count in registers.most_common()])
+    lines.append("")
+    lines += table(("submodule", "logic by section", "cells", "mux"),
+                   [(submodule, label, count, muxes[(submodule, label)])
+                    for (submodule, label), count in logic.most_common()])
+    return lines, total > 0
 
-    print()
-    print(f"{'submodule':12} {'register':28} {'flops':>8}")
-    for (submodule, name), count in registers.most_common():
-        print(f"{submodule:12} {name:28} {count:8}")
 
-    print()
-    print(f"{'submodule':12} {'logic by section':28} {'cells':>8} {'of them mux':>12}")
-    for (submodule, label), count in logic.most_common():
-        print(f"{submodule:12} {label:28} {count:8} {muxes[(submodule, label)]:12}")
-    return 0 if total else 1
+# ASAP7 CELLS
+def mapped(path, liberty, top):
+    library = {}
+    for name in liberty:
+        boundary_paths.read_liberty(name, library)
+    kinds = boundary_paths.classify_cells(library)
+
+    cells = 0
+    submodule_flops = collections.Counter()
+    registers = collections.Counter()
+    modules = 0
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("module "):
+                modules += 1
+                continue
+            match = TECH_INSTANCE.match(line)
+            if not match:
+                continue
+            type_name = match.group(1)
+            if type_name not in kinds:
+                raise boundary_paths.ParseError(f"{path}: cell {match.group(2)} of unknown type {type_name}")
+            cells += 1
+            if kinds[type_name][0] != boundary_paths.SEQ:
+                continue
+            name = BIT_INDEX.sub("", FLOP_SUFFIX.sub("", boundary_paths.unescape(match.group(2))))
+            submodule = submodule_of(name, top)
+            submodule_flops[submodule] += 1
+            registers[(submodule, name.split(".")[-1])] += 1
+    if modules != 1:
+        raise boundary_paths.ParseError(f"{path}: expected exactly one module, found {modules}")
+
+    flops = sum(submodule_flops.values())
+    lines = [
+        "SEQ IN ASAP7 CELLS",
+        "",
+        "The netlist of make synth. Flops are counted by the register that names",
+        "them. The other cells lose their RTL names in technology mapping and are",
+        "counted only in total, so their split is the generic one below.",
+        "",
+        f"{top}: {cells} cells, {flops} flops, {cells - flops} other cells",
+        "",
+    ]
+    lines += table(("submodule", "flops"), list(submodule_flops.most_common()))
+    lines.append("")
+    lines += table(("submodule", "register", "flops"),
+                   [(submodule, name, count) for (submodule, name), count in registers.most_common()])
+    return lines, cells > 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("netlist", help="generic netlist of Yosys write_json")
+    parser.add_argument("--top", default="ywm_seq")
+    parser.add_argument("--asap7", help="mapped netlist of the same module")
+    parser.add_argument("--liberty", nargs="+", default=[])
+    args = parser.parse_args()
+
+    try:
+        lines = []
+        found = True
+        if args.asap7:
+            if not args.liberty:
+                raise boundary_paths.ParseError("--asap7 needs the Liberty files")
+            part, found = mapped(args.asap7, args.liberty, args.top)
+            lines += part + [""]
+        part, generic_found = generic(args.netlist, args.top)
+        lines += part
+    except (boundary_paths.ParseError, OSError, KeyError, ValueError) as error:
+        print(f"seq_breakdown: {error}", file=sys.stderr)
+        return 1
+    print("\n".join(lines + [""]))
+    return 0 if found and generic_found else 1
 
 
 if __name__ == "__main__":
