@@ -229,6 +229,11 @@ the same file. The top-level test files get the shipped builds from
        of the tile DMA (see Formal proofs)
    * - ``dv/formal/mutants``
      - Equivalence proofs of mutants that no simulation can kill
+   * - ``dv/syn/test_boundary_paths.py``
+     - The netlist reader and port classes of the unit-boundary list of
+       ``make synth``, on two small hand-written units of ASAP7 cells and
+       their top level, and its refusal of lines and connections it cannot
+       read
 
 Top-level environment
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1456,7 +1461,10 @@ Make targets
        test hit. It runs no simulation, so ``make test`` must come first.
    * - ``make synth``
      - Synthesis of every unit once on ASAP7 and timing of the whole block
-       in OpenSTA, the 64 dot units as one unit's timing model
+       in OpenSTA, the 64 dot units as one unit's timing model. The report
+       also lists and times the unregistered paths between units, and
+       breaks seq down into its ASAP7 flops by register and its generic
+       gates as ``make -C syn seq-breakdown`` does
    * - ``make -C syn synth-unit``
      - Synthesis and timing of one unit alone (``UNIT``, by default
        ``ywm_dot_unit``)

@@ -77,8 +77,8 @@ make lint test elab coverage formal mutants
 | `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
-| `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units |
-| `make -C syn seq-breakdown` | a quick area estimate of seq in generic Yosys gates, by submodule, register and RTL section (about 6 to 9 minutes) |
+| `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, and a breakdown of seq's cells |
+| `make -C syn seq-breakdown` | the generic-gate part of seq's breakdown alone, without the flow (about 4 minutes and 1.2 GB) |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of every unit in turn, or of one (`make pnr-bar`), with the stock OpenROAD flow (outside CI, see Layout) |
 | `make netlist-xcheck` | the synthesized netlist of a layout build in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output (bar at 4 barriers and cmd at full size) |
 
@@ -115,8 +115,15 @@ that the script cannot read fails the run.
 
 Because every unit port is budgeted as if a register of the neighbouring unit drove or captured
 it, a path from logic in one unit into logic of another is timed in no layout. `make synth` lists
-these crossings from the synthesized netlists and times each one with the whole block. There are
-21 (Architecture, Unit boundaries).
+these crossings from the synthesized netlists and times each one with the whole block. The
+architecture notes (Unit boundaries) say what counts as a crossing and give the reason for each
+unit output that leaves no register.
+
+`make synth` also appends a breakdown of seq to its report. The ASAP7 netlist keeps a name only on
+the flops, so it gives seq's total cells and its flops by submodule and register. The rest is
+split on a generic netlist of seq from Yosys without technology mapping, by submodule, by register
+and by RTL section, with the multiplexers of each section counted. The two parts are not
+comparable gate for gate.
 
 `make netlist-xcheck` simulates the synthesized netlists of the layout builds of bar and cmd in
 Icarus with the platform's RVT cell models. The flip-flops start unknown, the inputs stay unknown
@@ -149,12 +156,11 @@ would then not have started from unknown state.
 | FP4 with E8M0 scales fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | Cells per dot unit, ASAP7 | 57,097 (48,481 for FP16 and BF16 alone, 55,318 before sparsity) | | `make -C syn synth-unit` |
 | Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 656 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
-| Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 265.0 ps at the slow corner (dot array output through seq into the acc banks), worst hold slack 20.2 ps at the fast corner | 0 ps or more | `make synth` |
-| Unregistered paths between units, after synthesis | 21 port pairs (3,593 bits), worst setup slack 265.0 ps (seq `acc_wr_o` into acc) | 0 ps or more | `make synth` |
-| Cells of the whole block after synthesis, ASAP7 | 6,206,402 and 192 RAM macros: 64 dot units 3,654,208, seq 972,895, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473, top-level glue 258 | | `make synth` |
-| `make synth` from an empty work folder, 2 cores (`NUM_CORES=2`), before the unit-boundary list was added | 5,661 s wall time, 12.4 GB peak memory (the timer). Unit synthesis 87 minutes, opc the longest (54 minutes, 9.2 GB), then seq (38 minutes, 3.1 GB) and epi (27 minutes, 3.0 GB) | | `make synth` |
-| seq in generic gates, an estimate before technology mapping | 444,203 gates, 95,495 of them flops (616,458 and 102,115 before the operand buffer rework) | | `make -C syn seq-breakdown` |
-| Flops of the seq operand buffer | 78,418 (84,559 before the rework, the same count as `make synth` gave then) | | `make -C syn seq-breakdown` |
+| Whole block after synthesis at 3,125 ps, ASAP7, data pins only, before the registered operand port | worst setup slack 265.0 ps at the slow corner (dot array output through seq into the acc banks), worst hold slack 20.2 ps at the fast corner | 0 ps or more | `make synth` |
+| Unregistered paths between units after synthesis, before the registered operand port | 21 port pairs (3,593 bits), worst setup slack 265.0 ps (seq `acc_wr_o` into acc) | 0 ps or more | `make synth` |
+| Cells of the whole block after synthesis, ASAP7, before the registered operand port | 6,206,402 and 192 RAM macros: 64 dot units 3,654,208, seq 972,895, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473, top-level glue 258 | | `make synth` |
+| `make synth` from an empty work folder, 2 cores (`NUM_CORES=2`), before the registered operand port and before the unit-boundary list and the seq breakdown were added | 5,661 s wall time, 12.4 GB peak memory (the timer). Unit synthesis 87 minutes, opc the longest (54 minutes, 9.2 GB), then seq (38 minutes, 3.1 GB) and epi (27 minutes, 3.0 GB) | | `make synth` |
+| seq in generic gates, an estimate before technology mapping | 444,348 gates, 95,495 of them flops, 78,418 of those in the operand buffer. The run took 253 s and 1.2 GB | | `make -C syn seq-breakdown` |
 | bar at 4 barriers laid out, ASAP7, 3,125 ps | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
@@ -172,25 +178,32 @@ would then not have started from unknown state.
   are not conflict-free together under the descriptor rules. The seq unit test measures 5 idle
   cycles over 7 chained MMAs (`sparse_fp4_one_pass_chain`, a known failure). Every other sparse
   case, two-pass sparse FP4 chains included, measures none.
+- `make synth` has not been run since the operand port of tile memory was registered, a change
+  that also added registers in the tile-memory read lanes and in epi. Its rows under Measured
+  results describe the RTL before that change. The unit-boundary list has been produced only from
+  the netlists of that older RTL and has not been compared with the table of the architecture notes
+  (Unit boundaries), and the seq breakdown has not yet been part of a `make synth` run.
 - `make synth` times the block after synthesis only, so wires, placement and the buffering of resets
   and of the operand fan-out from seq and opc to the 64 dot units are not in its slack. A run from
-  an empty work folder on two cores took 5,661 s, before the list of unit-boundary paths was added.
-  With the netlists up to date, a later run that also timed the crossings took 745 s, nearly all of
-  it in the timer (740 s, against 452 s in the first run). It needs about 12.5 GB of free memory:
-  the timer peaks at 12.4 GB, and the synthesis of opc (9.2 GB) runs beside that of seq (3.1 GB) or
-  a smaller unit. If the machine runs out of memory, the kernel ends the largest job, opc's Yosys,
-  and the run fails.
-- The 21 unregistered paths between units (Architecture, Unit boundaries) are timed only by
+  an empty work folder on two cores took 5,661 s, before the list of unit-boundary paths and the
+  seq breakdown were added. With the netlists up to date, a later run that also timed the
+  crossings took 745 s, nearly all of it in the timer (740 s, against 452 s in the first run). The
+  seq breakdown adds a generic synthesis of seq (about 4 minutes and 1.2 GB) beside the unit
+  synthesis. The run needs about 13.5 GB of free memory: the timer peaks at 12.4 GB, and the
+  synthesis of opc (9.2 GB) can run beside that of seq (3.1 GB) and the generic synthesis of seq.
+  If the machine runs out of memory, the kernel ends the largest job, opc's Yosys, and the run
+  fails.
+- The unregistered paths between units (Architecture, Unit boundaries) are timed only by
   `make synth`, before placement, because `make pnr` lays out each unit alone and budgets every
-  unit port as a register of the neighbouring unit. The worst, the dot array result through seq
-  into the acc banks, has 265.0 ps of setup slack there.
-- seq is 972,895 cells in `make synth`, a sixth of the block, after the rework of its operand buffer
-  and bank lines (1,228,290 before). The rework took seq from 616,458 to 444,203 generic gates
-  (`make -C syn seq-breakdown`). Most of what remains is the 64-to-1 row multiplexers that pick the
-  eight rows of a step from the banks (the A slice 129,696 gates, metadata 64,852 and A scales about
-  26,700), the row multiplexer of the B returns (65,088), and the double-buffered A slice and
-  metadata with the kept scale chunk (57,344 flops). A sparse FP4 step uses all 128 bits of a
-  metadata chunk, so metadata is kept whole.
+  unit port as a register of the neighbouring unit. In the last run, before the registered operand
+  port, there were 21 port pairs, and the worst, the dot array result through seq into the acc
+  banks, had 265.0 ps of setup slack.
+- seq was 972,895 ASAP7 cells in the last `make synth`, before the registered operand port, a
+  sixth of the block. In generic gates it is 444,348 (`make -C syn seq-breakdown`). Most of that is
+  the 64-to-1 row multiplexers that pick the eight rows of a step from the banks (the A slice
+  129,696 gates, metadata 64,852 and A scales about 26,700), the row multiplexer of the B returns
+  (65,088), and the double-buffered A slice and metadata with the kept scale chunk (57,344 flops).
+  A sparse FP4 step uses all 128 bits of a metadata chunk, so metadata is kept whole.
 - Only bar (4 barriers) has passed `make pnr` so far. The dot unit, the 2 x 2 array that the
   requirements name (four dot units, about 228,000 cells), cmd, tdma, tmem, acc, epi, opc and seq
   (cells under Measured results) have not been run, because each needs more memory than the shared
