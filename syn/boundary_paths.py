@@ -741,9 +741,11 @@ def report(args):
         "An unregistered output of one unit that drives an input of another that",
         "meets logic before a register, and the same at the block ports. glue says",
         "whether the top level adds logic between them. Timing is of the worst bit at",
-        f"the setup corner: arrival where it enters the receiving unit, the rest of the",
+        "the setup corner: arrival where it enters the receiving unit, the rest of the",
         "period that the receiving unit takes to its register with setup, and slack,",
-        "in ps, with the startpoint and the receiving pin below.",
+        "in ps, with the startpoint and the receiving pin below. The architecture",
+        "notes (Unit boundaries) give the reason why each unit output has logic",
+        "after its register or none.",
     ]
     failed = delays is None
     header = (f"{'from':<6} {'port':<18} {'to':<9} {'port':<18} {'bits':>6} {'inst':>4} {'glue':<5} "
