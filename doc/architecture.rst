@@ -604,21 +604,16 @@ the RTL's and has not been checked against a synthesized path.
      - Yes
      -
 
-``make synth`` also lists the crossings from the synthesized netlists and
-times each one in the assembled block. A unit output counts when it is not
-driven from a register through buffers or inverters alone, so any gate
-after the register, or a feed-through from one of the unit's inputs, puts
-it on the list. A crossing is such an output connected, directly or through
-logic of the top level, to an input of another unit that meets logic before
-a register. The block ports are treated the same way, as outputs and
-inputs of a unit outside the block. The list is therefore wider than the
-rows marked No above, and every crossing on it must belong to a row that
-gives the logic after the register or the reason for none. For each
-crossing the report gives the bits, whether the top level adds logic, and
-the worst setup slack over the pins that it drives, with the arrival at the
-receiving unit and the time that the receiving unit still needs. The units
-have not been synthesized again since the table was written, so the list
-has not yet been compared with it.
+``make synth`` also finds the crossings in the synthesized netlists and
+times each one in the assembled block. It takes every unit output that is
+not driven from a register through buffers or inverters alone, so any gate
+after the register or a feed-through from an input puts the output on the
+list, and pairs it with each input of another unit that it reaches without
+a register and that meets logic before a register. The block ports are
+treated as the ports of one more unit. The list is therefore wider than
+the rows marked No, and every crossing between units must belong to a row
+above. The units have not been synthesized since the table was written, so
+the list has not yet been compared with it.
 
 Crossings chain where a unit passes an input to an output without a
 register, and some return to the unit they started in:
