@@ -85,6 +85,35 @@ library (asap7_cut) {
       function : "1";
     }
   }
+  type (fakeram_4x2_DATA) {
+    bit_width : 2;
+  }
+  cell(fakeram_4x2) {
+    memory() {
+      type : ram;
+    }
+    pin(clk)   {
+      direction : input;
+      clock : true;
+    }
+    bus(rd_out)   {
+      bus_type : fakeram_4x2_DATA;
+      direction : output;
+      memory_read() {
+        address : addr_in;
+      }
+    }
+    pin(we_in){
+      direction : input;
+    }
+    bus(wd_in)   {
+      bus_type : fakeram_4x2_DATA;
+      memory_write() {
+        clocked_on : "clk";
+      }
+      direction : input;
+    }
+  }
 }
 """
 
@@ -161,8 +190,9 @@ endmodule
 """
 
 # beta: x_i, w_i and v_i meet logic, y_i goes straight into a register. x_i[1]
-# also enters a register after its NAND, and still counts as meeting logic.
-BETA = r"""module ywm_beta(clk_i, rst_ni, x_i, w_i, v_i, y_i, z_o);
+# also enters a register after its NAND, and still counts as meeting logic. A RAM
+# macro takes m_i and drives m_o.
+BETA = r"""module ywm_beta(clk_i, rst_ni, x_i, w_i, v_i, y_i, m_i, z_o, m_o);
   input clk_i;
   wire clk_i;
   input rst_ni;
@@ -175,8 +205,12 @@ BETA = r"""module ywm_beta(clk_i, rst_ni, x_i, w_i, v_i, y_i, z_o);
   wire v_i;
   input y_i;
   wire y_i;
+  input [1:0] m_i;
+  wire [1:0] m_i;
   output z_o;
   wire z_o;
+  output [1:0] m_o;
+  wire [1:0] m_o;
   wire [2:0] n;
   wire [2:0] qn;
   NAND2xp33_ASAP7_75t_R _0_ (
@@ -212,6 +246,12 @@ BETA = r"""module ywm_beta(clk_i, rst_ni, x_i, w_i, v_i, y_i, z_o);
   INVx1_ASAP7_75t_R _3_ (
     .A(qn[0]),
     .Y(z_o)
+  );
+  fakeram_4x2 u_ram (
+    .clk(clk_i),
+    .rd_out(m_o),
+    .wd_in({ m_i[1], m_i[0] }),
+    .we_in(qn[1])
   );
 endmodule
 """
@@ -329,9 +369,11 @@ def test_cell_classes(kinds):
         "INVxp33_ASAP7_75t_R": bp.INV,
         "NAND2xp33_ASAP7_75t_R": bp.LOGIC,
         "TIEHIx1_ASAP7_75t_R": bp.TIE,
+        "fakeram_4x2": bp.SEQ,
     }
     kind, inputs, clocks, outputs = kinds["DFFHQNx1_ASAP7_75t_R"]
     assert (inputs, clocks, outputs) == ({"D"}, {"CLK"}, {"QN"})
+    assert kinds["fakeram_4x2"][1:] == ({"we_in", "wd_in"}, {"clk"}, {"rd_out"})
 
 
 # UNIT PORTS
@@ -353,12 +395,16 @@ def test_unit_ports(tmp_path, kinds):
     assert alpha["cones"] == {"q_o": [], "r_o": ["a_i"], "f_o": ["b_i"], "k_o": []}
 
     beta = bp.analyse_unit(bp.parse_netlist(write(tmp_path, "beta.v", BETA)), kinds)
-    assert beta["outputs"] == {"z_o": {"z_o": "register"}}
+    assert beta["outputs"] == {
+        "z_o": {"z_o": "register"},
+        "m_o": {"m_o[1]": "register", "m_o[0]": "register"},
+    }
     assert beta["inputs"] == {
         "x_i": {"x_i[1]": "logic", "x_i[0]": "logic"},
         "w_i": {"w_i": "logic"},
         "v_i": {"v_i": "logic"},
         "y_i": {"y_i": "register"},
+        "m_i": {"m_i[1]": "register", "m_i[0]": "register"},
     }
 
 
