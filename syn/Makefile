@@ -140,7 +140,7 @@ synth-unit:
 # SEQ BREAKDOWN
 # seq's cells by submodule, register and RTL section. Its ASAP7 netlist names
 # only the flops, so the rest is split on a generic netlist from Yosys without
-# technology mapping, which takes about 5 minutes and 1.2 GB beside the unit
+# technology mapping, which takes about 4 minutes and 1.2 GB beside the unit
 # synthesis. make synth appends both to its report. seq-breakdown gives the
 # generic part alone and needs no flow.
 REPO := $(abspath $(CURDIR)/..)
