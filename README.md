@@ -189,8 +189,9 @@ would then not have started from unknown state.
   seq breakdown were added. With the netlists up to date, a later run that also timed the
   crossings took 745 s, nearly all of it in the timer (740 s, against 452 s in the first run). The
   seq breakdown adds a generic synthesis of seq (about 4 minutes and 1.2 GB) beside the unit
-  synthesis. The run needs about 13.5 GB of free memory: the timer peaks at 12.4 GB, and the
-  synthesis of opc (9.2 GB) can run beside that of seq (3.1 GB) and the generic synthesis of seq.
+  synthesis. By the sum of these peaks, which has not been measured as one run, it needs about
+  13.5 GB of free memory: the timer peaks at 12.4 GB, and the synthesis of opc (9.2 GB) can run
+  beside that of seq (3.1 GB) and the generic synthesis of seq (1.2 GB).
   If the machine runs out of memory, the kernel ends the largest job, opc's Yosys, and the run
   fails.
 - The unregistered paths between units (Architecture, Unit boundaries) are timed only by
