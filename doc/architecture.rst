@@ -604,6 +604,29 @@ the RTL's and has not been checked against a synthesized path.
      - Yes
      -
 
+``make synth`` also finds the crossings in the synthesized netlists and
+times each one in the assembled block. It takes every unit output that is
+not driven from a register through buffers or inverters alone, so any gate
+after the register or a feed-through from an input puts the output on the
+list, and pairs it with each input of another unit that it reaches without
+a register and that meets logic before a register. The block ports are
+treated as the ports of one more unit. The list is therefore wider than
+the rows marked No, and every crossing between units must belong to a row
+above. The units have not been synthesized since the table was written, so
+the list has not yet been compared with it.
+
+Crossings chain where a unit passes an input to an output without a
+register, and some return to the unit they started in:
+
+* The tmem lane grants depend on every lane request, so the write lane
+  enables that tdma masks with its kill flags pass through tmem and return
+  to tdma, and reach epi's grants too.
+* The acc readies depend on seq's read request, which is formed from the
+  issue decision, and on epi's read request. They end in seq's issue and in
+  epi.
+* tdma's request readies follow cmd's abort register through an OR and end
+  in cmd's queues.
+
 Build options
 -------------
 
