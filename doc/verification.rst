@@ -229,11 +229,6 @@ the same file. The top-level test files get the shipped builds from
        of the tile DMA (see Formal proofs)
    * - ``dv/formal/mutants``
      - Equivalence proofs of mutants that no simulation can kill
-   * - ``dv/syn/test_boundary_paths.py``
-     - The netlist reader and port classes of the unit-boundary list of
-       ``make synth``, on two small hand-written units of ASAP7 cells and
-       their top level, and its refusal of lines and connections it cannot
-       read
 
 Top-level environment
 ~~~~~~~~~~~~~~~~~~~~~
