@@ -52,7 +52,9 @@ class VectorCoreDriver(uvm_driver):
 
     The vector core keeps one head per queue, so a full queue never blocks the other two.
     A Sync marker holds back everything after it until everything before it is accepted.
-    A reset ends the stream, and commands not yet accepted are dropped.
+    Where the environment sets command_gaps, a cycle it marks offers nothing new, which
+    puts random gaps between commands. A reset ends the stream, and commands not yet
+    accepted are dropped.
     """
 
     def connect_phase(self):
@@ -91,6 +93,10 @@ class VectorCoreDriver(uvm_driver):
             # a count may lag its acceptance by up to two edges
             lagging = [now + before for now, before in zip(accepted_now, recent)]
             recent = accepted_now
+            gaps = self.env.command_gaps
+            if gaps is not None and next(gaps):
+                dut.cmd_valid.value = 0
+                continue
             chosen = await self._choose(pending, free, lagging)
             if chosen is None:
                 dut.cmd_valid.value = 0

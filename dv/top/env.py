@@ -98,6 +98,7 @@ class Env:
         self.accepted_at = {}  # id(command) -> acceptance cycle
         self.log = logging.getLogger("cocotb.env")
         self.timing = timing or MemoryTiming()
+        self.command_gaps = None  # endless bools, True where the vector core idles a cycle
         self.faults = None
         self.tree = None
         self.axi = None
