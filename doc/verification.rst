@@ -221,6 +221,9 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/top/test_coverage.py``
      - Tests written to reach cover points that the others miss
        (``tb_coverage.py``, listed under Coverage closure)
+   * - ``dv/top/test_traffic.py``
+     - Concurrent traffic across the handshakes between units
+       (``tb_traffic.py``, listed under Concurrent traffic)
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/test_formal_burst.py``
@@ -698,6 +701,61 @@ logical K, each loaded by a LOAD of its own.
    * - ``sparse_random_stream_seed_151``, ``sparse_random_stream_seed_152``
      - Eight random sparse jobs of every format pair under random latency
        and backpressure, with chains and C from the accumulator (long runs)
+
+Concurrent traffic
+~~~~~~~~~~~~~~~~~~
+
+The cases of ``tb_traffic.py`` run the units against each other through
+the handshakes between them: the lane grants of tmem to the DMA engine and
+the epilogue, the accumulator read ports of the MMA engine and the
+epilogue, and the epilogue beats into the store engine. They use the same
+environment and checks as the other top-level tests and compare every
+stored byte with the model. Where a case needs random gaps between
+commands, the vector core idles in 40% of the cycles at random
+(``command_gaps`` of ``Env``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``mma_rate_load_other_banks``, ``mma_rate_load_same_banks``
+     - Chains of 6 and 30 one-pass MMAs at N = 8, sparse FP16 and dense
+       FP16 with K = 32, each timed while a LOAD of 40 KiB streams into
+       tmem. Each B lies in banks 0 to 31, and the A and metadata reads take
+       every bank. The LOAD writes banks 32 to 63 in the first case and the
+       banks of B, in other rows, in the second. The array cycles per MMA
+       are measured at the ports as for ``step_rate_<a>``. The first case
+       must keep one step per cycle (8 and 16 cycles per MMA). The second
+       may take up to 5 cycles for every 4 steps, which is what one operand
+       denial in any 5 cycles (Interface, Tile memory arbitration) allows.
+       A LOAD that ends before its chain fails the case. The loaded rows
+       are stored back and the regions of the chains stored raw.
+   * - ``store_acc_beside_traffic_seed_231`` to ``_233``
+     - A STORE_ACC of one tile while a long chain accumulates into the
+       other tile and a LOAD and a STORE run, under random R, W and B gaps
+       and random gaps between commands. On the store tile an MMA writes a
+       region, a STORE_ACC waiting for it reads it, and a second MMA that
+       waits for the STORE_ACC's arrival takes the region as C, so both
+       orders of Interface (Shared resources and ordering) are used. Three
+       MMAs take C from another region of that tile while the STORE_ACC
+       reads it. The output formats, ReLU, scale and bias are random. The
+       first STORE_ACC, the STORE and the LOAD must each have issued bursts
+       before the long chain's region is stored.
+   * - ``mixed_stream_w_ready_stretches_seed_241``
+     - Eight jobs of LOADs into two slots, a STORE reading A back, chained
+       MMAs and a STORE_ACC in a random format, with their barriers
+       initialized in mid-stream, while WREADY is held low for 64 to 400
+       cycles at a time, toggles every cycle, runs free or pauses at
+       random. Every R and W beat that an AR or AW asked for must be
+       handshaken exactly once, and every command must retire as completed
+       within the cycle watchdog. A W beat must have waited out a whole low
+       stretch, and at least 100 beats must be taken in the cycle after a
+       refusal.
+
+Both rate cases measure one step per cycle, 8 cycles per sparse MMA and 16
+per dense MMA, while the LOAD receives 52 to 391 R beats during a chain.
 
 Error paths
 ~~~~~~~~~~~
@@ -1578,6 +1636,13 @@ short without dropping or weakening a check:
   Elaboration check). On two cores each build took about 100 to 120 s
   and each of the three opc runs about 225 s.
 
+The six cases of ``dv/top/test_traffic.py`` came after both runs. On one
+core (``taskset -c 0``) of the shared machine, at a load average of about
+17 to 21, they took 328 s of wall time in all: 44 s and 36 s for the two
+rate cases, 45 s, 52 s and 57 s for the three seeds of
+``store_acc_beside_traffic`` and 95 s for
+``mixed_stream_w_ready_stretches_seed_241``.
+
 ``make mutants`` was also run on its own from an empty build folder, with
 two copies on six cores that other work shared (``make mutants
 MUTANT_JOBS=2`` under ``taskset -c 2-7``). It built its testbenches in
@@ -1598,6 +1663,18 @@ listed here.
 
 Not covered yet
 ---------------
+
+* The denials of the tmem operand port are not seen at the ports. The rate
+  cases of Concurrent traffic show only that the array lost no cycle, so a
+  denial that the operand buffers hide passes unseen. The A and metadata
+  reads of an MMA take every bank, so the lanes of a LOAD always meet
+  them, and no case meets the condition of Tile memory arbitration (an
+  MMA whose operand banks meet no lane) exactly. The other-banks case keeps
+  the LOAD off the banks of B only.
+* Whether the MMA engine's C read and the epilogue's read met on one
+  accumulator tile in the same cycle is not seen at the ports either.
+  ``store_acc_beside_traffic_seed_*`` overlaps the two in time but cannot
+  show a same-cycle meeting.
 
 * ``make coverage`` has run on the unit tests only (see Line and branch
   coverage). No top-level test has run with coverage, so ``ywm_top``, the

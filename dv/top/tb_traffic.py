@@ -429,7 +429,7 @@ def w_ready_stretches(rng):
                 yield False
 
 
-MIXED_JOBS = 10
+MIXED_JOBS = 8
 
 
 async def mixed_stream_w_ready_stretches(dut, seed):

@@ -133,6 +133,7 @@ would then not have started from unknown state.
 | Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test and top level) |
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
 | Long sparse MMA at N = 8 and N = 256, FP16 and FP4 | one array step per cycle | one per cycle | `make test` (top level) |
+| Chained one-pass MMAs at N = 8, sparse and dense FP16 with K = 32, beside a 40 KiB LOAD into tile memory, apart from the banks of B and in them | one array step per cycle in both cases (8 and 16 cycles per MMA) | one per cycle apart from B, at most 5 cycles per 4 steps in the banks of B | `make test` (top level) |
 | Operand-port bytes per cycle, worst sparse case (FP4 with scales, N = 8, 16 passes) | 484 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | Operand-port bytes per cycle, sparse FP16, N = 8, 16 passes | 448 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | FP16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
@@ -191,8 +192,10 @@ would then not have started from unknown state.
 - A review of the registered operand port of the tile memory (design review, O1 to O6) left
   four points of wording in Interface and Architecture unsettled (O4 to O6 and the stall bound
   of a request held through reset). Its main finding, O1, is fixed, and the fix has not been
-  reviewed again. No test measures the operand rate of a sparse MMA while a LOAD streams into
-  tile memory.
+  reviewed again. The top-level rate cases beside a streaming LOAD (`mma_rate_load_*`) see no
+  lost array cycle, but the denials of the operand port are not seen at the ports, and the A
+  and metadata reads of an MMA take every bank, so no case has a LOAD whose lanes meet no
+  operand bank at all.
 - Four unit outputs still reach logic in the next unit without a register on either side, so
   the unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma
   and epi, seq's accumulator read request and acc's read ready, which answers it and epi's
