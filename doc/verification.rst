@@ -722,7 +722,7 @@ commands, the vector core idles in 40% of the cycles at random
      - Checks
    * - ``mma_rate_load_other_banks``, ``mma_rate_load_same_banks``
      - Chains of 6 and 30 one-pass MMAs at N = 8, sparse FP16 and dense
-       FP16 with K = 32, each timed while a LOAD of 40 KiB streams into
+       FP16 with K = 32, each timed while a LOAD of 48 KiB streams into
        tmem. Each B lies in banks 0 to 31, and the A and metadata reads take
        every bank. The LOAD writes banks 32 to 63 in the first case and the
        banks of B, in other rows, in the second. The array cycles per MMA

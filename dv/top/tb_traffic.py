@@ -101,7 +101,7 @@ def interleave(rng, *queues):
 RATE_CHAINS = (6, 30)
 RATE_K = 32
 RATE_N = 8
-LOAD_ROWS = 80  # rows of 512 bytes, so the LOAD runs longer than the long chain
+LOAD_ROWS = 96  # 512-byte rows, more beats than the long chain has cycles
 LOAD_ROW_BYTES = 512
 LOAD_FIRST_LINE = 16
 # operand-port denials per consecutive cycles allowed by the tile memory stall rule
