@@ -1638,9 +1638,9 @@ short without dropping or weakening a check:
 
 The six cases of ``dv/top/test_traffic.py`` came after both runs. On one
 core (``taskset -c 0``) of the shared machine, at a load average of about
-17 to 21, they took 328 s of wall time in all: 44 s and 36 s for the two
-rate cases, 45 s, 52 s and 57 s for the three seeds of
-``store_acc_beside_traffic`` and 95 s for
+12 to 16, they took 376 s of wall time in all: 68 s and 58 s for the two
+rate cases, 49 s, 53 s and 46 s for the three seeds of
+``store_acc_beside_traffic`` and 101 s for
 ``mixed_stream_w_ready_stretches_seed_241``.
 
 ``make mutants`` was also run on its own from an empty build folder, with
