@@ -721,9 +721,9 @@ commands, the vector core idles in 40% of the cycles at random
    * - Test
      - Checks
    * - ``mma_rate_load_other_banks``, ``mma_rate_load_same_banks``
-     - Chains of 6 and 30 one-pass MMAs at N = 8, sparse FP16 and dense
-       FP16 with K = 32, each timed while a LOAD of 48 KiB streams into
-       tmem. Each B lies in banks 0 to 31, and the A and metadata reads take
+     - Chains of 6 and 30 MMAs at N = 8 and K = 32, sparse FP16 (one pass,
+       8 steps) and dense FP16 (two passes, 16 steps), each timed while a
+       LOAD of 48 KiB streams into tmem. Each B lies in banks 0 to 31, and the A and metadata reads take
        every bank. The LOAD writes banks 32 to 63 in the first case and the
        banks of B, in other rows, in the second. The array cycles per MMA
        are measured at the ports as for ``step_rate_<a>``. The first case
@@ -738,9 +738,9 @@ commands, the vector core idles in 40% of the cycles at random
        and random gaps between commands. On the store tile an MMA writes a
        region, a STORE_ACC waiting for it reads it, and a second MMA that
        waits for the STORE_ACC's arrival takes the region as C, so both
-       orders of Interface (Shared resources and ordering) are used. Three
-       MMAs take C from another region of that tile while the STORE_ACC
-       reads it. The output formats, ReLU, scale and bias are random. The
+       orders of Interface (Shared resources and ordering) are used. A
+       chain of three MMAs on another region of that tile, the later two
+       taking C from the accumulator, runs while the STORE_ACC reads it. The output formats, ReLU, scale and bias are random. The
        first STORE_ACC, the STORE and the LOAD must each have issued bursts
        before the long chain's region is stored.
    * - ``mixed_stream_w_ready_stretches_seed_241``

@@ -137,7 +137,7 @@ async def timed_chain(env, count, chain, gate, load_stream):
 
 
 async def rate_under_load(dut, seed, same_banks):
-    """Chained one-pass MMAs, sparse and dense FP16, while a LOAD streams into tile memory.
+    """Chained MMAs of K = 32, sparse and dense FP16, while a LOAD streams into tile memory.
 
     Every operand sits in lines 0 to 15. The A and metadata reads take one chunk of each of
     64 rows, so they cover every bank by the conflict-free rule, while each B (8 rows of

@@ -133,7 +133,7 @@ would then not have started from unknown state.
 | Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test and top level) |
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
 | Long sparse MMA at N = 8 and N = 256, FP16 and FP4 | one array step per cycle | one per cycle | `make test` (top level) |
-| Chained one-pass MMAs at N = 8, sparse and dense FP16 with K = 32, beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | one array step per cycle in both cases (8 and 16 cycles per MMA) | one per cycle apart from B, at most 5 cycles per 4 steps in the banks of B | `make test` (top level) |
+| Chained MMAs at N = 8 and K = 32, sparse FP16 (one pass) and dense FP16 (two passes), beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | one array step per cycle in both cases (8 and 16 cycles per MMA) | one per cycle apart from B, at most 5 cycles per 4 steps in the banks of B | `make test` (top level) |
 | Operand-port bytes per cycle, worst sparse case (FP4 with scales, N = 8, 16 passes) | 484 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | Operand-port bytes per cycle, sparse FP16, N = 8, 16 passes | 448 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | FP16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
