@@ -173,9 +173,11 @@ seq-breakdown: $(SEQ_JSON)
 
 # LAYOUT
 # Units in layout order, each at its size in config.mk. The dot array is
-# laid out as a single dot unit.
+# laid out as one dot unit alone, because the ports of ywm_dot_array carry
+# the whole 8 x 8 operand bundle at any size (43,112 pins at 1 x 1), which
+# no die of its area can place.
 PNR_UNITS := dot cmd bar tdma tmem acc epi opc seq
-pnr_design = ywm_$(if $(filter dot,$(1)),dot_array,$(1))
+pnr_design = ywm_$(if $(filter dot,$(1)),dot_unit,$(1))
 PNR_CORES ?= 2
 
 # The layout builds map as make synth does, except that bar at its reduced

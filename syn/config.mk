@@ -30,7 +30,6 @@ export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
 
 # Layout builds (FLOW_VARIANT=pnr) take each unit at the size below. A
 # unit without an entry is laid out at full size.
-PNR_PARAMS_ywm_dot_array := Rows 1 Cols 1
 PNR_PARAMS_ywm_bar := Barriers 4
 
 ifeq ($(FLOW_VARIANT),pnr)
@@ -59,8 +58,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement for the layout builds
-export CORE_UTILIZATION ?= 40
+# Floorplan and placement for the layout builds. The dot unit has 4,955
+# ports, so its die is made larger than its cells need to give the pins room
+# on the edge.
+CORE_UTILIZATION_ywm_dot_unit := 30
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= 0.60
 
 # Hold is repaired to a margin at both corners, so that the routed wires
