@@ -17,8 +17,24 @@ if { $top } {
 }
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $port_delay -clock $clock_name $data_inputs
-set_input_delay -min 20 -clock $clock_name $data_inputs
+# NEIGHBOUR CLOCK LATENCY
+# A layout build propagates its own clock tree, while the register of the
+# neighbouring unit that drives an input port sits on the same tree outside
+# the layout. Its launch is therefore moved by a latency of about the middle
+# of a unit's own insertion delay (178 ps to 343 ps in the dot unit at the
+# slow corner). Timed against an ideal launch, the hold repair of the dot
+# unit ran out of buffers with 1,216 input paths short by up to 248 ps.
+# Outputs keep an ideal capture, because each crossing's hold is checked at
+# the input of the unit that receives it.
+set layout [expr { [info exists ::env(FLOW_VARIANT)] && $::env(FLOW_VARIANT) eq "pnr" }]
+if { $layout && !$top } {
+  set input_latency 250
+} else {
+  set input_latency 0
+}
+
+set_input_delay -max [expr { $port_delay + $input_latency }] -clock $clock_name $data_inputs
+set_input_delay -min [expr { 20 + $input_latency }] -clock $clock_name $data_inputs
 set_output_delay -max $port_delay -clock $clock_name [all_outputs]
 set_output_delay -min 0 -clock $clock_name [all_outputs]
 
