@@ -28,7 +28,7 @@ PARAMS_no_sparse := -GEnSparse=0
 PARAMS_no_fp4 := -GEnFp4=0
 PARAMS_no_fp8_out := -GEnFp8Out=0
 
-.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm coverage formal elab synth pnr netlist-xcheck mutants clean
+.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm coverage formal elab synth pnr netlist-xcheck netlist-top mutants clean
 
 all: lint test elab
 
@@ -121,6 +121,16 @@ netlist-xcheck:
 	  grep -q "^netlist-xcheck: ywm_$$unit pass" $$log || { tail -5 $$log; status=1; }; \
 	done; \
 	exit $$status
+
+# The netlists of make synth, assembled into the whole block. Where Icarus would
+# take more memory than NETLIST_MEMORY_GIB for it, the largest parts that fit are
+# run instead and the target fails.
+NETLIST_RESULTS ?= syn/work/results/asap7
+NETLIST_MEMORY_GIB ?= 3
+
+netlist-top:
+	$(PYTHON) dv/netlist/netlist_top.py --results $(NETLIST_RESULTS) --build $(NETLIST_BUILD)/top \
+	  --memory-gib $(NETLIST_MEMORY_GIB)
 
 # The baseline runs with the coverage counters of make test, so that it finds
 # its builds ready and the copies find their objects in the compiler cache.

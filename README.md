@@ -81,6 +81,7 @@ make lint test elab coverage formal mutants
 | `make -C syn seq-breakdown` | the generic-gate part of seq's breakdown alone, without the flow (about 4 minutes and 1.2 GB) |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of every unit in turn, or of one (`make pnr-bar`), with the stock OpenROAD flow (outside CI, see Layout) |
 | `make netlist-xcheck` | the synthesized netlist of a layout build in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output (bar at 4 barriers and cmd at full size) |
+| `make netlist-top` | the netlists of `make synth` assembled into the whole block and sized for Icarus. The whole block does not fit on our machines, so it runs tdma alone from unknown state and cases of the dot unit test on one dot unit netlist, and fails (see Netlist simulation) |
 
 ## Layout
 
@@ -125,6 +126,8 @@ split on a generic netlist of seq from Yosys without technology mapping, by subm
 and by RTL section, with the multiplexers of each section counted. The two parts are not
 comparable gate for gate.
 
+## Netlist simulation
+
 `make netlist-xcheck` simulates the synthesized netlists of the layout builds of bar and cmd in
 Icarus with the platform's RVT cell models. The flip-flops start unknown, the inputs stay unknown
 while reset is asserted and go idle when it is released, and every control output must be known
@@ -133,6 +136,45 @@ For cmd they are the command ready and free counts, APB ready and slave error, t
 request valids, the aborts, the barrier init and arrival valids and the interrupt. The check also
 fails if bar's status or cmd's free counts are already known before reset, because the netlist
 would then not have started from unknown state.
+
+`make netlist-top` takes the netlists of `make synth` (`NETLIST_RESULTS` names another set). It
+adds the dot unit netlist to the block netlist and simulation models of the two RAM macros
+(`dv/netlist/fakeram_256x128.v` and `fakeregfile_128x64.v`, written from the platform's Liberty
+pin lists), counts the cells, and estimates the memory that Icarus would need from the figures
+below. When the estimate is within `NETLIST_MEMORY_GIB` (3 by default), `ywm_top` is simulated
+from unknown state with the checks of `netlist-xcheck` on the command ready, the free counts, APB
+ready and slave error, every AXI valid and ready and the interrupt, and on the reset values that
+Interface (Reset) gives.
+
+The whole block is about 6.2 million cells, and Icarus would need about 59 to 73 GiB to compile it
+and 21 to 28 GiB to run it, so it has not been simulated. The target runs the largest parts that
+fit instead, and then fails, because neither requirement is met by a part:
+
+- tdma alone from unknown state, for the AXI valids and readys at its own ports. cmd (command
+  ready, APB ready, interrupt) and bar are checked by `make netlist-xcheck`.
+- Ten cases of the dot unit test, checked against the model, on a 1 x 1 dot array whose unit is
+  the synthesized dot unit netlist, behind the RTL opc. The dot unit is instanced 64 times, so its
+  netlist is 3.65 million of the 6.2 million cells. The accuracy cases are left out, because each
+  takes about 10 minutes on the netlist, and so are `c_zero_flag` and `fp4_block_masking`, which
+  read unit (1,1) and fail on a 1 x 1 array with an index error of the testbench. It runs in Verilator, because Icarus 13 stops on the RTL
+  of cmd, epi, opc and the dot unit. Verilator 5.052 updates the platform's UDP flip-flops with
+  blocking assignments, which let data pass two flops on one edge, so the flip-flop cell is
+  replaced by a nonblocking model (`dv/netlist/asap7_dff_verilator.v`) and the combinational
+  cells stay the platform's.
+
+No top-level test runs on a netlist. The top level with all 64 dot units as netlists and the other
+units as RTL passed 10 GB in Verilator's hierarchical build and was stopped.
+
+We measured the figures below under `/usr/bin/time -v`. The tdma row is printed by `make netlist-top`.
+The bar and tmem rows come from a clock-and-reset testbench run by hand, which no target repeats.
+
+| Netlist in Icarus 13, ASAP7 RVT cell models | Cells | Compile peak | Run peak |
+|---|---|---|---|
+| bar | 41,473 | 0.49 GiB | 0.18 GiB |
+| tdma | 127,418 | 1.45 GiB | 0.53 GiB |
+| tmem with the 64 RAM macro models | 186,411 | 1.79 GiB | 0.62 GiB |
+| whole block, extrapolated at 10.0 to 12.3 KiB and 3.5 to 4.7 KiB per cell | 6,206,402 | 59 to 73 GiB | 21 to 28 GiB |
+| block without the dot units, extrapolated | 2,552,194 | 24 to 30 GiB | 8.5 to 11 GiB |
 
 ## Measured results
 
@@ -166,6 +208,9 @@ would then not have started from unknown state.
 | bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
 | Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
+| Synthesized tdma (`make synth` netlist), from unknown state through reset | every control output known from the last cycle of reset on, 1.45 GiB to compile and 0.53 GiB to run in Icarus | every control output known | `make netlist-top` |
+| Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 59 to 73 GiB to compile its 6,206,402 cells | both pass | `make netlist-top` |
+| Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass (the whole target took 3 min 55 s with the Verilator build, at 1.45 GiB peak) | every result equal to the model | `make netlist-top` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
 | CI run as above on all eight cores, two of them still running synthesis | 1,466 s (24 minutes), passed: lint 93 s, tests 784 s, elaboration 275 s, coverage 9 s, proofs 82 s, mutants 200 s | half an hour (aim) | `.ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
@@ -229,9 +274,13 @@ would then not have started from unknown state.
   input. `make synth` times them in the assembled block, without wires. The
   architecture notes (Unit boundaries) give the reason for each and the change that would
   register it.
-- `make netlist-xcheck` covers bar and cmd only. The synthesized whole block has not been
-  simulated, neither from unknown state (command ready, APB ready, the AXI valids and readys and
-  the interrupt) nor in a top-level test.
+- The synthesized whole block has not been simulated, neither from unknown state nor in a
+  top-level test, because Icarus would need about 59 to 73 GiB to compile it (Netlist simulation).
+  `make netlist-xcheck` and `make netlist-top` check cmd, bar and tdma alone from unknown state,
+  so the top level's own reset synchronizer and wiring, and the other units, are not checked
+  from unknown state. No top-level test has run on a netlist. The dot unit netlist alone passes
+  cases of the dot unit test in Verilator, which has no unknown values and needs its own
+  flip-flop model (Netlist simulation).
 - `make coverage` over the runs of `make test` gives 98.3% of lines (750 of 763) and 98.6% of
   branches (968 of 982) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
