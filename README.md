@@ -156,11 +156,11 @@ fit instead, and then fails, because neither requirement is met by a part:
   the synthesized dot unit netlist, behind the RTL opc. The dot unit is instanced 64 times, so its
   netlist is 3.65 million of the 6.2 million cells. The accuracy cases are left out, because each
   takes about 10 minutes on the netlist, and so are `c_zero_flag` and `fp4_block_masking`, which
-  read unit (1,1) and fail on a 1 x 1 array with an index error of the testbench. It runs in Verilator, because Icarus 13 stops on the RTL
-  of cmd, epi, opc and the dot unit. Verilator 5.052 updates the platform's UDP flip-flops with
-  blocking assignments, which let data pass two flops on one edge, so the flip-flop cell is
-  replaced by a nonblocking model (`dv/netlist/asap7_dff_verilator.v`) and the combinational
-  cells stay the platform's.
+  read unit (1,1) and fail on a 1 x 1 array with an index error of the testbench. It runs in
+  Verilator, because Icarus 13 stops on the RTL of cmd, epi, opc and the dot unit. Verilator
+  5.052 updates the platform's UDP flip-flops with blocking assignments, which let data pass two
+  flops on one edge, so the flip-flop cell is replaced by a nonblocking model
+  (`dv/netlist/asap7_dff_verilator.v`) and the combinational cells stay the platform's.
 
 No top-level test runs on a netlist. The top level with all 64 dot units as netlists and the other
 units as RTL passed 10 GB in Verilator's hierarchical build and was stopped.
