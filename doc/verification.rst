@@ -1408,9 +1408,10 @@ target runs instead:
   The accuracy cases are left out, because each takes about 10 minutes on
   the netlist. ``c_zero_flag`` and ``fp4_block_masking`` are left out too,
   because they read unit (1,1) and stop with an index error of the
-  testbench on a 1 × 1 array. The dot unit netlist is given ``EnSparse`` and ``EnFp4`` as
-  unused parameters, so that the array can instantiate it, and stops the
-  run if either differs from the default build that was synthesized.
+  testbench on a 1 × 1 array. The dot unit netlist is given ``EnSparse``
+  and ``EnFp4`` as unused parameters, so that the array can instantiate
+  it, and stops the run if either differs from the default build that was
+  synthesized.
 
 We also tried the top level with all 64 dot units as netlists and the
 other units as RTL, so that a top-level test (a LOAD, an MMA and a
