@@ -37,23 +37,35 @@ module ywm_acc
       NumBanks * BankWords * PairWidth == AccTiles * AccRows * AccCols * AccWordWidth)
 
   // ARBITRATION
-  // Reads of one tile by both ports alternate, starting with the MMA port.
+  // An epilogue read that meets an MMA read of its tile is taken into a
+  // one-entry buffer and read in the next cycle. Both readies are low in that
+  // cycle, so they come from the buffer flop and never from a request.
   logic conflict;
-  logic epi_turn_q;
+  logic epi_held_q;
+  acc_seg_req_t epi_held_req_q;
+  acc_seg_req_t epi_req;  // segment read of this cycle
   logic mma_read;
   logic epi_read;
 
-  assign conflict = mma_rd_req_i.valid && epi_rd_req_i.valid && (mma_rd_req_i.tile == epi_rd_req_i.tile);
-  assign mma_rd_ready_o = !(conflict && epi_turn_q);
-  assign epi_rd_ready_o = !(conflict && !epi_turn_q);
-  assign mma_read = mma_rd_req_i.valid && mma_rd_ready_o;
-  assign epi_read = epi_rd_req_i.valid && epi_rd_ready_o;
+  assign mma_rd_ready_o = !epi_held_q;
+  assign epi_rd_ready_o = !epi_held_q;
+  assign conflict = !epi_held_q && mma_rd_req_i.valid && epi_rd_req_i.valid
+      && (mma_rd_req_i.tile == epi_rd_req_i.tile);
+  assign mma_read = mma_rd_req_i.valid && !epi_held_q;
+  assign epi_req = epi_held_q ? epi_held_req_q : epi_rd_req_i;
+  assign epi_read = epi_held_q || (epi_rd_req_i.valid && !conflict);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epi_turn_q <= 1'b0;
-    end else if (conflict) begin
-      epi_turn_q <= !epi_turn_q;
+      epi_held_q <= 1'b0;
+    end else begin
+      epi_held_q <= conflict;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (conflict) begin
+      epi_held_req_q <= epi_rd_req_i;
     end
   end
 
@@ -81,13 +93,13 @@ module ywm_acc
     assign rd_row = BankSkew ^ mma_rd_req_i.col_block[2:0];
     assign bank_mma_hit[bank] = mma_read && (mma_rd_req_i.tile == BankTile)
         && (mma_rd_req_i.col_block[3] == BankHigh);
-    assign bank_epi_hit[bank] = epi_read && (epi_rd_req_i.tile == BankTile)
-        && (epi_rd_req_i.seg[1] == BankHigh)
-        && (BankSkew[2] == (epi_rd_req_i.row[2] ^ epi_rd_req_i.seg[0]));
+    assign bank_epi_hit[bank] = epi_read && (epi_req.tile == BankTile)
+        && (epi_req.seg[1] == BankHigh)
+        && (BankSkew[2] == (epi_req.row[2] ^ epi_req.seg[0]));
     assign bank_re[bank] = bank_mma_hit[bank] || bank_epi_hit[bank];
     assign bank_raddr[bank] = bank_mma_hit[bank]
         ? {mma_rd_req_i.row_block, rd_row, mma_rd_req_i.col_block[4]}
-        : {epi_rd_req_i.row, epi_rd_req_i.seg[2]};
+        : {epi_req.row, epi_req.seg[2]};
 
     // write port
     assign wr_row = BankSkew ^ mma_wr_i.col_block[2:0];
@@ -148,9 +160,9 @@ module ywm_acc
       mma_col_block_q <= mma_rd_req_i.col_block[3:0];
     end
     if (epi_read) begin
-      epi_tile_q <= epi_rd_req_i.tile;
-      epi_row_q  <= epi_rd_req_i.row[2:0];
-      epi_seg_q  <= epi_rd_req_i.seg[1:0];
+      epi_tile_q <= epi_req.tile;
+      epi_row_q  <= epi_req.row[2:0];
+      epi_seg_q  <= epi_req.seg[1:0];
     end
   end
 
@@ -199,10 +211,9 @@ module ywm_acc
   `YWM_ASSERT(block_read_32_banks, mma_read |-> $countones(bank_mma_hit) == BlockWords / 2)
   `YWM_ASSERT(segment_read_16_banks, epi_read |-> $countones(bank_epi_hit) == AccSegWords / 2)
   `YWM_ASSERT(block_write_32_banks, mma_wr_i.valid |-> $countones(bank_we) == BlockWords / 2)
-  `YWM_ASSERT(one_port_waits,
-              !(mma_rd_req_i.valid && !mma_rd_ready_o && epi_rd_req_i.valid && !epi_rd_ready_o))
-  `YWM_ASSERT(waits_only_on_tile_conflict, (!mma_rd_ready_o || !epi_rd_ready_o) |-> conflict)
-  `YWM_ASSERT(conflicts_alternate, (conflict && !mma_rd_ready_o) |=> !(conflict && !mma_rd_ready_o))
+  `YWM_ASSERT(read_tiles_differ, (mma_read && epi_read) |-> (mma_rd_req_i.tile != epi_req.tile))
+  `YWM_ASSERT(held_one_cycle, epi_held_q |=> !epi_held_q)
+  `YWM_ASSERT(held_after_meeting, epi_held_q |-> epi_req.valid)
   `YWM_ASSERT_KNOWN(mma_rd_valid_known, mma_rd_req_i.valid)
   `YWM_ASSERT_KNOWN(epi_rd_valid_known, epi_rd_req_i.valid)
   `YWM_ASSERT_KNOWN(mma_wr_valid_known, mma_wr_i.valid)

@@ -49,12 +49,14 @@ class AccBench:
         self.max_cycles = max_cycles
         self.cycle = 0
         self.model = {}
-        self.epi_turn = False
+        self.held = None
         self.block_req = None
         self.seg_req = None
         self.due = {}
         self.checked_words = 0
         self.conflicts = 0
+        self.held_reads = 0
+        self.held_saw_write = 0
         self.same_cycle_rw = 0
 
     async def start(self):
@@ -69,7 +71,7 @@ class AccBench:
         self.idle()
         for _ in range(cycles):
             await FallingEdge(self.dut.clk_i)
-        self.epi_turn = False
+        self.held = None
         self.block_req = None
         self.seg_req = None
         self.due = {}
@@ -113,15 +115,11 @@ class AccBench:
 
     def sample(self, write):
         dut, cycle = self.dut, self.cycle
-        conflict = self.block_req is not None and self.seg_req is not None \
+        ready = self.held is None
+        self.check(int(dut.mma_rd_ready_o.value) == int(ready), "block read ready")
+        self.check(int(dut.epi_rd_ready_o.value) == int(ready), "segment read ready")
+        conflict = ready and self.block_req is not None and self.seg_req is not None \
             and self.block_req[0] == self.seg_req[0]
-        mma_ready = not (conflict and self.epi_turn)
-        epi_ready = not (conflict and not self.epi_turn)
-        self.check(int(dut.mma_rd_ready_o.value) == int(mma_ready), "block read ready")
-        self.check(int(dut.epi_rd_ready_o.value) == int(epi_ready), "segment read ready")
-        if conflict:
-            self.epi_turn = not self.epi_turn
-            self.conflicts += 1
 
         # responses due this cycle
         expected = self.due.pop(cycle, {})
@@ -136,16 +134,28 @@ class AccBench:
                     self.check(got == word, f"{name} word {index}: {got:#x} != {word:#x}")
                     self.checked_words += 1
 
-        # reads see the memory before this cycle's write
-        if self.block_req is not None and mma_ready:
+        # reads see the memory before this cycle's write; a held segment read is
+        # made in the cycle after its acceptance
+        if self.held is not None:
+            request, snapshot = self.held
+            words = [self.model.get(c) for c in seg_cells(*request)]
+            self.due.setdefault(cycle + READ_LATENCY, {})["seg"] = words
+            self.held_reads += 1
+            if words != snapshot:
+                self.held_saw_write += 1
+            self.held = None
+        if self.block_req is not None and ready:
             cells = block_cells(*self.block_req)
             self.due.setdefault(cycle + READ_LATENCY, {})["block"] = \
                 [self.model.get(c) for c in cells]
             self.block_req = None
-        if self.seg_req is not None and epi_ready:
-            cells = seg_cells(*self.seg_req)
-            self.due.setdefault(cycle + READ_LATENCY, {})["seg"] = \
-                [self.model.get(c) for c in cells]
+        if self.seg_req is not None and ready:
+            words = [self.model.get(c) for c in seg_cells(*self.seg_req)]
+            if conflict:
+                self.held = (self.seg_req, words)
+                self.conflicts += 1
+            else:
+                self.due.setdefault(cycle + READ_LATENCY, {})["seg"] = words
             self.seg_req = None
         if write is not None:
             for cell, word in zip(block_cells(*write[0]), write[1]):
@@ -170,23 +180,62 @@ async def random_traffic(dut):
     await fill(bench)
     for _ in range(2000):
         await bench.step(0.7, 0.7, 0.7, 0.3)
-    for _ in range(READ_LATENCY + 1):
+    for _ in range(READ_LATENCY + 2):
         await bench.step(0.0, 0.0, 0.0, 0.0)
     dut._log.info("%d words checked, %d tile conflicts, %d same-cycle read and write",
                   bench.checked_words, bench.conflicts, bench.same_cycle_rw)
     assert bench.checked_words > 100000 and bench.conflicts > 100 and bench.same_cycle_rw > 50
+    assert bench.held_reads == bench.conflicts
 
 
 @cocotb.test()
 async def same_tile_alternation(dut):
-    """Both ports on one tile every cycle: each wins every other cycle."""
+    """Both ports on one tile every cycle: each is accepted every other cycle."""
     bench = AccBench(dut, random.Random(22), 3000)
     await bench.start()
     await fill(bench)
     conflicts = bench.conflicts
+    blocks_before = segs_before = 0
+    accepted_blocks = accepted_segs = 0
     for _ in range(400):
+        blocks_before = bench.block_req
+        segs_before = bench.seg_req
         await bench.step(1.0, 1.0, 0.5, 1.0)
-    assert bench.conflicts - conflicts > 300
+        accepted_blocks += bench.block_req is None and blocks_before is not None
+        accepted_segs += bench.seg_req is None and segs_before is not None
+    assert bench.conflicts - conflicts > 190
+    assert 190 <= accepted_blocks <= 210 and 190 <= accepted_segs <= 210
+
+
+@cocotb.test()
+async def held_segment_read(dut):
+    """Segment reads held behind block reads of their tile, with writes to the held words."""
+    bench = AccBench(dut, random.Random(24), 3000)
+    await bench.start()
+    await fill(bench)
+    rng = bench.rng
+    for cycle in range(600):
+        tile = (cycle // 150) % 2
+        if bench.block_req is None:
+            bench.block_req = (tile, rng.randrange(8), rng.randrange(32))
+        if bench.seg_req is None:
+            bench.seg_req = (tile, rng.randrange(64), rng.randrange(8))
+        # a write over the requested segment lands in the meeting cycle, or one
+        # over the held segment in the cycle of its read
+        target = bench.held[0] if bench.held is not None else bench.seg_req
+        write = None
+        if rng.random() < 0.7:
+            t, row, seg = target
+            block = (t, row // 8, seg * 4 + rng.randrange(4))
+            write = (block, [rng.getrandbits(32) for _ in range(64)])
+        await bench.step(0.0, 0.0, 0.0, 0.0, write=write)
+    bench.block_req = bench.seg_req = None
+    for _ in range(READ_LATENCY + 2):
+        await bench.step(0.0, 0.0, 0.0, 0.0)
+    dut._log.info("%d held segment reads, %d of them saw a write of their acceptance cycle",
+                  bench.held_reads, bench.held_saw_write)
+    assert bench.held_reads >= 290 and bench.held_saw_write >= 100
+    assert not bench.due
 
 
 @cocotb.test()
