@@ -448,11 +448,21 @@ p = column/2, word (tile, r, column) is placed at
 The XOR skews the bank by row so that an 8 × 8 block (32 banks) and a
 32-word row segment (16 banks) are each one conflict-free read. The MMA
 reads and writes one block per cycle, and the epilogue reads one row
-segment per cycle. Reads of the two tiles never meet. When the MMA and the
-epilogue read the same tile, they alternate and seq holds issue on the
-cycles it loses. Read data returns ``AccReadLatency`` = 2 cycles after the
-request is accepted, and a read of a word written in the same cycle returns
-the old value.
+segment per cycle. Reads of the two tiles never meet. Read data returns
+``AccReadLatency`` = 2 cycles after the read is made, and a read of a word
+written in the same cycle returns the old value.
+
+Both read readies are the inverse of one flop, the valid bit of a one-entry
+epilogue request buffer. When an MMA read and an epilogue read of the same
+tile arrive together, acc makes the MMA read and puts the epilogue read in
+the buffer. In the next cycle it makes the buffered read and holds both
+readies low. On a shared tile the two ports therefore alternate, and seq
+holds issue on the cycles it loses. A buffered read returns one cycle later
+than the others. epi absorbs that, because it takes responses by their
+valid and counts its credits until the pop from its segment buffer. The
+readies are low for one cycle after every meeting, even if the MMA port
+then moves to the other tile, which costs one step where an MMA on one tile
+follows a meeting on the other.
 
 Ordering
 --------
@@ -568,7 +578,12 @@ the RTL's and has not been checked against a synthesized path.
    * - seq accumulator read request (acc)
      - No
      - Valid is the issue decision (operand buffers, flush and the hazard
-       compare over the steps in flight). It goes with acc's ready below.
+       compare over the steps in flight) and meets acc's tile compare and
+       bank read enables. The ready it meets is a register, so nothing
+       returns to seq in the cycle. A registered valid would make the C read
+       a cycle after the step issues, and keeping C in time with the step
+       would add a second step register and a third forwarded result to seq
+       (about 9,800 flops). ``make synth`` times the path in the assembled block.
    * - seq accumulator write (acc)
      - Yes
      - The dot array's result register, with the valid gated by seq's
@@ -580,13 +595,8 @@ the RTL's and has not been checked against a synthesized path.
      - Yes
      -
    * - acc MMA and epilogue read ready (seq, epi)
-     - No
-     - Formed in the cycle from both read requests (a tile compare) and the
-       turn flop. A ready from a register must be set before the request
-       it admits is known, so it needs a request buffer in acc for the
-       epilogue port, whose responses epi already takes by their valid, and
-       an MMA ready that is dropped a cycle ahead only while a buffered
-       epilogue request of the same tile has its turn. Not built yet.
+     - Yes
+     - Both are the inverted valid flop of the epilogue request buffer
    * - acc MMA and epilogue read responses (seq, epi)
      - Yes
      -

@@ -2087,8 +2087,8 @@ follows.
      - In queue order. The later one reads the earlier one's result, which
        is forwarded if it has not landed yet.
    * - An MMA and a STORE_ACC reading one acc tile
-     - Both are served. They take turns on the tile's read ports, which
-       costs time only.
+     - Both are served. They take turns on the tile (see Accumulator read
+       arbitration), which costs time only.
    * - Two LOADs whose tmem ranges overlap
      - The later one waits until the earlier one has completed, so the
        later data stands. A range runs from tmem.base to the box's last
@@ -2119,6 +2119,45 @@ follows.
        counted as overflow.
    * - Faults of several queues in one cycle
      - Recorded in queue order, load, MMA, store.
+
+Accumulator read arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+acc has two read ports with valid/ready handshakes, one for the MMA engine
+(an 8 × 8 block per read) and one for the epilogue (a 32-word row segment
+per read). A requester holds its request until it is accepted. Both readies
+come from one register, so they are equal and never depend on the requests
+of their own cycle. The rule is:
+
+* In a cycle with the readies high, every valid request is accepted. When
+  both ports present a read of the same tile, the MMA read is made in that
+  cycle and the epilogue read is held in a one-entry buffer.
+* In the cycle after such a meeting, the held read is made and both
+  readies are low. In every other cycle both readies are high.
+
+Reads of different tiles never meet. While both ports present reads of one
+tile in every cycle, each port is accepted in every second cycle. The
+buffer is empty after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Read accepted in cycle *t*
+     - Data returns in cycle
+   * - MMA block read
+     - *t* + 2
+   * - Epilogue segment read, no MMA read of its tile accepted in *t*
+     - *t* + 2
+   * - Epilogue segment read accepted beside an MMA read of its tile
+     - *t* + 3
+
+A read returns the words as they stand before the MMA write of the cycle in
+which the read is made. A held epilogue read is made one cycle after its
+acceptance, so it returns the write of its acceptance cycle. This changes
+no outcome of the table above, because an MMA's writes and a STORE_ACC's
+reads of one region are unordered. MMA reads are never held, so the order
+between two MMAs on one block is kept as that table states.
 
 Tile memory arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~

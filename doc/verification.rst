@@ -169,8 +169,9 @@ the same file. The top-level test files get the shipped builds from
        granted in every cycle while aged lanes drain on another bank
    * - ``dv/unit/acc/test_acc.py``
      - Every block written once, random block and segment traffic on both
-       tiles, the MMA and epilogue ports alternating on one tile, reset in
-       mid-traffic
+       tiles, the MMA and epilogue ports alternating on one tile, held
+       epilogue reads with writes to their words in the cycles of acceptance
+       and read, reset in mid-traffic
    * - ``dv/unit/tdma/test_tdma.py``
      - LOAD edges and zero fill for every element size, merged rows,
        overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
@@ -1605,10 +1606,10 @@ Not covered yet
   top-level test writes its cover points only when it reaches the
   scoreboard's final comparison, so ``registers_after_reset``, which ends
   without it, adds none.
-* Four unit outputs reach logic in the next unit without a register on
+* Three unit outputs reach logic in the next unit without a register on
   either side (Architecture, Unit boundaries): tmem's lane grants, seq's
-  accumulator read request, acc's read ready and tdma's epilogue beat
-  ready. The layouts of ``make pnr``
+  accumulator read request and tdma's epilogue beat ready. The layouts of
+  ``make pnr``
   do not time these paths whole, and no test can show them, because the
   simulation has no wire delay.
 * The overflow count of the error log saturating at 0xFFFF (Interface,

@@ -209,6 +209,9 @@ class EpiBench:
         self.tmem = {}
         self.beats = []
         self.acc_ready_stall = stall
+        self.acc_hold = stall  # share of accepted reads that acc holds for a cycle
+        self.acc_held = None
+        self.held_reads = 0
         self.grant_stall = stall
         self.beat_stall = stall
         self.acc_pipe = [None] * READ_LATENCY
@@ -236,6 +239,7 @@ class EpiBench:
         dut.tmem_rd_rsp_i.value = 0
         dut.beat_ready_i.value = 0
         self.acc_pipe = [None] * READ_LATENCY
+        self.acc_held = None
         self.tmem_pipe = [[None] * LANES for _ in range(READ_LATENCY)]
         self.held = [None] * LANES
         for _ in range(cycles):
@@ -263,13 +267,24 @@ class EpiBench:
                 for i, word in enumerate(words):
                     rsp |= word << (32 * i)
             dut.acc_rd_rsp_i.value = rsp
+            # A held read is made one cycle after its acceptance, with the
+            # ready low in that cycle, as acc does when the MMA reads its tile.
             request = int(dut.acc_rd_req_o.value)
-            ready = rng.random() >= self.acc_ready_stall
+            if self.acc_held is not None:
+                ready = False
+                self.acc_pipe.append(self.acc_held)
+                self.acc_held = None
+            else:
+                ready = rng.random() >= self.acc_ready_stall
+                accepted = None
+                if ready and request >> 10 & 1:
+                    accepted = (request >> 9 & 1, request >> 3 & 0x3F, request & 7)
+                if accepted is not None and rng.random() < self.acc_hold:
+                    self.acc_held = accepted
+                    self.held_reads += 1
+                    accepted = None
+                self.acc_pipe.append(accepted)
             dut.acc_rd_ready_i.value = int(ready)
-            accepted = None
-            if ready and request >> 10 & 1:
-                accepted = (request >> 9 & 1, request >> 3 & 0x3F, request & 7)
-            self.acc_pipe.append(accepted)
 
             # tile memory epilogue lanes
             returned = self.tmem_pipe.pop(0)
@@ -647,3 +662,4 @@ async def back_to_back(dut):
 
     cocotb.start_soon(sender())
     await bench.expect(tiles, expected, first)
+    assert bench.held_reads > 100, "no accumulator read was held"

@@ -405,8 +405,10 @@ class SeqBench:
         self.epi_prob = epi_prob
         self.epi_same_tile = epi_same_tile
         self.epi_req = None
+        self.epi_held = None
         self.epi_due = {}
         self.epi_checked = 0
+        self.epi_buffered = 0
         self.refused = 0
         self.known = np.ones((2, 64, 256), dtype=bool)
         self.rng = rng
@@ -644,6 +646,9 @@ class SeqBench:
 
     def sample_epi(self):
         dut, cycle = self.dut, self.cycle
+        ready = self.epi_held is None
+        self.check(int(dut.epi_rd_ready_o.value) == int(ready), "epilogue read ready")
+        self.check(int(dut.acc_rd_ready_o.value) == int(ready), "block read ready")
         expected = self.epi_due.pop(cycle, None)
         rsp = dut.epi_rd_rsp_o.value.to_unsigned()
         self.check(rsp >> 1024 == int(expected is not None), "epilogue response valid")
@@ -652,12 +657,22 @@ class SeqBench:
                 self.check((rsp >> (32 * index)) & 0xFFFFFFFF == word,
                            f"epilogue word {index} differs")
                 self.epi_checked += 1
-        if self.epi_req is not None and int(dut.epi_rd_ready_o.value):
-            tile, row, seg = self.epi_req
-            cols = range(seg * 32, seg * 32 + 32)
-            self.epi_due[cycle + ACC_LATENCY] = [
-                int(self.acc[tile, row, c]) if self.known[tile, row, c] else None for c in cols]
+        # a segment read that meets a block read of its tile is made one cycle later
+        if self.epi_held is not None:
+            self.epi_due[cycle + ACC_LATENCY] = self.segment_words(*self.epi_held)
+            self.epi_held = None
+        if self.epi_req is not None and ready:
+            req = dut.acc_rd_req_o.value.to_unsigned()
+            if ACC_REQ.get(req, "valid") and ACC_REQ.get(req, "tile") == self.epi_req[0]:
+                self.epi_held = self.epi_req
+                self.epi_buffered += 1
+            else:
+                self.epi_due[cycle + ACC_LATENCY] = self.segment_words(*self.epi_req)
             self.epi_req = None
+
+    def segment_words(self, tile, row, seg):
+        cols = range(seg * 32, seg * 32 + 32)
+        return [int(self.acc[tile, row, c]) if self.known[tile, row, c] else None for c in cols]
 
     def take_step(self, step):
         tag = STEP.get(step, "tag")
@@ -1069,11 +1084,14 @@ async def real_acc_with_epilogue(dut):
                 bench.epi_req = (tile, row, seg)
                 while bench.epi_req is not None:
                     await bench.step()
-    for _ in range(ACC_LATENCY + 1):
+    bench.epi_prob = 0.0
+    for _ in range(ACC_LATENCY + 2):
         await bench.step()
-    dut._log.info("%d epilogue words checked, %d block reads refused, %d reads needing "
-                  "forwarding", bench.epi_checked, bench.refused, bench.forwards)
+    dut._log.info("%d epilogue words checked, %d block reads refused, %d segment reads held, "
+                  "%d reads needing forwarding", bench.epi_checked, bench.refused,
+                  bench.epi_buffered, bench.forwards)
     assert bench.epi_checked >= 2 * 64 * 256
+    assert not bench.epi_due and bench.epi_held is None
 
 
 @cocotb.test()

@@ -102,7 +102,7 @@ parameter is laid out at the reduced size set in `syn/config.mk`.
 
 Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a minimum of 20 ps,
 and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port meets a register of
-a neighbouring unit. The architecture notes (Unit boundaries) list the four unit outputs that
+a neighbouring unit. The architecture notes (Unit boundaries) list the three unit outputs that
 do not. A unit's reset is timed like any input, with recovery and removal checks.
 The only exception is the false path from the block's own `rst_ni`, which enters the reset
 synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
