@@ -144,6 +144,8 @@ module ywm_seq_issue
   assign mma_issued_o = take_a_o && last_pass;
   assign row_block_o = row_block_q;
 
+  // The read request leaves unregistered, because C must be read in the cycle
+  // the step fires. The ready it meets is a register of acc.
   assign acc_rd_req_o.valid = candidate && needs_c;
   assign acc_rd_req_o.tile = mma_i.tile;
   assign acc_rd_req_o.row_block = row_block_q;
