@@ -169,8 +169,9 @@ the same file. The top-level test files get the shipped builds from
        granted in every cycle while aged lanes drain on another bank
    * - ``dv/unit/acc/test_acc.py``
      - Every block written once, random block and segment traffic on both
-       tiles, the MMA and epilogue ports alternating on one tile, reset in
-       mid-traffic
+       tiles, the MMA and epilogue ports alternating on one tile, held
+       epilogue reads with writes to their words in the cycles of acceptance
+       and read, reset in mid-traffic
    * - ``dv/unit/tdma/test_tdma.py``
      - LOAD edges and zero fill for every element size, merged rows,
        overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
@@ -222,6 +223,9 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/top/test_coverage.py``
      - Tests written to reach cover points that the others miss
        (``tb_coverage.py``, listed under Coverage closure)
+   * - ``dv/top/test_traffic.py``
+     - Concurrent traffic across the handshakes between units
+       (``tb_traffic.py``, listed under Concurrent traffic)
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/test_formal_burst.py``
@@ -699,6 +703,61 @@ logical K, each loaded by a LOAD of its own.
    * - ``sparse_random_stream_seed_151``, ``sparse_random_stream_seed_152``
      - Eight random sparse jobs of every format pair under random latency
        and backpressure, with chains and C from the accumulator (long runs)
+
+Concurrent traffic
+~~~~~~~~~~~~~~~~~~
+
+The cases of ``tb_traffic.py`` run the units against each other through
+the handshakes between them: the lane grants of tmem to the DMA engine and
+the epilogue, the accumulator read ports of the MMA engine and the
+epilogue, and the epilogue beats into the store engine. They use the same
+environment and checks as the other top-level tests and compare every
+stored byte with the model. Where a case needs random gaps between
+commands, the vector core idles in 40% of the cycles at random
+(``command_gaps`` of ``Env``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``mma_rate_load_other_banks``, ``mma_rate_load_same_banks``
+     - Chains of 6 and 30 MMAs at N = 8 and K = 32, sparse FP16 (one pass,
+       8 steps) and dense FP16 (two passes, 16 steps), each timed while a
+       LOAD of 48 KiB streams into tmem. Each B lies in banks 0 to 31, and the A and metadata reads take
+       every bank. The LOAD writes banks 32 to 63 in the first case and the
+       banks of B, in other rows, in the second. The array cycles per MMA
+       are measured at the ports as for ``step_rate_<a>``. The first case
+       must keep one step per cycle (8 and 16 cycles per MMA). The second
+       may take up to 5 cycles for every 4 steps, which is what one operand
+       denial in any 5 cycles (Interface, Tile memory arbitration) allows.
+       A LOAD that ends before its chain fails the case. The loaded rows
+       are stored back and the regions of the chains stored raw.
+   * - ``store_acc_beside_traffic_seed_231`` to ``_233``
+     - A STORE_ACC of one tile while a long chain accumulates into the
+       other tile and a LOAD and a STORE run, under random R, W and B gaps
+       and random gaps between commands. On the store tile an MMA writes a
+       region, a STORE_ACC waiting for it reads it, and a second MMA that
+       waits for the STORE_ACC's arrival takes the region as C, so both
+       orders of Interface (Shared resources and ordering) are used. A
+       chain of three MMAs on another region of that tile, the later two
+       taking C from the accumulator, runs while the STORE_ACC reads it. The output formats, ReLU, scale and bias are random. The
+       first STORE_ACC, the STORE and the LOAD must each have issued bursts
+       before the long chain's region is stored.
+   * - ``mixed_stream_w_ready_stretches_seed_241``
+     - Eight jobs of LOADs into two slots, a STORE reading A back, chained
+       MMAs and a STORE_ACC in a random format, with their barriers
+       initialized in mid-stream, while WREADY is held low for 64 to 400
+       cycles at a time, toggles every cycle, runs free or pauses at
+       random. Every R and W beat that an AR or AW asked for must be
+       handshaken exactly once, and every command must retire as completed
+       within the cycle watchdog. A W beat must have waited out a whole low
+       stretch, and at least 100 beats must be taken in the cycle after a
+       refusal.
+
+Both rate cases measure one step per cycle, 8 cycles per sparse MMA and 16
+per dense MMA, while the LOAD receives 52 to 391 R beats during a chain.
 
 Error paths
 ~~~~~~~~~~~
@@ -1260,6 +1319,127 @@ peaks at 3.9 GB (``ELAB_JOBS`` sets the count). A job that exits with an
 error, runs past 900 s or leaves no output fails the check, and so does a
 run that finds no black-box instance.
 
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+The requirements ask that the synthesized netlist pass one top-level test
+and leave reset with every control output known when started from unknown
+values in Icarus. ``make netlist-xcheck`` does the second for the layout
+builds of bar and cmd. ``make netlist-top`` assembles the whole block from
+the netlists of ``make synth``: the block netlist, the dot unit netlist
+for its 64 instances, our models of the two RAM macros and the platform's
+RVT cell models.
+
+The RAM macro models are written from the port lists and timing arcs of the
+platform's Liberty files. The platform's own Verilog models cannot be used,
+because its ``fakeregfile_128x64`` has the pins of a single-port RAM and its
+``fakeram_256x128`` ORs the write data into the old word. Both models read
+on the rising clock edge with a read enable and return the old word on a
+read of an entry written in the same cycle. They hold their output while no
+read is enabled, which the Liberty files leave open. The register file
+writes only the bits whose mask bit is 1 (the netlist ties the mask high).
+An unknown enable, address or mask bit makes every bit that it might have
+written unknown, and an unknown read makes the output unknown, so an X that
+reaches a RAM is kept. The models were checked by hand for these cases in a
+short testbench that is not kept. Apart from the sizing run of tmem below,
+``make netlist-top`` compiles them only in its whole-block branch, which has
+not run on our machines.
+
+The script counts the cells of the assembled netlist and sizes the Icarus
+run from the figures below. Both grow linearly with the cell count. The
+figures were taken under ``/usr/bin/time -v`` with Icarus 13, on the
+netlists of an earlier ``make synth`` run. The tdma figures are those of
+``make netlist-top``, which prints them. The bar and tmem figures come from
+a testbench of our own that only drives the clock and reset for about 200
+cycles, run by hand and not kept, so no target repeats them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Netlist
+     - Cells
+     - Compile peak
+     - Run peak
+     - Per cell (compile, run)
+   * - bar
+     - 41,473
+     - 0.49 GiB
+     - 0.18 GiB
+     - 12.3 KiB, 4.7 KiB
+   * - tdma
+     - 127,418
+     - 1.45 GiB
+     - 0.53 GiB
+     - 11.9 KiB, 4.4 KiB
+   * - tmem with 64 RAM macro models
+     - 186,411
+     - 1.79 GiB
+     - 0.62 GiB
+     - 10.0 KiB, 3.5 KiB
+   * - Whole block, extrapolated
+     - 6,206,402
+     - 59 to 73 GiB
+     - 21 to 28 GiB
+     -
+   * - Block without the dot units, extrapolated
+     - 2,552,194
+     - 24 to 30 GiB
+     - 8.5 to 11 GiB
+     -
+
+The whole block is out of reach of our 24 GB machines, and so is the block
+with the dot units left out. Verilator, run on the bar netlist for
+comparison, took 0.93 GiB and 82 s to lint it, more per cell than Icarus.
+A mixed run with some units as RTL does not work in Icarus 13, because it
+stops on the RTL of cmd and epi (parse errors), opc and the dot unit
+(elaboration errors on variable indices in constant expressions).
+
+When the estimate exceeds ``NETLIST_MEMORY_GIB`` (3 by default), the
+target runs instead:
+
+* ``ywm_tdma_xcheck_tb``, the X-start check of the tdma netlist in Icarus.
+  Its control outputs are the queue readys and done valids, the tile memory
+  lane enables, the epilogue request valid and beat ready and every AXI
+  valid and ready. With ``make netlist-xcheck``, each unit that the block
+  diagram shows at the command, APB and AXI ports is then checked alone.
+* Ten cases of the dot unit test (``DOT_CASES`` in
+  ``dv/netlist/netlist_top.py``) on ``ywm_dot_tb`` with a 1 × 1 array,
+  whose unit is the synthesized dot unit netlist, behind the RTL opc, in
+  Verilator. The checks are those of the dot unit test, against the model.
+  The accuracy cases are left out, because each takes about 10 minutes on
+  the netlist. ``c_zero_flag`` and ``fp4_block_masking`` are left out too,
+  because they read unit (1,1) and stop with an index error of the
+  testbench on a 1 × 1 array. The dot unit netlist is given ``EnSparse``
+  and ``EnFp4`` as unused parameters, so that the array can instantiate
+  it, and stops the run if either differs from the default build that was
+  synthesized.
+
+We also tried the top level with all 64 dot units as netlists and the
+other units as RTL, so that a top-level test (a LOAD, an MMA and a
+STORE_ACC) could run on them. Verilator's hierarchical build of it passed
+10 GB and was stopped, so no top-level test runs on a netlist.
+
+The combinational cells in the Verilator run are the platform's models,
+but the flip-flop is not. Verilator 5.052 updates the platform's
+sequential UDPs with blocking assignments in its generated code, so a flop
+can take the new value of the flop before it on the same edge. With the
+platform's flop, one dot unit netlist behind the RTL opc failed the dot
+unit test's ``random_fp16_bf16`` on 207 of 300 results, each a mix of two
+consecutive steps, while isolated steps and steps with equal A and B were
+right. With ``dv/netlist/asap7_dff_verilator.v``, a nonblocking model of
+``DFFHQx4_ASAP7_75t_R``, the same run passed. The script fails if the
+netlist holds any other sequential cell.
+
+When the estimate fits, the target runs ``ywm_top_xcheck_tb`` on the whole
+block instead of the tdma check. It checks the same outputs as above at the
+top level, and also the values that Interface (Reset) gives while reset is
+held and in the first cycle after it. On our machines this branch has only
+been compiled against the top-level netlist with empty units, where it
+fails on every output as it must. No top-level test is built for the whole
+netlist. The target fails in either branch, because the requirement is the
+whole netlist.
+
 Mutation testing
 ~~~~~~~~~~~~~~~~
 
@@ -1457,7 +1637,10 @@ Make targets
        test hit. It runs no simulation, so ``make test`` must come first.
    * - ``make synth``
      - Synthesis of every unit once on ASAP7 and timing of the whole block
-       in OpenSTA, the 64 dot units as one unit's timing model
+       in OpenSTA, the 64 dot units as one unit's timing model. The report
+       also lists and times the unregistered paths between units, and
+       breaks seq down into its ASAP7 flops by register and its generic
+       gates as ``make -C syn seq-breakdown`` does
    * - ``make -C syn synth-unit``
      - Synthesis and timing of one unit alone (``UNIT``, by default
        ``ywm_dot_unit``)
@@ -1474,6 +1657,11 @@ Make targets
      - The synthesized netlist of each unit in ``NETLIST_UNITS`` (bar and
        cmd by default) in Icarus with the ASAP7 cell models, from unknown state
        through reset, failing on an output that is unknown after reset
+   * - ``make netlist-top``
+     - The netlists of ``make synth`` assembled into the whole block and
+       sized for Icarus, then the parts that fit in ``NETLIST_MEMORY_GIB``
+       (see Netlist simulation). It fails while the whole block is not
+       simulated. It is not part of CI.
 
 CI runs ``make lint test elab coverage formal mutants``.
 
@@ -1579,6 +1767,13 @@ short without dropping or weakening a check:
   Elaboration check). On two cores each build took about 100 to 120 s
   and each of the three opc runs about 225 s.
 
+The six cases of ``dv/top/test_traffic.py`` came after both runs. On one
+core (``taskset -c 0``) of the shared machine, at a load average of about
+12 to 16, they took 376 s of wall time in all: 68 s and 58 s for the two
+rate cases, 49 s, 53 s and 46 s for the three seeds of
+``store_acc_beside_traffic`` and 101 s for
+``mixed_stream_w_ready_stretches_seed_241``.
+
 ``make mutants`` was also run on its own from an empty build folder, with
 two copies on six cores that other work shared (``make mutants
 MUTANT_JOBS=2`` under ``taskset -c 2-7``). It built its testbenches in
@@ -1600,15 +1795,27 @@ listed here.
 Not covered yet
 ---------------
 
+* The denials of the tmem operand port are not seen at the ports. The rate
+  cases of Concurrent traffic show only that the array lost no cycle, so a
+  denial that the operand buffers hide passes unseen. The A and metadata
+  reads of an MMA take every bank, so the lanes of a LOAD always meet
+  them, and no case meets the condition of Tile memory arbitration (an
+  MMA whose operand banks meet no lane) exactly. The other-banks case keeps
+  the LOAD off the banks of B only.
+* Whether the MMA engine's C read and the epilogue's read met on one
+  accumulator tile in the same cycle is not seen at the ports either.
+  ``store_acc_beside_traffic_seed_*`` overlaps the two in time but cannot
+  show a same-cycle meeting.
+
 * ``make coverage`` has run on the unit tests only (see Line and branch
   coverage). No top-level test has run with coverage, so ``ywm_top``, the
   sparse dot paths and the top-level cover points have no figures. Each
   top-level test writes its cover points only when it reaches the
   scoreboard's final comparison, so ``registers_after_reset``, which ends
   without it, adds none.
-* Three unit outputs reach logic in the next unit without a register on
-  either side (Architecture, Unit boundaries): tmem's lane grants, seq's
-  accumulator read request and acc's read ready. The layouts of ``make pnr``
+* Two unit outputs reach logic in the next unit without a register on
+  either side (Architecture, Unit boundaries): tmem's lane grants and seq's
+  accumulator read request. The layouts of ``make pnr``
   do not time these paths whole, and no test can show them, because the
   simulation has no wire delay.
 * The overflow count of the error log saturating at 0xFFFF (Interface,
@@ -1647,6 +1854,9 @@ Not covered yet
   units are not in its figures, and the dot units enter as a timing model
   of one unit. Only bar has been laid out (``make pnr-bar``, at 4
   barriers), and it passed.
-  Only the synthesized netlists of bar and cmd have been simulated, from
-  unknown state through reset (``make netlist-xcheck``), and both pass.
-  No top-level test has been run on a synthesized netlist.
+  The synthesized whole block has not been simulated (Netlist
+  simulation). Only bar, cmd and tdma have been simulated from unknown
+  state, and each passes alone. No top-level test has run on a netlist.
+  The dot unit netlist passes ten cases of the dot unit test, in
+  Verilator with our flip-flop model, and its accuracy cases have not
+  been run on it.

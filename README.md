@@ -77,10 +77,11 @@ make lint test elab coverage formal mutants
 | `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
-| `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block |
-| `make -C syn seq-breakdown` | a quick area estimate of seq in generic Yosys gates, by submodule, register and RTL section (about 6 to 9 minutes) |
+| `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, and a breakdown of seq's cells |
+| `make -C syn seq-breakdown` | the generic-gate part of seq's breakdown alone, without the flow (about 4 minutes and 1.2 GB) |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of every unit in turn, or of one (`make pnr-bar`), with the stock OpenROAD flow (outside CI, see Layout) |
 | `make netlist-xcheck` | the synthesized netlist of a layout build in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output (bar and cmd at their layout sizes) |
+| `make netlist-top` | the netlists of `make synth` assembled into the whole block and sized for Icarus. The whole block does not fit on our machines, so it runs tdma alone from unknown state and cases of the dot unit test on one dot unit netlist, and fails (see Netlist simulation) |
 
 ## Layout
 
@@ -108,7 +109,7 @@ issues).
 
 Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a minimum of 20 ps,
 and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port meets a register of
-a neighbouring unit. The architecture notes (Unit boundaries) list the three unit outputs that
+a neighbouring unit. The architecture notes (Unit boundaries) list the two unit outputs that
 do not. A unit's reset is timed like any input, with recovery and removal checks.
 The only exception is the false path from the block's own `rst_ni`, which enters the reset
 synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
@@ -119,6 +120,20 @@ wall time and peak memory. A run passes when every net is routed, the router rep
 violation and no slack is negative at either corner. A missing report, a missing figure or a line
 that the script cannot read fails the run.
 
+Because every unit port is budgeted as if a register of the neighbouring unit drove or captured
+it, a path from logic in one unit into logic of another is timed in no layout. `make synth` lists
+these crossings from the synthesized netlists and times each one with the whole block. The
+architecture notes (Unit boundaries) say what counts as a crossing and give the reason for each
+unit output that leaves no register.
+
+`make synth` also appends a breakdown of seq to its report. The ASAP7 netlist keeps a name only on
+the flops, so it gives seq's total cells and its flops by submodule and register. The rest is
+split on a generic netlist of seq from Yosys without technology mapping, by submodule, by register
+and by RTL section, with the multiplexers of each section counted. The two parts are not
+comparable gate for gate.
+
+## Netlist simulation
+
 `make netlist-xcheck` simulates the synthesized netlists of the layout builds of bar and cmd in
 Icarus with the platform's RVT cell models. The flip-flops start unknown, the inputs stay unknown
 while reset is asserted and go idle when it is released, and every control output must be known
@@ -127,6 +142,45 @@ For cmd they are the command ready and free counts, APB ready and slave error, t
 request valids, the aborts, the barrier init and arrival valids and the interrupt. The check also
 fails if bar's status or cmd's free counts are already known before reset, because the netlist
 would then not have started from unknown state.
+
+`make netlist-top` takes the netlists of `make synth` (`NETLIST_RESULTS` names another set). It
+adds the dot unit netlist to the block netlist and simulation models of the two RAM macros
+(`dv/netlist/fakeram_256x128.v` and `fakeregfile_128x64.v`, written from the platform's Liberty
+pin lists), counts the cells, and estimates the memory that Icarus would need from the figures
+below. When the estimate is within `NETLIST_MEMORY_GIB` (3 by default), `ywm_top` is simulated
+from unknown state with the checks of `netlist-xcheck` on the command ready, the free counts, APB
+ready and slave error, every AXI valid and ready and the interrupt, and on the reset values that
+Interface (Reset) gives.
+
+The whole block is about 6.2 million cells, and Icarus would need about 59 to 73 GiB to compile it
+and 21 to 28 GiB to run it, so it has not been simulated. The target runs the largest parts that
+fit instead, and then fails, because neither requirement is met by a part:
+
+- tdma alone from unknown state, for the AXI valids and readys at its own ports. cmd (command
+  ready, APB ready, interrupt) and bar are checked by `make netlist-xcheck`.
+- Ten cases of the dot unit test, checked against the model, on a 1 x 1 dot array whose unit is
+  the synthesized dot unit netlist, behind the RTL opc. The dot unit is instanced 64 times, so its
+  netlist is 3.65 million of the 6.2 million cells. The accuracy cases are left out, because each
+  takes about 10 minutes on the netlist, and so are `c_zero_flag` and `fp4_block_masking`, which
+  read unit (1,1) and fail on a 1 x 1 array with an index error of the testbench. It runs in
+  Verilator, because Icarus 13 stops on the RTL of cmd, epi, opc and the dot unit. Verilator
+  5.052 updates the platform's UDP flip-flops with blocking assignments, which let data pass two
+  flops on one edge, so the flip-flop cell is replaced by a nonblocking model
+  (`dv/netlist/asap7_dff_verilator.v`) and the combinational cells stay the platform's.
+
+No top-level test runs on a netlist. The top level with all 64 dot units as netlists and the other
+units as RTL passed 10 GB in Verilator's hierarchical build and was stopped.
+
+We measured the figures below under `/usr/bin/time -v`. The tdma row is printed by `make netlist-top`.
+The bar and tmem rows come from a clock-and-reset testbench run by hand, which no target repeats.
+
+| Netlist in Icarus 13, ASAP7 RVT cell models | Cells | Compile peak | Run peak |
+|---|---|---|---|
+| bar | 41,473 | 0.49 GiB | 0.18 GiB |
+| tdma | 127,418 | 1.45 GiB | 0.53 GiB |
+| tmem with the 64 RAM macro models | 186,411 | 1.79 GiB | 0.62 GiB |
+| whole block, extrapolated at 10.0 to 12.3 KiB and 3.5 to 4.7 KiB per cell | 6,206,402 | 59 to 73 GiB | 21 to 28 GiB |
+| block without the dot units, extrapolated | 2,552,194 | 24 to 30 GiB | 8.5 to 11 GiB |
 
 ## Measured results
 
@@ -139,6 +193,7 @@ would then not have started from unknown state.
 | Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test and top level) |
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
 | Long sparse MMA at N = 8 and N = 256, FP16 and FP4 | one array step per cycle | one per cycle | `make test` (top level) |
+| Chained MMAs at N = 8 and K = 32, sparse FP16 (one pass) and dense FP16 (two passes), beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | one array step per cycle in both cases (8 and 16 cycles per MMA) | one per cycle apart from B, at most 5 cycles per 4 steps in the banks of B | `make test` (top level) |
 | Operand-port bytes per cycle, worst sparse case (FP4 with scales, N = 8, 16 passes) | 484 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | Operand-port bytes per cycle, sparse FP16, N = 8, 16 passes | 448 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | FP16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
@@ -150,10 +205,11 @@ would then not have started from unknown state.
 | FP4 with E8M0 scales fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | Cells per dot unit, ASAP7 | 57,097 (48,481 for FP16 and BF16 alone, 55,318 before sparsity) | | `make -C syn synth-unit` |
 | Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 656 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
-| Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 265 ps at the slow corner (dot array output into the acc banks), worst hold slack 20 ps at the fast corner | 0 ps or more | `make synth` |
-| Cells of the whole block after synthesis, ASAP7 | 6,461,797 and 192 RAM macros: 64 dot units 3,654,208, seq 1,228,290 (before its operand buffer rework), epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473 | | `make synth` |
-| seq in generic gates, an estimate before technology mapping | 444,203 gates, 95,495 of them flops (616,458 and 102,115 before the operand buffer rework) | | `make -C syn seq-breakdown` |
-| Flops of the seq operand buffer | 78,418 (84,559 before the rework, the same count as `make synth` gave then) | | `make -C syn seq-breakdown` |
+| Whole block after synthesis at 3,125 ps, ASAP7, data pins only, before the registered operand port | worst setup slack 265.0 ps at the slow corner (dot array output through seq into the acc banks), worst hold slack 20.2 ps at the fast corner | 0 ps or more | `make synth` |
+| Unregistered paths between units after synthesis, before the registered operand port | 21 port pairs (3,593 bits), worst setup slack 265.0 ps (seq `acc_wr_o` into acc) | 0 ps or more | `make synth` |
+| Cells of the whole block after synthesis, ASAP7, before the registered operand port | 6,206,402 and 192 RAM macros: 64 dot units 3,654,208, seq 972,895, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473, top-level glue 258 | | `make synth` |
+| `make synth` from an empty work folder, 2 cores (`NUM_CORES=2`), before the registered operand port and before the unit-boundary list and the seq breakdown were added | 5,661 s wall time, 12.4 GB peak memory (the timer). Unit synthesis 87 minutes, opc the longest (54 minutes, 9.2 GB), then seq (38 minutes, 3.1 GB) and epi (27 minutes, 3.0 GB) | | `make synth` |
+| seq in generic gates, an estimate before technology mapping | 444,348 gates, 95,495 of them flops, 78,418 of those in the operand buffer. The run took 253 s and 1.2 GB | | `make -C syn seq-breakdown` |
 | bar at 4 barriers laid out, ASAP7, 3,125 ps | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
@@ -161,6 +217,9 @@ would then not have started from unknown state.
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 116,845 cells, 14,869 um2, 279 s wall time and 1.34 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
 | tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
+| Synthesized tdma (`make synth` netlist), from unknown state through reset | every control output known from the last cycle of reset on, 1.45 GiB to compile and 0.53 GiB to run in Icarus | every control output known | `make netlist-top` |
+| Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 59 to 73 GiB to compile its 6,206,402 cells | both pass | `make netlist-top` |
+| Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass (the whole target took 3 min 55 s with the Verilator build, at 1.45 GiB peak) | every result equal to the model | `make netlist-top` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
 | CI run as above on all eight cores, two of them still running synthesis | 1,466 s (24 minutes), passed: lint 93 s, tests 784 s, elaboration 275 s, coverage 9 s, proofs 82 s, mutants 200 s | half an hour (aim) | `.ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
@@ -174,20 +233,33 @@ would then not have started from unknown state.
   are not conflict-free together under the descriptor rules. The seq unit test measures 5 idle
   cycles over 7 chained MMAs (`sparse_fp4_one_pass_chain`, a known failure). Every other sparse
   case, two-pass sparse FP4 chains included, measures none.
-- `make synth` times the block after synthesis only, so wires, placement and the buffering of
-  resets and of the operand fan-out from seq and opc to the 64 dot units are not in its slack.
-  Its unit synthesis took about 50 minutes of wall time (opc 48 minutes, seq 44, epi 30), and
-  its timer peaks at 13.6 GB. The units were synthesized in one run and opc, with Yosys's
-  resource sharing turned off, in a second. The assembly and timing of the block then took
-  337 s. A run from an empty work folder has not been timed as one.
-- seq was 1,228,290 cells in the last `make synth`, a fifth of the block, which predates the
-  rework of its operand buffer and bank lines. The rework took seq from 616,458 to 444,203
-  generic gates (`make -C syn seq-breakdown`), but seq has not been synthesized for ASAP7
-  again. Most of what remains is the 64-to-1 row multiplexers that pick the eight rows of a
-  step from the banks (the A slice 129,696 gates, metadata 64,852 and A scales about 26,700),
-  the row multiplexer of the B returns (65,088), and the double-buffered A slice and metadata
-  with the kept scale chunk (57,344 flops). A sparse FP4 step uses all 128 bits of a
-  metadata chunk, so metadata is kept whole.
+- `make synth` has not been run since the operand port of tile memory was registered, a change
+  that also added registers in the tile-memory read lanes and in epi. Its rows under Measured
+  results describe the RTL before that change. The unit-boundary list has been produced only from
+  the netlists of that older RTL and has not been compared with the table of the architecture notes
+  (Unit boundaries), and the seq breakdown has not yet been part of a `make synth` run.
+- `make synth` times the block after synthesis only, so wires, placement and the buffering of resets
+  and of the operand fan-out from seq and opc to the 64 dot units are not in its slack. A run from
+  an empty work folder on two cores took 5,661 s, before the list of unit-boundary paths and the
+  seq breakdown were added. With the netlists up to date, a later run that also timed the
+  crossings took 745 s, nearly all of it in the timer (740 s, against 452 s in the first run). The
+  seq breakdown adds a generic synthesis of seq (about 4 minutes and 1.2 GB) beside the unit
+  synthesis. By the sum of these peaks, which has not been measured as one run, it needs about
+  13.5 GB of free memory: the timer peaks at 12.4 GB, and the synthesis of opc (9.2 GB) can run
+  beside that of seq (3.1 GB) and the generic synthesis of seq (1.2 GB).
+  If the machine runs out of memory, the kernel ends the largest job, opc's Yosys, and the run
+  fails.
+- The unregistered paths between units (Architecture, Unit boundaries) are timed only by
+  `make synth`, before placement, because `make pnr` lays out each unit alone and budgets every
+  unit port as a register of the neighbouring unit. In the last run, before the registered operand
+  port, there were 21 port pairs, and the worst, the dot array result through seq into the acc
+  banks, had 265.0 ps of setup slack.
+- seq was 972,895 ASAP7 cells in the last `make synth`, before the registered operand port, a
+  sixth of the block. In generic gates it is 444,348 (`make -C syn seq-breakdown`). Most of that is
+  the 64-to-1 row multiplexers that pick the eight rows of a step from the banks (the A slice
+  129,696 gates, metadata 64,852 and A scales about 26,700), the row multiplexer of the B returns
+  (65,088), and the double-buffered A slice and metadata with the kept scale chunk (57,344 flops).
+  A sparse FP4 step uses all 128 bits of a metadata chunk, so metadata is kept whole.
 - Only bar (4 barriers) has passed `make pnr` so far. The dot unit, the 2 x 2 array that the
   requirements name (four dot units, about 228,000 cells), cmd, tdma, tmem, acc, epi, opc and seq
   (cells under Measured results) have not been run, because each needs more memory than the shared
@@ -203,17 +275,22 @@ would then not have started from unknown state.
 - A review of the registered operand port of the tile memory (design review, O1 to O6) left
   four points of wording in Interface and Architecture unsettled (O4 to O6 and the stall bound
   of a request held through reset). Its main finding, O1, is fixed, and the fix has not been
-  reviewed again. No test measures the operand rate of a sparse MMA while a LOAD streams into
-  tile memory.
-- Three unit outputs still reach logic in the next unit without a register on either side, so
-  the unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma
-  and epi, seq's accumulator read request and acc's read ready, which answers it and epi's
-  request in the same cycle. `make synth` times them in the assembled block, without wires. The
-  architecture notes (Unit boundaries) give the reason for each and the change that would
-  register it.
-- `make netlist-xcheck` covers bar and cmd only. The synthesized whole block has not been
-  simulated, neither from unknown state (command ready, APB ready, the AXI valids and readys and
-  the interrupt) nor in a top-level test.
+  reviewed again. The top-level rate cases beside a streaming LOAD (`mma_rate_load_*`) see no
+  lost array cycle, but the denials of the operand port are not seen at the ports, and the A
+  and metadata reads of an MMA take every bank, so no case has a LOAD whose lanes meet no
+  operand bank at all.
+- Two unit outputs still reach logic in the next unit without a register on either side, so the
+  unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma and
+  epi, and seq's accumulator read request. `make synth` times them in the assembled block, without
+  wires. The architecture notes (Unit boundaries) give the reason for each and the change that
+  would register it.
+- The synthesized whole block has not been simulated, neither from unknown state nor in a
+  top-level test, because Icarus would need about 59 to 73 GiB to compile it (Netlist simulation).
+  `make netlist-xcheck` and `make netlist-top` check cmd, bar and tdma alone from unknown state,
+  so the top level's own reset synchronizer and wiring, and the other units, are not checked
+  from unknown state. No top-level test has run on a netlist. The dot unit netlist alone passes
+  cases of the dot unit test in Verilator, which has no unknown values and needs its own
+  flip-flop model (Netlist simulation).
 - `make coverage` over the runs of `make test` gives 98.3% of lines (750 of 763) and 98.6% of
   branches (968 of 982) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
