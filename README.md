@@ -80,7 +80,7 @@ make lint test elab coverage formal mutants
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, and a breakdown of seq's cells |
 | `make -C syn seq-breakdown` | the generic-gate part of seq's breakdown alone, without the flow (about 4 minutes and 1.2 GB) |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of every unit in turn, or of one (`make pnr-bar`), with the stock OpenROAD flow (outside CI, see Layout) |
-| `make netlist-xcheck` | the synthesized netlist of a layout build in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output (bar at 4 barriers and cmd at full size) |
+| `make netlist-xcheck` | the synthesized netlist of a layout build in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output (bar and cmd at their layout sizes) |
 | `make netlist-top` | the netlists of `make synth` assembled into the whole block and sized for Icarus. The whole block does not fit on our machines, so it runs tdma alone from unknown state and cases of the dot unit test on one dot unit netlist, and fails (see Netlist simulation) |
 
 ## Layout
@@ -95,15 +95,21 @@ parameter is laid out at the reduced size set in `syn/config.mk`.
 | Unit | Layout build |
 |---|---|
 | dot | `ywm_dot_array` with `Rows` = `Cols` = 1 |
-| cmd | full size, no queue-depth parameter yet |
+| cmd | `Depth` = 4 (of 32 entries per queue), `Barriers` = 4 (of 32) |
 | bar | `Barriers` = 4 (of 32) |
-| tdma | full size, no tag-count parameter yet |
+| tdma | `ReadTags` = 4 (of 32), `WriteTags` = 4 (of 16) |
 | tmem, acc | full size, with the RAMs as platform macros through `ywm_ram_1p` and `ywm_ram_1r1w` |
 | epi, opc, seq | full size |
 
+The size parameters of cmd and tdma change only the queue entries, the barrier flags and the tag
+tables, and the default build does not set them. At the layout size a wait on a barrier from 4 up
+is never released and ends only through the queue watchdog. The flow's synthesis gives 116,845
+cells for cmd and 110,347 for tdma at these sizes, so both remain past 40,000 cells (see Known
+issues).
+
 Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a minimum of 20 ps,
 and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port meets a register of
-a neighbouring unit. The architecture notes (Unit boundaries) list the three unit outputs that
+a neighbouring unit. The architecture notes (Unit boundaries) list the two unit outputs that
 do not. A unit's reset is timed like any input, with recovery and removal checks.
 The only exception is the false path from the block's own `rst_ni`, which enters the reset
 synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
@@ -182,7 +188,7 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 |---|---|---|---|
 | FP16 256 x 256 x 256 GEMM from memory, 160-cycle latency, store included, raw FP32 output | 87.8% of peak MAC slots | 85% | `make test` |
 | FP16 GEMM as above, FP16 output through the epilogue | 88.3% | 85% | `make test` |
-| E4M3 GEMM as above, FP16 output through the epilogue | 83.0% | 80% | `make test` |
+| E4M3 GEMM as above, FP16 output through the epilogue | 83.1% | 80% | `make test` |
 | E4M3 GEMM as above, raw FP32 output | 82.2% | reported only | `make test-top-long` |
 | Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test and top level) |
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
@@ -207,7 +213,10 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 | bar at 4 barriers laid out, ASAP7, 3,125 ps | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
-| Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
+| Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck`, with cmd built at full size |
+| Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
+| cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 116,845 cells, 14,869 um2, 279 s wall time and 1.34 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
+| tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
 | Synthesized tdma (`make synth` netlist), from unknown state through reset | every control output known from the last cycle of reset on, 1.45 GiB to compile and 0.53 GiB to run in Icarus | every control output known | `make netlist-top` |
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 59 to 73 GiB to compile its 6,206,402 cells | both pass | `make netlist-top` |
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass (the whole target took 3 min 55 s with the Verilator build, at 1.45 GiB peak) | every result equal to the model | `make netlist-top` |
@@ -254,8 +263,11 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 - Only bar (4 barriers) has passed `make pnr` so far. The dot unit, the 2 x 2 array that the
   requirements name (four dot units, about 228,000 cells), cmd, tdma, tmem, acc, epi, opc and seq
   (cells under Measured results) have not been run, because each needs more memory than the shared
-  machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells. cmd and tdma have no
-  queue-depth or tag-count parameter yet, so `make pnr` takes them at full size.
+  machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells.
+- cmd and tdma stay past 40,000 cells at their layout sizes: 116,845 and 110,347 cells after the
+  flow's synthesis, against 255,192 and 127,418 at full size. Most of their cells do not follow
+  the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
+  the requirements set for a layout.
 - The six equivalent mutants (rows 1, 8, 15, 22, 23 and 25) are proved by SymbiYosys miters
   that compare every output and register of the module with its faulty copy, not by eqy or mcy
   as the requirements name. eqy took about 758 s on row 1, whose walker multiplies defeat its
@@ -267,13 +279,11 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   lost array cycle, but the denials of the operand port are not seen at the ports, and the A
   and metadata reads of an MMA take every bank, so no case has a LOAD whose lanes meet no
   operand bank at all.
-- Four unit outputs still reach logic in the next unit without a register on either side, so
-  the unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma
-  and epi, seq's accumulator read request and acc's read ready, which answers it and epi's
-  request in the same cycle, and tdma's epilogue beat ready, which follows the AXI WREADY
-  input. `make synth` times them in the assembled block, without wires. The
-  architecture notes (Unit boundaries) give the reason for each and the change that would
-  register it.
+- Two unit outputs still reach logic in the next unit without a register on either side, so the
+  unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma and
+  epi, and seq's accumulator read request. `make synth` times them in the assembled block, without
+  wires. The architecture notes (Unit boundaries) give the reason for each and the change that
+  would register it.
 - The synthesized whole block has not been simulated, neither from unknown state nor in a
   top-level test, because Icarus would need about 59 to 73 GiB to compile it (Netlist simulation).
   `make netlist-xcheck` and `make netlist-top` check cmd, bar and tdma alone from unknown state,
