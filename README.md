@@ -88,13 +88,12 @@ make lint test elab coverage formal mutants
 `make pnr` takes the units through the stock OpenROAD flow scripts (`FLOW_HOME`, platform asap7)
 one at a time, from the one configuration in `syn/config.mk` and the one constraint file
 `syn/constraint.sdc`. The block is far past the 40,000 cells at which the requirements allow
-reduced sizes, so it is laid out unit by unit, in this order: the dot array as a single dot unit,
-cmd, bar, tdma, tmem and acc with their RAM macros, epi, opc and seq. A unit with a size
+reduced sizes, so it is laid out unit by unit, in this order: one dot unit, cmd, bar, tdma, tmem and acc with their RAM macros, epi, opc and seq. A unit with a size
 parameter is laid out at the reduced size set in `syn/config.mk`.
 
 | Unit | Layout build |
 |---|---|
-| dot | `ywm_dot_array` with `Rows` = `Cols` = 1 |
+| dot | `ywm_dot_unit` alone, because the ports of `ywm_dot_array` carry the whole 8 x 8 operand bundle at any array size (43,112 pins at 1 x 1, against about 5,700 places on the edge of its die) |
 | cmd | `Depth` = 4 (of 32 entries per queue), `Barriers` = 4 (of 32) |
 | bar | `Barriers` = 4 (of 32) |
 | tdma | `ReadTags` = 4 (of 32), `WriteTags` = 4 (of 16) |
@@ -109,7 +108,12 @@ issues).
 
 Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a minimum of 20 ps,
 and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port meets a register of
-a neighbouring unit. The architecture notes (Unit boundaries) list the two unit outputs that
+a neighbouring unit. The register that drives an input sits behind the same clock tree as the
+unit's own, so the input delays of a layout build add 250 ps of clock latency, about the middle of
+the dot unit's insertion delay after clock tree synthesis (178 ps to 343 ps at the slow corner).
+Against an ideal launch, the hold repair of the dot unit ran out of buffers with 1,216 input
+paths short by up to 248 ps. The dot unit's die is sized for 30% utilization instead of 40%, so
+that its 4,955 ports fit on the edge. The architecture notes (Unit boundaries) list the two unit outputs that
 do not. A unit's reset is timed like any input, with recovery and removal checks.
 The only exception is the false path from the block's own `rst_ni`, which enters the reset
 synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
@@ -210,7 +214,7 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 | Cells of the whole block after synthesis, ASAP7, before the registered operand port | 6,206,402 and 192 RAM macros: 64 dot units 3,654,208, seq 972,895, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473, top-level glue 258 | | `make synth` |
 | `make synth` from an empty work folder, 2 cores (`NUM_CORES=2`), before the registered operand port and before the unit-boundary list and the seq breakdown were added | 5,661 s wall time, 12.4 GB peak memory (the timer). Unit synthesis 87 minutes, opc the longest (54 minutes, 9.2 GB), then seq (38 minutes, 3.1 GB) and epi (27 minutes, 3.0 GB) | | `make synth` |
 | seq in generic gates, an estimate before technology mapping | 444,348 gates, 95,495 of them flops, 78,418 of those in the operand buffer. The run took 253 s and 1.2 GB | | `make -C syn seq-breakdown` |
-| bar at 4 barriers laid out, ASAP7, 3,125 ps | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
+| bar at 4 barriers laid out, ASAP7, 3,125 ps, before the input clock latency of layout builds | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
 | Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck`, with cmd built at full size |
