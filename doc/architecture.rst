@@ -418,21 +418,35 @@ banks and a full operand read moves 1 KiB per cycle. The requesters apply
 the swizzle and tmem sees bank-resolved requests. Read data returns
 ``TmemReadLatency`` = 2 cycles after the grant.
 
+Each lane of the three 4-lane ports (DMA write, DMA read, epilogue read)
+enters tmem through a two-entry buffer whose ready is a flop, so tdma and
+epi never wait on the arbitration within a cycle. The buffer's head, or the
+incoming request when the buffer is empty, is what the banks arbitrate, so a
+lane that meets no conflict passes straight to its bank and still moves one
+chunk per cycle, and the two entries cover the cycle that the ready takes to
+fall. Read lanes return their data in order, and the DMA reader and the
+epilogue's vector buffer take it by its valid (the vector buffer keeps a
+slot counter per lane). A write that waits in a buffer has not reached its
+bank, so tmem pulses a done bit per write lane when the write is made. The
+load engine keeps the context of each write that tmem holds, counts a
+LOAD's bytes when their done arrives, and so completes a LOAD only after
+its data can be read.
+
 Arbitration is per bank. The operand port asks for up to 64 banks at once
-and is granted all of them or none. The three 4-lane ports (DMA write, DMA
-read, epilogue read) are granted lane by lane. The operand port has no
+and is granted all of them or none. The lane heads are granted lane by
+lane. The operand port has no
 ready. tmem presents a register of reserved banks instead, and the operand
 request is granted when it names none of them, so seq's fetch stage decides
 the grant from two registers and never waits on tmem's arbitration within a
-cycle. The register is set a cycle ahead with the banks of every lane that
-will then have waited 4 cycles, which a held lane allows because it keeps
+cycle. The register is set a cycle ahead with the banks of every head that
+will then have waited 4 cycles, which a waiting head allows because it keeps
 its bank. It is cleared for one cycle after a denial, so an operand request
-waits at most one cycle. An aged lane therefore holds off only the operand
+waits at most one cycle. An aged head therefore holds off only the operand
 requests on its own bank, and a sparse B read of 8 banks goes ahead beside
 a LOAD that streams into tile memory. When granted, the operand request
-takes its banks ahead of every lane. Among the lanes, the one that has
+takes its banks ahead of every head. Among the heads, the one that has
 waited longest goes first, with ties in the order DMA write, DMA read,
-epilogue read. Interface gives the stall bounds.
+epilogue read. Interface gives the lane handshake and the stall bounds.
 
 Accumulator memory
 ~~~~~~~~~~~~~~~~~~
@@ -541,18 +555,16 @@ the RTL's and has not been checked against a synthesized path.
    * - tmem operand, DMA read and epilogue read responses (seq, tdma, epi)
      - Yes
      - Each read lane selects its bank before its data register
-   * - tmem DMA write, DMA read and epilogue read lane grants (tdma, epi)
-     - No
-     - Formed in the cycle from every lane request, the operand request,
-       its grant against the reserved banks and the lane ages. A DMA port
-       must present a 4-lane request in every cycle to reach 64 bytes per
-       beat, and a grant from a register would let it present a new
-       request only every other cycle. Registering without that loss needs
-       a two-entry request buffer per lane in tmem,
-       read responses taken by their valid (the DMA reader already does,
-       the epilogue's vector buffer counts cycles from the grant), and a
-       flag from tmem that holds a LOAD's completion until its buffered
-       writes have landed. Not built yet.
+   * - tmem DMA write, DMA read and epilogue read lane readys (tdma, epi)
+     - Yes
+     - tdma and epi AND each ready with their own registered lane enable.
+       The load writer and the DMA reader free their request stage when
+       every enabled lane is accepted, a 4-input reduction, and the
+       epilogue's vector buffer moves to its next slot the same way
+   * - tmem DMA write done (tdma)
+     - Yes
+     - The load engine adds the done lanes to the byte count of the
+       context at the head of each lane's list
    * - seq operand request (tmem)
      - Yes
      -

@@ -2126,44 +2126,87 @@ Tile memory arbitration
 tmem serves four ports: operand reads for the MMA engine (up to 64 chunks,
 one per bank, granted all together or not at all), DMA writes and DMA reads
 (up to 4 lanes of one chunk each) and epilogue reads (up to 4 lanes). Each
-bank grants one access per cycle, and a requester holds an ungranted
-request until it is granted. Arbitration changes timing only, never data.
+bank grants one access per cycle. Arbitration changes timing only, never
+data.
+
+Lanes
+^^^^^
+
+Every lane of the three 4-lane ports has a ready (``dma_wr_rdy``,
+``dma_rd_rdy``, ``epi_rd_rdy``, one bit per lane) that tmem drives from a
+register, so it never depends on the request of the same cycle. A lane
+request is accepted in a cycle in which its enable and its ready are both
+set. The requester holds a request that is not accepted, with its bank, row
+and data unchanged, until it is accepted.
+
+Each lane keeps up to two accepted requests in order. Its ready is set in a
+cycle when it kept fewer than two at the end of the cycle before. No lane is
+ready while reset is asserted or in the first cycle after it. The oldest
+kept request is the lane's head, and a request accepted into a lane that
+keeps none is the head in the cycle of its acceptance. Heads contend for
+the banks as described below, and a head that is granted leaves the lane.
+
+* A write is made in the cycle its head is granted. tmem then sets that
+  lane's bit of ``dma_wr_done`` for one cycle, in the next cycle.
+* A read returns its data with the lane's response valid 2 cycles after its
+  head is granted. The responses of a lane come back in the order in which
+  the lane accepted the requests. The requester takes them by their valid.
+
+A request accepted into an empty lane that meets no conflict on its bank is
+made in the cycle of its acceptance, so read data follows acceptance by 2
+cycles and the lane can accept a request in every cycle. A request that
+meets a conflict waits as the head within the bounds below, and a request
+accepted behind another one waits first for that one to leave.
+
+The arrival of a LOAD follows the ``dma_wr_done`` of its last write, so a
+barrier wait never releases an MMA before the data of the LOAD can be read.
+
+Operand port and arbitration
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The operand port has no ready signal. tmem drives instead a mask of
 reserved banks (``op_reserved``, 64 bits, one per bank) from a register, so
 it is known at the start of the cycle and does not depend on the request.
 An operand request is granted in every cycle in which it is valid and names
-no reserved bank, and it then takes all its banks ahead of every lane. The
-requester decides the grant from its own request and the mask.
+no reserved bank, and it then takes all its banks ahead of every lane head.
+The requester decides the grant from its own request and the mask.
 
-The age of a lane request in a cycle is the number of earlier cycles in
-which that request was presented and not granted, so it is 0 in the cycle
-the request is first presented. A lane with age 4 or more is aged. Bank b
-is reserved in cycle t when both of these hold:
+The age of a head in a cycle is the number of earlier cycles in which it
+was the head and was not granted, so it is 0 in the first cycle it is the
+head. A head with age 4 or more is aged. Bank b is reserved in cycle t when
+both of these hold:
 
-* some lane that names bank b is aged in cycle t;
+* some head that names bank b is aged in cycle t;
 * the operand port was not denied in cycle t-1.
 
 Every bank is reserved while reset is asserted and in the first cycle after
-it. Read data returns 2 cycles after the grant on every port.
+it. Operand read data returns 2 cycles after the grant.
 
-The lanes share the banks that the operand port leaves free. Lanes are
-ordered by age, the oldest first. Lanes of equal age go in the fixed order
+The heads share the banks that the operand port leaves free. Heads are
+ordered by age, the oldest first. Heads of equal age go in the fixed order
 DMA write lanes 0 to 3, DMA read lanes 0 to 3, epilogue read lanes 0 to 3.
-A lane that arrives later therefore never overtakes a waiting one. A lane
-waits only where it meets the operand port or an older lane on its bank,
-so an MMA whose operand banks meet no lane, while no two lanes name one
-bank, issues one step per cycle. An aged lane delays only the operand
+A head that arrives later therefore never overtakes a waiting one. A head
+waits only where it meets the operand port or an older head on its bank,
+so an MMA whose operand banks meet no head, while no two heads name one
+bank, issues one step per cycle. An aged head delays only the operand
 requests that name its bank, so a B read of 8 banks is granted while aged
-lanes wait on other banks.
+heads wait on other banks.
 
-The stall bounds below count from the first cycle a request is presented
-to the cycle it is granted, both included. The operand bound and the
-general lane bound hold for any traffic. The tighter lane bounds hold while
-the stated condition is met in every cycle of the wait. Each bound is
-checked by a concurrent assertion of ``ywm_tmem`` in every test. The tile
-memory unit test (``dv/unit/tmem``, run by ``make test``) reaches every
-bound exactly with the worst-case sequence given in the table.
+Stall bounds
+^^^^^^^^^^^^
+
+The head bounds below count from the first cycle a request is the head of
+its lane to the cycle it is granted, both included. The ready bound counts
+the consecutive cycles in which a lane's ready is low, after the first
+cycle out of reset, so a request is accepted at most 27 cycles after it is
+first presented, both cycles included. The operand bound, the general head
+bound and the ready bound hold for any traffic. The tighter head bounds
+hold while the stated condition is met in every cycle of the wait. Each
+bound is checked by a concurrent assertion of ``ywm_tmem`` in every test.
+The tile memory unit test (``dv/unit/tmem``, run by ``make test``) reaches
+every bound exactly with the worst-case sequence given in the table, in
+which every request is accepted in the cycle it is first presented unless
+the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -2176,36 +2219,46 @@ bound exactly with the worst-case sequence given in the table.
    * - Operand request
      - 2
      - None
-     - A lane on one of its banks is aged in the first cycle, and the port
+     - A head on one of its banks is aged in the first cycle, and the port
        was not denied in the cycle before. The mask is cleared by the denial,
        so the request is granted in the second cycle.
-   * - Any lane
+   * - Any lane head
      - 27
      - None
-     - All 12 lanes name one bank from cycle 0, and an operand request on
-       that bank is presented in every cycle. The operand port takes the
-       bank in cycles 0 to 3. From cycle 4 the lanes are aged, so denials
-       and grants alternate and a lane is granted in every even cycle.
-       Epilogue lane 3 comes last, in cycle 26.
-   * - DMA write lane
+     - All 12 lanes are accepted on one bank in cycle 0, and an operand
+       request on that bank is presented in every cycle. The operand port
+       takes the bank in cycles 0 to 3. From cycle 4 the heads are aged, so
+       denials and grants alternate and a head is granted in every even
+       cycle. Epilogue lane 3 comes last, in cycle 26.
+   * - DMA write head
      - 8
-     - The lanes of each 4-lane port name distinct banks
-     - A DMA read and an epilogue lane name the bank from cycle 0, the DMA
-       write lane from cycle 1, with operand requests as above. The operand
-       port takes the bank in cycles 0 to 3, 5 and 7, the DMA read lane is
-       granted in cycle 4, the epilogue lane in cycle 6 and the DMA write
-       lane in cycle 8.
-   * - DMA read lane
+     - The heads of each 4-lane port name distinct banks
+     - A DMA read and an epilogue lane are accepted on the bank in cycle 0,
+       the DMA write lane in cycle 1, with operand requests as above. The
+       operand port takes the bank in cycles 0 to 3, 5 and 7, the DMA read
+       head is granted in cycle 4, the epilogue head in cycle 6 and the DMA
+       write head in cycle 8.
+   * - DMA read head
      - 8
-     - The lanes of each 4-lane port name distinct banks
-     - As for the DMA write lane, with the DMA write and DMA read lanes
+     - The heads of each 4-lane port name distinct banks
+     - As for the DMA write head, with the DMA write and DMA read lanes
        exchanged.
-   * - Epilogue read lane
+   * - Epilogue read head
      - 9
-     - The lanes of each 4-lane port name distinct banks
-     - One lane of each port names the bank from cycle 0, with operand
-       requests as above. The lanes are granted in cycles 4, 6 and 8, the
-       epilogue lane last.
+     - The heads of each 4-lane port name distinct banks
+     - One lane of each port is accepted on the bank in cycle 0, with
+       operand requests as above. The heads are granted in cycles 4, 6 and
+       8, the epilogue head last.
+   * - Lane ready low
+     - 26
+     - None
+     - In cycle 0 every lane is accepted on a bank of its own, and an
+       operand request takes those banks. In cycle 1 every lane is accepted
+       again, all on one bank, while the first requests are granted. In
+       cycle 2 epilogue lane 3 is accepted a third time, and from cycle 2 the
+       sequence of the any-lane bound follows on the shared bank. Epilogue
+       lane 3 then keeps two requests from cycle 3 until its head is
+       granted in cycle 28, so its ready is low in cycles 3 to 28.
 
-While no two lanes, of one port or of different ports, name one bank, the
+While no two heads, of one port or of different ports, name one bank, the
 operand port is also denied at most once in any 5 consecutive cycles.

@@ -165,8 +165,11 @@ the same file. The top-level test files get the shipped builds from
        bounds of Interface checked, lanes of one port on one bank, a full
        sweep of every bank row, reset in mid-traffic, the operand-port
        starvation case, one lane of each port held to its stall bound, all
-       twelve lanes on one bank held to the shared bound, and a B read
-       granted in every cycle while aged lanes drain on another bank
+       twelve lanes on one bank held to the shared bound, a lane's ready
+       held low to its bound, and a B read granted in every cycle while
+       aged lanes drain on another bank. The lane readys, the write done
+       bits and the read responses are compared with the model in every
+       cycle, and the bank grants are checked through them
    * - ``dv/unit/acc/test_acc.py``
      - Every block written once, random block and segment traffic on both
        tiles, the MMA and epilogue ports alternating on one tile, reset in
@@ -382,7 +385,8 @@ need a probe inside the engine and are sampled from the ports instead:
      - A fault recorded with the log full and without
    * - ``unit.tmem.stalled_to_bound``
      - The operand port and each lane port (DMA write, DMA read, epilogue
-       read) granted exactly at its stall bound of Interface
+       read) granted exactly at its stall bound of Interface, and a lane
+       ready low for exactly its bound
 
 Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1003,7 +1007,8 @@ the box small:
   out.
 
 The load harness keeps the AXI subordinate of the burst-accounting proof
-and lets tile memory grant any subset of the requested lanes. The store
+and lets tile memory accept any subset of the requested lanes and report
+any of the writes it holds done, with room for at most two writes a lane. The store
 harness sends a B response for any open write burst and leaves the W data
 path free (the tmem reader, the epilogue realigner and the pop of the
 burst queue are cutpoints), which only adds behaviour.
@@ -1028,10 +1033,12 @@ burst queue are cutpoints), which only adds behaviour.
        its RLAST beat
      - Load
      - ``done_after_bursts``
-   * - A LOAD completes only after tile memory has granted it chunk writes,
-       beats and zero fill together, of exactly its box in bytes
+   * - A LOAD completes only after tile memory has reported done for
+       chunk writes, beats and zero fill together, of exactly its box in
+       bytes (in simulation, also with none of its writes still held in
+       tile memory)
      - Load
-     - ``done_after_writes``
+     - ``done_after_writes``, ``done_after_landing``
    * - A STORE completes only after the B response of every one of its
        write bursts, with none of them still waiting for AW
      - Store
@@ -1053,7 +1060,7 @@ without the size limits. The RTL checks run in every Verilator test that
 includes the engines. All 30 cases of the tdma unit test pass with them
 and with the ID range checks. The top-level tests have not been run again
 since the tag count became a parameter. The checks keep their own copies of the request order, the
-box bytes and the granted chunks, which exist only for the checks and are
+box bytes and the accepted chunks, which exist only for the checks and are
 left out of synthesis.
 
 Invariants
@@ -1077,7 +1084,8 @@ work small:
   beat buffer (beats left times beat size, the beat in the R register
   included), the zero-fill queue (lead and tail pieces apart) the piece
   being filled, and the beat buffer and the fill piece the tile-memory
-  write stage, which ends in the granted chunks;
+  write stage, which ends in the chunks tile memory accepts, and those
+  end in the chunks it reports done;
 * a STORE row enters the merge register, then the cutter, the AW register
   and the write tags, which end in the good B responses.
 

@@ -18,7 +18,7 @@ module ywm_epi
 
     // SCALE AND BIAS VECTORS
     output tmem_rd_req_t                tmem_rd_req_o,
-    input  logic         [DmaLanes-1:0] tmem_rd_gnt_i,
+    input  logic         [DmaLanes-1:0] tmem_rd_rdy_i,
     input  tmem_rd_rsp_t                tmem_rd_rsp_i,
 
     // BEATS TO THE DMA
@@ -295,7 +295,7 @@ module ywm_epi
       .n_blocks_m1_i(req_i.params.n_blocks_m1),
       .ready_o      (vec_ready),
       .tmem_rd_req_o(tmem_rd_req_o),
-      .tmem_rd_gnt_i(tmem_rd_gnt_i),
+      .tmem_rd_rdy_i(tmem_rd_rdy_i),
       .tmem_rd_rsp_i(tmem_rd_rsp_i),
       .group_i      (meta_q[1].group),
       .scale_o      (vec_scale),

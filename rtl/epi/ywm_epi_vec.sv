@@ -15,7 +15,7 @@ module ywm_epi_vec
 
     // TILE MEMORY READ PORT
     output tmem_rd_req_t                tmem_rd_req_o,
-    input  logic         [DmaLanes-1:0] tmem_rd_gnt_i,
+    input  logic         [DmaLanes-1:0] tmem_rd_rdy_i,
     input  tmem_rd_rsp_t                tmem_rd_rsp_i,
 
     // GROUP READ
@@ -41,16 +41,16 @@ module ywm_epi_vec
   } tag_t;
 
   // ISSUE
-  logic issuing_q, bias_pass_q, bias_next_q;
+  logic issuing_q, bias_next_q;
   logic [SlotIdxWidth-1:0] slot_q, last_slot_q;
   logic [1:0] last_lanes_q;  // lanes used by the last slot, minus one
   logic [DmaLanes-1:0] en_q, pending, lanes_next;
   logic [ChunkAddrWidth-1:0] bias_base_q;
   logic [DmaLanes-1:0][ChunkAddrWidth-1:0] lane_chunk_q;  // chunk of each lane in the current slot
   logic group_done, vector_done;
-  logic [3:0] outstanding_q;  // granted chunks not yet returned
+  logic [3:0] outstanding_q;  // accepted chunks not yet returned
 
-  assign pending = en_q & ~tmem_rd_gnt_i;
+  assign pending = en_q & ~tmem_rd_rdy_i;
   assign group_done = issuing_q && (pending == '0);
   assign vector_done = group_done && (slot_q == last_slot_q);
 
@@ -66,7 +66,6 @@ module ywm_epi_vec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issuing_q <= 1'b0;
-      bias_pass_q <= 1'b0;
       bias_next_q <= 1'b0;
       slot_q <= '0;
       last_slot_q <= '0;
@@ -80,7 +79,6 @@ module ywm_epi_vec
       chunks_m1 = {n_blocks_m1_i, 1'b1};
       last_slot = SlotIdxWidth'(chunks_m1 >> 2);
       issuing_q <= scale_en_i || bias_en_i;
-      bias_pass_q <= !scale_en_i;
       bias_next_q <= scale_en_i && bias_en_i;
       slot_q <= '0;
       last_slot_q <= last_slot;
@@ -91,7 +89,6 @@ module ywm_epi_vec
         lane_chunk_q[l] <= (scale_en_i ? scale_base_i : bias_base_i) + ChunkAddrWidth'(l);
       end
     end else if (vector_done && bias_next_q) begin
-      bias_pass_q <= 1'b1;
       bias_next_q <= 1'b0;
       slot_q <= '0;
       en_q <= lanes_of(last_slot_q == '0, last_lanes_q);
@@ -121,29 +118,40 @@ module ywm_epi_vec
   end
 
   // RESPONSES
-  // Responses return TmemReadLatency cycles after their grant on the same lane.
-  tag_t [TmemReadLatency-1:0][DmaLanes-1:0] tag_q;
-  logic [3:0] granted, returned;
+  // A lane returns its reads in order after a wait that tmem may stretch, so each
+  // lane steps its own slot and pass on every response.
+  tag_t [DmaLanes-1:0] rx_tag_q;
+  logic [3:0] accepted, returned;
 
-  always_ff @(posedge clk_i) begin
-    for (int l = 0; l < DmaLanes; l++) begin
-      tag_q[0][l] <= '{bias: bias_pass_q, slot: slot_q};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_tag_q <= '0;
+    end else if (start_i) begin
+      for (int l = 0; l < DmaLanes; l++) rx_tag_q[l] <= '{bias: !scale_en_i, slot: '0};
+    end else begin
+      for (int l = 0; l < DmaLanes; l++) begin
+        logic [SlotIdxWidth-1:0] lane_last;
+        lane_last = (l <= int'(last_lanes_q)) ? last_slot_q : last_slot_q - 1'b1;
+        if (tmem_rd_rsp_i.valid[l]) begin
+          if (rx_tag_q[l].slot == lane_last) rx_tag_q[l] <= '{bias: 1'b1, slot: '0};
+          else rx_tag_q[l].slot <= rx_tag_q[l].slot + 1'b1;
+        end
+      end
     end
-    for (int d = 1; d < TmemReadLatency; d++) tag_q[d] <= tag_q[d-1];
   end
 
   always_comb begin
-    granted  = '0;
+    accepted = '0;
     returned = '0;
     for (int l = 0; l < DmaLanes; l++) begin
-      granted  = granted + 4'(tmem_rd_gnt_i[l]);
+      accepted = accepted + 4'(en_q[l] && tmem_rd_rdy_i[l]);
       returned = returned + 4'(tmem_rd_rsp_i.valid[l]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) outstanding_q <= '0;
-    else outstanding_q <= outstanding_q + granted - returned;
+    else outstanding_q <= outstanding_q + accepted - returned;
   end
 
   assign ready_o = !issuing_q && (outstanding_q == '0);
@@ -154,9 +162,9 @@ module ywm_epi_vec
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < DmaLanes; l++) begin
-      tag_t tag;
-      tag = tag_q[TmemReadLatency-1][l];
-      if (tmem_rd_rsp_i.valid[l]) chunk_q[tag.bias][l][tag.slot] <= tmem_rd_rsp_i.data[l];
+      if (tmem_rd_rsp_i.valid[l]) begin
+        chunk_q[rx_tag_q[l].bias][l][rx_tag_q[l].slot] <= tmem_rd_rsp_i.data[l];
+      end
     end
   end
 
@@ -181,13 +189,12 @@ module ywm_epi_vec
   assign bias_end   = {1'b0, bias_base_i} + vec_chunks;
 
   `YWM_STATIC_ASSERT(vec_groups_fit, NumGroups == 8)
-  `YWM_ASSERT(vec_gnt_needs_en, (tmem_rd_gnt_i & ~en_q) == '0)
   `YWM_ASSERT(vec_rsp_expected, (tmem_rd_rsp_i.valid != '0) |-> (outstanding_q != '0))
   `YWM_ASSERT(vec_start_when_idle, start_i |-> ready_o)
   `YWM_ASSERT(vec_scale_inside_tmem, (start_i && scale_en_i) |-> (scale_end <= TmemChunks))
   `YWM_ASSERT(vec_bias_inside_tmem, (start_i && bias_en_i) |-> (bias_end <= TmemChunks))
   for (genvar l = 0; l < DmaLanes; l++) begin : g_lane_checks
-    `YWM_ASSERT_HANDSHAKE(vec_lane, en_q[l], tmem_rd_gnt_i[l], {
+    `YWM_ASSERT_HANDSHAKE(vec_lane, en_q[l], tmem_rd_rdy_i[l], {
                           tmem_rd_req_o.bank[l], tmem_rd_req_o.row[l]})
   end
 

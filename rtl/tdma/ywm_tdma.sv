@@ -21,9 +21,10 @@ module ywm_tdma
 
     // TILE MEMORY
     output tmem_wr_req_t                tmem_wr_req_o,
-    input  logic         [DmaLanes-1:0] tmem_wr_gnt_i,
+    input  logic         [DmaLanes-1:0] tmem_wr_rdy_i,
+    input  logic         [DmaLanes-1:0] tmem_wr_done_i,
     output tmem_rd_req_t                tmem_rd_req_o,
-    input  logic         [DmaLanes-1:0] tmem_rd_gnt_i,
+    input  logic         [DmaLanes-1:0] tmem_rd_rdy_i,
     input  tmem_rd_rsp_t                tmem_rd_rsp_i,
 
     // EPILOGUE
@@ -42,21 +43,22 @@ module ywm_tdma
   `include "ywm_assert.svh"
 
 ywm_tdma_load u_load (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_valid_i  (load_req_valid_i),
-      .req_ready_o  (load_req_ready_o),
-      .req_i        (load_req_i),
-      .done_o       (load_done_o),
-      .abort_i      (load_abort_i),
-      .tmem_wr_req_o(tmem_wr_req_o),
-      .tmem_wr_gnt_i(tmem_wr_gnt_i),
-      .ar_valid_o   (axi_req_o.ar_valid),
-      .ar_ready_i   (axi_rsp_i.ar_ready),
-      .ar_o         (axi_req_o.ar),
-      .r_valid_i    (axi_rsp_i.r_valid),
-      .r_ready_o    (axi_req_o.r_ready),
-      .r_i          (axi_rsp_i.r)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (load_req_valid_i),
+      .req_ready_o   (load_req_ready_o),
+      .req_i         (load_req_i),
+      .done_o        (load_done_o),
+      .abort_i       (load_abort_i),
+      .tmem_wr_req_o (tmem_wr_req_o),
+      .tmem_wr_rdy_i (tmem_wr_rdy_i),
+      .tmem_wr_done_i(tmem_wr_done_i),
+      .ar_valid_o    (axi_req_o.ar_valid),
+      .ar_ready_i    (axi_rsp_i.ar_ready),
+      .ar_o          (axi_req_o.ar),
+      .r_valid_i     (axi_rsp_i.r_valid),
+      .r_ready_o     (axi_req_o.r_ready),
+      .r_i           (axi_rsp_i.r)
   );
 
   ywm_tdma_store u_store (
@@ -68,7 +70,7 @@ ywm_tdma_load u_load (
       .done_o          (store_done_o),
       .abort_i         (store_abort_i),
       .tmem_rd_req_o   (tmem_rd_req_o),
-      .tmem_rd_gnt_i   (tmem_rd_gnt_i),
+      .tmem_rd_rdy_i   (tmem_rd_rdy_i),
       .tmem_rd_rsp_i   (tmem_rd_rsp_i),
       .epi_req_valid_o (epi_req_valid_o),
       .epi_req_ready_i (epi_req_ready_i),

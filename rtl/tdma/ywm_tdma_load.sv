@@ -15,7 +15,8 @@ module ywm_tdma_load
     input  logic      abort_i,
 
     output tmem_wr_req_t                tmem_wr_req_o,
-    input  logic         [DmaLanes-1:0] tmem_wr_gnt_i,
+    input  logic         [DmaLanes-1:0] tmem_wr_rdy_i,
+    input  logic         [DmaLanes-1:0] tmem_wr_done_i,
 
     output logic    ar_valid_o,
     input  logic    ar_ready_i,
@@ -363,12 +364,12 @@ module ywm_tdma_load
   logic wr_valid_q, wr_free, wr_load, wr_killed, prefer_fill_q, take_fill;
   logic [CtxWidth-1:0] wr_ctx_q;
   tmem_wr_req_t wr_q;
-  logic [DmaLanes-1:0] wr_left, wr_granted;
+  logic [DmaLanes-1:0] wr_left, wr_accepted;
   chunk_wr_t wr_src;
   logic bb_live;
 
   assign wr_killed = ctx_killed_q[wr_ctx_q];
-  assign wr_left = wr_q.en & ~tmem_wr_gnt_i;
+  assign wr_left = wr_q.en & ~tmem_wr_rdy_i;
   assign wr_free = !wr_valid_q || (wr_left == '0) || wr_killed;
   assign bb_live = !bb_empty && !ctx_killed_q[bb_head.ctx];
   assign take_fill = fill_req_valid && (!bb_live || prefer_fill_q);
@@ -376,7 +377,7 @@ module ywm_tdma_load
   assign fill_req_take = wr_load && take_fill;
   assign bb_pop = (!bb_empty && ctx_killed_q[bb_head.ctx]) || (wr_load && !take_fill);
   assign wr_src = take_fill ? fill_wr : bb_head;
-  assign wr_granted = wr_valid_q ? (wr_q.en & tmem_wr_gnt_i) : '0;
+  assign wr_accepted = tmem_wr_req_o.en & tmem_wr_rdy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -406,6 +407,46 @@ module ywm_tdma_load
     tmem_wr_req_o.en = (wr_valid_q && !wr_killed) ? wr_q.en : '0;
   end
 
+  // WRITES IN TILE MEMORY
+  // tmem buffers an accepted write for a while before it reaches its bank, so the
+  // bytes of a context count only when tmem reports the write done. Each lane keeps
+  // the context of every write that tmem holds, in order.
+  localparam int unsigned HeldDepth = 2;
+
+  logic [DmaLanes-1:0][HeldDepth-1:0][CtxWidth-1:0] held_ctx_q;
+  logic [DmaLanes-1:0][1:0] held_count_q;
+  logic [NumCtx-1:0][2:0] landed;
+  logic held_empty;
+
+  always_comb begin
+    landed = '0;
+    held_empty = 1'b1;
+    for (int l = 0; l < DmaLanes; l++) begin
+      if (tmem_wr_done_i[l]) landed[held_ctx_q[l][0]] = landed[held_ctx_q[l][0]] + 3'd1;
+      if (held_count_q[l] != '0) held_empty = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_count_q <= '0;
+    end else begin
+      for (int l = 0; l < DmaLanes; l++) begin
+        held_count_q[l] <= held_count_q[l] + 2'(wr_accepted[l]) - 2'(tmem_wr_done_i[l]);
+      end
+    end
+  end
+
+  // Entries are qualified by the count, so they carry no reset.
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < DmaLanes; l++) begin
+      automatic logic slot;
+      slot = held_count_q[l][0] ^ tmem_wr_done_i[l];
+      if (tmem_wr_done_i[l]) held_ctx_q[l][0] <= held_ctx_q[l][1];
+      if (wr_accepted[l]) held_ctx_q[l][slot] <= wr_ctx_q;
+    end
+  end
+
   // CONTEXT TABLE
   logic [NumCtx-1:0][CtxWidth-1:0] age;
   always_comb begin
@@ -416,11 +457,13 @@ module ywm_tdma_load
   end
 
   assign pipe_empty = !walk_busy && !pend_valid_q && !cut_busy && !ar_valid_q && (tag_valid_q == '0)
-                      && !r_valid_q && bb_empty && !wr_valid_q && !fill_busy;
+                      && !r_valid_q && bb_empty && !wr_valid_q && !fill_busy
+                      && held_empty;
   assign head_complete = ctx_valid_q[head_q]
                          && (ctx_killed_q[head_q] ? pipe_empty
                              : (ctx_walked_q[head_q]
-                                && (ctx_written_q[head_q] == ctx_expected_q[head_q])));
+                                && (ctx_written_q[head_q] + (ByteCountWidth'(landed[head_q]) << 4)
+                                    == ctx_expected_q[head_q])));
   assign retire = head_complete;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -459,9 +502,9 @@ module ywm_tdma_load
         if (row.last) ctx_walked_q[row.ctx] <= 1'b1;
       end
       if (walk_abandon) ctx_walked_q[walk_abandon_ctx] <= 1'b1;
-      ctx_written_q[wr_ctx_q] <= ctx_written_q[wr_ctx_q] + (ByteCountWidth'($countones(
-          wr_granted
-      )) << 4);
+      for (int c = 0; c < NumCtx; c++) begin
+        ctx_written_q[c] <= ctx_written_q[c] + (ByteCountWidth'(landed[c]) << 4);
+      end
 
       // Range of the started walk
       if (walk_start) begin
@@ -526,10 +569,11 @@ module ywm_tdma_load
       (ctx_valid_q[head_q] && !ctx_killed_q[head_q]) |-> (ctx_written_q[head_q] <= ctx_expected_q[head_q]))
   `YWM_ASSERT(walk_ctx_live, walk_valid |-> !ctx_valid_q[tail_q])
   `YWM_ASSERT(wr_lanes_only_valid, !wr_valid_q |-> (tmem_wr_req_o.en == '0))
-  `YWM_ASSERT(grant_only_requested, (tmem_wr_gnt_i & ~tmem_wr_req_o.en) == '0)
   for (genvar l = 0; l < DmaLanes; l++) begin : g_lane_hold
+    `YWM_ASSERT(held_in_range, held_count_q[l] <= 2'(HeldDepth))
+    `YWM_ASSERT(done_only_held, tmem_wr_done_i[l] |-> (held_count_q[l] != '0))
     `YWM_ASSERT(lane_held,
-                (tmem_wr_req_o.en[l] && !tmem_wr_gnt_i[l]) |=> wr_killed
+                (tmem_wr_req_o.en[l] && !tmem_wr_rdy_i[l]) |=> wr_killed
                 || (tmem_wr_req_o.en[l] && $stable(
                     tmem_wr_req_o.bank[l]
                 ) && $stable(
@@ -563,6 +607,7 @@ module ywm_tdma_load
   logic [ByteCountWidth-1:0] req_box_bytes;
   logic [NumTags-1:0] head_tags;
   logic retire_live;
+  logic head_held;  // a write of the head context left in tile memory after this cycle
 
   assign req_box_bytes = ByteCountWidth'((64'(req_i.box.size[0]) << req_i.tensor.esize)
                                          * 64'(req_i.box.size[1]) * 64'(req_i.box.size[2])
@@ -572,6 +617,15 @@ module ywm_tdma_load
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
       head_tags[t] = tag_valid_q[t] && (tag_q[t].ctx == head_q);
+    end
+    head_held = 1'b0;
+    for (int l = 0; l < DmaLanes; l++) begin
+      for (int k = 0; k < HeldDepth; k++) begin
+        if (k < int'(held_count_q[l]) && !(k == 0 && tmem_wr_done_i[l])
+            && held_ctx_q[l][k] == head_q) begin
+          head_held = 1'b1;
+        end
+      end
     end
   end
 
@@ -585,8 +639,7 @@ module ywm_tdma_load
       order_wr_q <= '0;
       order_count_q <= '0;
     end else begin
-      chk_chunks_q[wr_ctx_q] <= chk_chunks_q[wr_ctx_q]
-                                 + ByteCountWidth'($countones(tmem_wr_gnt_i & tmem_wr_req_o.en));
+      chk_chunks_q[wr_ctx_q] <= chk_chunks_q[wr_ctx_q] + ByteCountWidth'($countones(wr_accepted));
       if (alloc) begin
         chk_box_q[tail_q] <= req_box_bytes;
         chk_chunks_q[tail_q] <= '0;
@@ -606,6 +659,7 @@ module ywm_tdma_load
               (done_o.valid && (done_o.err == ERR_NONE)) |-> (done_o.bytes == order_bytes_q[order_rd_q]))
   `YWM_ASSERT(done_after_bursts, retire_live |-> (head_tags == '0))
   `YWM_ASSERT(done_after_writes, retire_live |-> ((chk_chunks_q[head_q] << 4) == chk_box_q[head_q]))
+  `YWM_ASSERT(done_after_landing, retire |-> !head_held)
 `endif
 
 endmodule

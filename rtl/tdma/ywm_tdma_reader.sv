@@ -12,7 +12,7 @@ module ywm_tdma_reader
     input  swizzle_e [NumCtx-1:0] mode_i,
 
     output tmem_rd_req_t                tmem_rd_req_o,
-    input  logic         [DmaLanes-1:0] tmem_rd_gnt_i,
+    input  logic         [DmaLanes-1:0] tmem_rd_rdy_i,
     input  tmem_rd_rsp_t                tmem_rd_rsp_i,
 
     output logic   beat_valid_o,
@@ -23,7 +23,7 @@ module ywm_tdma_reader
 
   `include "ywm_assert.svh"
 
-  localparam int unsigned InFlight = 6;  // covers grant, read latency and assembly at one beat a cycle
+  localparam int unsigned InFlight = 6;  // covers acceptance, read latency and assembly at one beat a cycle
 
   typedef struct packed {
     logic wide;
@@ -43,7 +43,7 @@ module ywm_tdma_reader
   beat_info_t info_in, info_head, info_next_unused;
 
   assign burst_ready_o = !cur_valid_q || (rq_load && (cur_q.len == '0));
-  assign rq_left = rq_q.en & ~tmem_rd_gnt_i;
+  assign rq_left = rq_q.en & ~tmem_rd_rdy_i;
   assign rq_free = !rq_valid_q || (rq_left == '0);
   assign rq_load = cur_valid_q && rq_free && !info_full;
   assign info_in.wide = cur_q.wide;
@@ -148,14 +148,13 @@ module ywm_tdma_reader
   // CHECKS
   for (genvar l = 0; l < DmaLanes; l++) begin : g_lane_hold
     `YWM_ASSERT(lane_held,
-                (tmem_rd_req_o.en[l] && !tmem_rd_gnt_i[l]) |=> tmem_rd_req_o.en[l] && $stable(
+                (tmem_rd_req_o.en[l] && !tmem_rd_rdy_i[l]) |=> tmem_rd_req_o.en[l] && $stable(
                     tmem_rd_req_o.bank[l]
                 ) && $stable(
                     tmem_rd_req_o.row[l]
                 ))
   end
   `YWM_ASSERT(response_expected, (tmem_rd_rsp_i.valid & lane_full) == '0)
-  `YWM_ASSERT(grant_only_requested, (tmem_rd_gnt_i & ~tmem_rd_req_o.en) == '0)
   `YWM_ASSERT(no_response_when_idle, info_empty |-> (tmem_rd_rsp_i.valid == '0))
 
 endmodule

@@ -15,7 +15,7 @@ module ywm_tdma_store
     input  logic       abort_i,
 
     output tmem_rd_req_t                tmem_rd_req_o,
-    input  logic         [DmaLanes-1:0] tmem_rd_gnt_i,
+    input  logic         [DmaLanes-1:0] tmem_rd_rdy_i,
     input  tmem_rd_rsp_t                tmem_rd_rsp_i,
 
     output logic      epi_req_valid_o,
@@ -451,7 +451,7 @@ module ywm_tdma_store
       .burst_i      (rb_head),
       .mode_i       (ctx_mode_q),
       .tmem_rd_req_o(tmem_rd_req_o),
-      .tmem_rd_gnt_i(tmem_rd_gnt_i),
+      .tmem_rd_rdy_i(tmem_rd_rdy_i),
       .tmem_rd_rsp_i(tmem_rd_rsp_i),
       .beat_valid_o (tm_valid),
       .beat_ready_i (tm_ready),

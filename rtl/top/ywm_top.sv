@@ -117,12 +117,13 @@ module ywm_top
   logic [TmemBanks-1:0] tmem_op_reserved;
   tmem_op_rsp_t tmem_op_rsp;
   tmem_wr_req_t tmem_dma_wr_req;
-  logic [DmaLanes-1:0] tmem_dma_wr_gnt;
+  logic [DmaLanes-1:0] tmem_dma_wr_rdy;
+  logic [DmaLanes-1:0] tmem_dma_wr_done;
   tmem_rd_req_t tmem_dma_rd_req;
-  logic [DmaLanes-1:0] tmem_dma_rd_gnt;
+  logic [DmaLanes-1:0] tmem_dma_rd_rdy;
   tmem_rd_rsp_t tmem_dma_rd_rsp;
   tmem_rd_req_t tmem_epi_rd_req;
-  logic [DmaLanes-1:0] tmem_epi_rd_gnt;
+  logic [DmaLanes-1:0] tmem_epi_rd_rdy;
   tmem_rd_rsp_t tmem_epi_rd_rsp;
 
   logic epi_req_valid;
@@ -227,9 +228,10 @@ module ywm_top
       .store_done_o     (store_done),
       .store_abort_i    (queue_abort[Q_STORE]),
       .tmem_wr_req_o    (tmem_dma_wr_req),
-      .tmem_wr_gnt_i    (tmem_dma_wr_gnt),
+      .tmem_wr_rdy_i    (tmem_dma_wr_rdy),
+      .tmem_wr_done_i   (tmem_dma_wr_done),
       .tmem_rd_req_o    (tmem_dma_rd_req),
-      .tmem_rd_gnt_i    (tmem_dma_rd_gnt),
+      .tmem_rd_rdy_i    (tmem_dma_rd_rdy),
       .tmem_rd_rsp_i    (tmem_dma_rd_rsp),
       .epi_req_valid_o  (epi_req_valid),
       .epi_req_ready_i  (epi_req_ready),
@@ -248,12 +250,13 @@ module ywm_top
       .op_reserved_o(tmem_op_reserved),
       .op_rsp_o     (tmem_op_rsp),
       .dma_wr_req_i (tmem_dma_wr_req),
-      .dma_wr_gnt_o (tmem_dma_wr_gnt),
+      .dma_wr_rdy_o (tmem_dma_wr_rdy),
+      .dma_wr_done_o(tmem_dma_wr_done),
       .dma_rd_req_i (tmem_dma_rd_req),
-      .dma_rd_gnt_o (tmem_dma_rd_gnt),
+      .dma_rd_rdy_o (tmem_dma_rd_rdy),
       .dma_rd_rsp_o (tmem_dma_rd_rsp),
       .epi_rd_req_i (tmem_epi_rd_req),
-      .epi_rd_gnt_o (tmem_epi_rd_gnt),
+      .epi_rd_rdy_o (tmem_epi_rd_rdy),
       .epi_rd_rsp_o (tmem_epi_rd_rsp)
   );
 
@@ -327,7 +330,7 @@ module ywm_top
       .acc_rd_ready_i(acc_epi_rd_ready),
       .acc_rd_rsp_i  (acc_epi_rd_rsp),
       .tmem_rd_req_o (tmem_epi_rd_req),
-      .tmem_rd_gnt_i (tmem_epi_rd_gnt),
+      .tmem_rd_rdy_i (tmem_epi_rd_rdy),
       .tmem_rd_rsp_i (tmem_epi_rd_rsp),
       .beat_valid_o  (epi_beat_valid),
       .beat_ready_i  (epi_beat_ready),

@@ -7,7 +7,8 @@ module ywm_tdma_load_done_formal
     input logic                     req_valid_i,
     input load_req_t                req_i,
     input logic                     abort_i,
-    input logic      [DmaLanes-1:0] tmem_wr_gnt_i,
+    input logic      [DmaLanes-1:0] tmem_wr_rdy_i,
+    input logic      [DmaLanes-1:0] tmem_wr_done_i,
     input logic                     ar_ready_i,
     input logic                     r_valid_i,
     input axi_r_t                   r_i,
@@ -36,7 +37,8 @@ module ywm_tdma_load_done_formal
       .done_o       (done),
       .abort_i      (abort_i),
       .tmem_wr_req_o(tmem_wr_req),
-      .tmem_wr_gnt_i(tmem_wr_gnt_i),
+      .tmem_wr_rdy_i(tmem_wr_rdy_i),
+      .tmem_wr_done_i(tmem_wr_done_i),
       .ar_valid_o   (ar_valid),
       .ar_ready_i   (ar_ready_i),
       .ar_o         (ar),
@@ -100,23 +102,40 @@ module ywm_tdma_load_done_formal
     end
   end
 
-  // Tile memory grants only lanes that are requested
-  always_comb assume ((tmem_wr_gnt_i & ~tmem_wr_req.en) == '0);
+  // Tile memory reports done only for writes that it holds, and accepts a write only
+  // where it has room after this cycle's done
+  always_comb begin
+    for (int l = 0; l < DmaLanes; l++) begin
+      if (rst_ni && tmem_wr_done_i[l]) assume (u_load.held_count_q[l] != '0);
+      if (rst_ni && tmem_wr_rdy_i[l] && !tmem_wr_done_i[l]) assume (u_load.held_count_q[l] < 2'd2);
+    end
+  end
 
   // GHOST STATE OF THE WATCHED CONTEXT
-  // Box bytes of its request, and chunks granted to tile memory
+  // Box bytes of its request, chunks accepted by tile memory and chunks it reports written
   logic [31:0] box_q;
-  chunks_t written_q;
+  chunks_t written_q, landed_q;
+  chunks_t held_watch;  // accepted by tile memory and not yet written
+  logic [DmaLanes-1:0] landed_lanes;
+
+  always_comb begin
+    for (int l = 0; l < DmaLanes; l++) begin
+      landed_lanes[l] = tmem_wr_done_i[l] && u_load.held_ctx_q[l][0] == watch;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       box_q <= '0;
       written_q <= '0;
+      landed_q <= '0;
     end else if (alloc && u_load.tail_q == watch) begin
       box_q <= req_bytes;
       written_q <= '0;
-    end else if (u_load.wr_ctx_q == watch) begin
-      written_q <= written_q + chunks_t'($countones(tmem_wr_gnt_i));
+      landed_q <= '0;
+    end else begin
+      if (u_load.wr_ctx_q == watch) written_q <= written_q + chunks_t'($countones(u_load.wr_accepted));
+      landed_q <= landed_q + chunks_t'($countones(landed_lanes));
     end
   end
 
@@ -140,10 +159,10 @@ module ywm_tdma_load_done_formal
       // a completed LOAD brings its box in bytes to the barrier
       if (done.valid && done.err == ERR_NONE && done_ctx == watch) assert (done.bytes == box_q);
 
-      // done only after every burst has ended and every chunk of the box has been written
+      // done only after every burst has ended and every chunk of the box is in the banks
       if (retire_live && head == watch) begin
         assert (head_tags == '0);
-        assert ((32'(written_q) << 4) == box_q);
+        assert ((32'(landed_q + chunks_t'($countones(landed_lanes))) << 4) == box_q);
       end
     end
   end
@@ -256,6 +275,14 @@ module ywm_tdma_load_done_formal
 
     write_held = (u_load.wr_valid_q && u_load.wr_ctx_q == watch)
                  ? chunks_t'($countones(u_load.wr_q.en)) : '0;
+
+    held_watch = '0;
+    for (int l = 0; l < DmaLanes; l++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (k < 32'(u_load.held_count_q[l]) && u_load.held_ctx_q[l][k] == watch)
+          held_watch = held_watch + 1'b1;
+      end
+    end
   end
 
   always_comb begin
@@ -267,6 +294,12 @@ module ywm_tdma_load_done_formal
                  || (u_load.u_cutter.seg_valid_q && u_load.u_cutter.seg_q.ctx == CtxWidth'(c))
                  || (u_load.u_fill.fill_cur_valid_q && u_load.u_fill.fill_cur_q.ctx == CtxWidth'(c))
                  || (u_load.wr_valid_q && u_load.wr_ctx_q == CtxWidth'(c));
+      for (int l = 0; l < DmaLanes; l++) begin
+        for (int k = 0; k < 2; k++) begin
+          if (k < 32'(u_load.held_count_q[l]) && u_load.held_ctx_q[l][k] == CtxWidth'(c))
+            holds[c] = 1'b1;
+        end
+      end
       for (int t = 0; t < ProofTags; t++) begin
         if (u_load.tag_valid_q[t] && u_load.tag_q[t].ctx == CtxWidth'(c)) holds[c] = 1'b1;
       end
@@ -307,7 +340,8 @@ module ywm_tdma_load_done_formal
         (* group = "bounds" *) assert (box_q[3:0] == '0 && box_q <= 32'(MaxBoxBytes));
         (* group = "bounds" *) assert (u_load.ctx_expected_q[watch][3:0] == '0);
         (* group = "bounds" *) assert (u_load.ctx_expected_q[watch] <= box_q);
-        (* group = "stages" *) assert (u_load.ctx_written_q[watch] == 32'(written_q) << 4);
+        (* group = "stages" *) assert (u_load.ctx_written_q[watch] == 32'(landed_q) << 4);
+        (* group = "stages" *) assert (written_q == landed_q + held_watch);
         (* group = "walk" *) assert (bytes_chunks(box_q) == expected + walk_left);
         (* group = "rows" *) assert (expected == into_merge + into_lead + into_tail);
         (* group = "stages" *) assert (into_merge == into_cutter + merge_held);
@@ -326,6 +360,7 @@ module ywm_tdma_load_done_formal
         (* group = "bounds" *)
         assert (lead_out <= into_lead && tail_out <= into_tail && from_fill <= lead_out + tail_out);
         (* group = "bounds" *) assert (written_q <= from_beats + from_fill);
+        (* group = "bounds" *) assert (landed_q <= written_q);
         if (u_load.ctx_walked_q[watch]) assert (walk_left == '0);
         if (!u_load.ctx_walked_q[watch])
           assert ((walker_on && walker_ctx == watch)
@@ -368,6 +403,7 @@ module ywm_tdma_load_done_formal
       assert (u_load.u_beat_buf.wr_ptr_q
               == u_load.u_beat_buf.rd_ptr_q + 2'(u_load.u_beat_buf.count_q));
       if (u_load.wr_valid_q) assert (u_load.wr_q.en != '0);
+      for (int l = 0; l < DmaLanes; l++) assert (u_load.held_count_q[l] <= 2'd2);
 
       // read tags against the subordinate
       assert (u_load.ar_q.id < AxiIdWidth'(ProofTags));

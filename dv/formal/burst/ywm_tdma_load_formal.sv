@@ -6,7 +6,8 @@ module ywm_tdma_load_formal
     input logic                     req_valid_i,
     input load_req_t                req_i,
     input logic                     abort_i,
-    input logic      [DmaLanes-1:0] tmem_wr_gnt_i,
+    input logic      [DmaLanes-1:0] tmem_wr_rdy_i,
+    input logic      [DmaLanes-1:0] tmem_wr_done_i,
     input logic                     ar_ready_i,
     input logic                     r_valid_i,
     input axi_r_t                   r_i
@@ -35,7 +36,8 @@ module ywm_tdma_load_formal
       .done_o       (done),
       .abort_i      (abort_i),
       .tmem_wr_req_o(tmem_wr_req),
-      .tmem_wr_gnt_i(tmem_wr_gnt_i),
+      .tmem_wr_rdy_i(tmem_wr_rdy_i),
+      .tmem_wr_done_i(tmem_wr_done_i),
       .ar_valid_o   (ar_valid),
       .ar_ready_i   (ar_ready_i),
       .ar_o         (ar),
@@ -43,6 +45,15 @@ module ywm_tdma_load_formal
       .r_ready_o    (r_ready),
       .r_i          (r_i)
   );
+
+  // Tile memory reports done only for writes that it holds, and accepts a write only
+  // where it has room after this cycle's done
+  always_comb begin
+    for (int l = 0; l < DmaLanes; l++) begin
+      if (rst_ni && tmem_wr_done_i[l]) assume (u_load.held_count_q[l] != '0);
+      if (rst_ni && tmem_wr_rdy_i[l] && !tmem_wr_done_i[l]) assume (u_load.held_count_q[l] < 2'd2);
+    end
+  end
 
   // SUBORDINATE MODEL
   // One burst per ID at most, with the beats still owed after the next one.

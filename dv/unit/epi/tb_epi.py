@@ -214,6 +214,7 @@ class EpiBench:
         self.acc_pipe = [None] * READ_LATENCY
         self.tmem_pipe = [[None] * LANES for _ in range(READ_LATENCY)]
         self.held = [None] * LANES
+        self.lane_queue = [[] for _ in range(LANES)]
         self.cycle = 0
         self.max_stall = 0
         self.waits = [0] * LANES
@@ -232,12 +233,13 @@ class EpiBench:
         dut.req_i.value = 0
         dut.acc_rd_ready_i.value = 0
         dut.acc_rd_rsp_i.value = 0
-        dut.tmem_rd_gnt_i.value = 0
+        dut.tmem_rd_rdy_i.value = 0
         dut.tmem_rd_rsp_i.value = 0
         dut.beat_ready_i.value = 0
         self.acc_pipe = [None] * READ_LATENCY
         self.tmem_pipe = [[None] * LANES for _ in range(READ_LATENCY)]
         self.held = [None] * LANES
+        self.lane_queue = [[] for _ in range(LANES)]
         for _ in range(cycles):
             await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
@@ -272,6 +274,8 @@ class EpiBench:
             self.acc_pipe.append(accepted)
 
             # tile memory epilogue lanes
+            # Each lane accepts into a two-entry buffer and takes its head to the bank unless
+            # it stalls, so a response can come any number of cycles after acceptance.
             returned = self.tmem_pipe.pop(0)
             rsp = 0
             for lane, chunk in enumerate(returned):
@@ -280,26 +284,28 @@ class EpiBench:
                     rsp |= self.tmem.get(chunk, 0) << (CHUNK_BITS * lane)
             dut.tmem_rd_rsp_i.value = rsp
             request = int(dut.tmem_rd_req_o.value)
-            grant = 0
+            ready = [len(queue) < 2 for queue in self.lane_queue]
+            dut.tmem_rd_rdy_i.value = sum(int(r) << lane for lane, r in enumerate(ready))
             granted = [None] * LANES
             for lane in range(LANES):
-                if not request >> (56 + lane) & 1:
-                    assert self.held[lane] is None, f"lane {lane} dropped an ungranted request"
-                    continue
-                bank = request >> (32 + 6 * lane) & 0x3F
-                row = request >> (8 * lane) & 0xFF
-                chunk = row << 6 | bank
-                if self.held[lane] is not None:
-                    assert self.held[lane] == chunk, f"lane {lane} changed an ungranted request"
-                if rng.random() >= self.grant_stall:
-                    grant |= 1 << lane
-                    granted[lane] = chunk
-                    self.held[lane] = None
-                    self.waits[lane] = 0
+                queue = self.lane_queue[lane]
+                if request >> (56 + lane) & 1:
+                    bank = request >> (32 + 6 * lane) & 0x3F
+                    row = request >> (8 * lane) & 0xFF
+                    chunk = row << 6 | bank
+                    if self.held[lane] is not None:
+                        assert self.held[lane] == chunk, f"lane {lane} changed an unaccepted request"
+                    if ready[lane]:
+                        queue.append(chunk)
+                        self.held[lane] = None
+                        self.waits[lane] = 0
+                    else:
+                        self.held[lane] = chunk
+                        self.waits[lane] += 1
                 else:
-                    self.held[lane] = chunk
-                    self.waits[lane] += 1
-            dut.tmem_rd_gnt_i.value = grant
+                    assert self.held[lane] is None, f"lane {lane} dropped an unaccepted request"
+                if queue and rng.random() >= self.grant_stall:
+                    granted[lane] = queue.pop(0)
             self.tmem_pipe.append(granted)
 
             # beat sink
@@ -550,7 +556,7 @@ async def amax_edges(dut):
 
 @cocotb.test()
 async def heavy_backpressure(dut):
-    """Long stalls on the beat port, the tile memory grants and the accumulator port."""
+    """Long stalls on the beat port, the tile memory lanes and the accumulator port."""
     bench = EpiBench(dut, seed=16, stall=0.75)
     await bench.start()
     for _ in range(6):

@@ -46,6 +46,7 @@ class Env:
                      "stub_beat_valid_i", "stub_beat_i"):
             getattr(dut, name).value = 0
         dut.tmem_stall_en_i.value = int(stall)
+        dut.tmem_hold_wr_i.value = 0
         dut.acc_stall_en_i.value = int(stall)
         if self.axi:
             self.axi.start(cocotb.start_soon)
@@ -415,7 +416,8 @@ async def load_error_older_intact(dut):
     bad_tensor = Tensor(MEM_BASE + 0x40000, 4, [64, 4, 1, 1], [0, 256, 1024, 1024])
     bad_box = Box([0, 0, 0, 0], [64, 4, 1, 1])
     bad_tmem = TmemDesc(4096, 16, 0)
-    young_box = Box([0, 0, 0, 0], [64, 2, 1, 1])
+    # The younger LOAD reads rows 2 and 3, away from the poisoned beat, so it can only be cancelled
+    young_box = Box([0, 2, 0, 0], [64, 2, 1, 1])
     young_tmem = TmemDesc(6000, 16, 0)
     for tensor, box in ((older_tensor, older_box), (bad_tensor, bad_box), (bad_tensor, young_box)):
         env.axi.read_allowed |= read_allowed(tensor, box)
@@ -987,6 +989,30 @@ async def load_bandwidth(dut):
     # 128 KiB at 64 bytes per cycle is 2,048 cycles, plus the 160-cycle latency once and an
     # allowance of 64 cycles for setup and the pipeline
     assert cycles <= 2048 + 160 + 64, f"{cycles} cycles, {rate:.1f} bytes per cycle"
+
+
+@cocotb.test()
+async def load_done_after_landing(dut):
+    """A LOAD whose writes all wait in the tile memory's lane buffers does not complete
+    until they have been written to the banks."""
+    env = Env(dut, 31)
+    await env.start(stall=False)
+    env.axi.fill_random(21)
+    # Two beats, so every write fits in the lane buffers and the LOAD is fully accepted
+    tensor = Tensor(MEM_BASE + 0x1000, 2, [64, 1, 1, 1], [0, 128, 128, 128])
+    box = Box([0, 0, 0, 0], [64, 1, 1, 1])
+    tmem = TmemDesc(96, 8, 3)
+    env.axi.read_allowed |= read_allowed(tensor, box)
+    image, nbytes = expect_load(env.axi.mem, MEM_BASE, tensor, box, tmem)
+    dut.tmem_hold_wr_i.value = 1
+    await env.send("load", load_req(3, tensor, box, tmem))
+    await ClockCycles(dut.clk_i, 400)
+    assert not env.load_done, "LOAD completed while its writes were held in tile memory"
+    dut.tmem_hold_wr_i.value = 0
+    await env.wait_done("load", 1, limit=50)
+    assert env.load_done[0]["bytes"] == nbytes and env.load_done[0]["err"] == ERR["NONE"]
+    check_tmem(env, physical(image, 3))
+    env.check_axi()
 
 
 @cocotb.test()

@@ -31,6 +31,7 @@ TESTS = [
     "page_edges",
     "store_acc_decerr",
     "load_bandwidth",
+    "load_done_after_landing",
     "store_bandwidth",
     "store_acc_bandwidth",
     "dim3_walk",

@@ -7,6 +7,7 @@ module ywm_tdma_tb
     input logic clk_i,
     input logic rst_ni,
     input logic tmem_stall_en_i,
+    input logic tmem_hold_wr_i,
     input logic acc_stall_en_i,
 
     // Epilogue stand-in driven by the test in place of the epilogue
@@ -69,12 +70,13 @@ module ywm_tdma_tb
 );
 
   tmem_wr_req_t tmem_wr_req;
-  logic [DmaLanes-1:0] tmem_wr_gnt;
+  logic [DmaLanes-1:0] tmem_wr_rdy;
+  logic [DmaLanes-1:0] tmem_wr_done;
   tmem_rd_req_t tmem_rd_req;
-  logic [DmaLanes-1:0] tmem_rd_gnt;
+  logic [DmaLanes-1:0] tmem_rd_rdy;
   tmem_rd_rsp_t tmem_rd_rsp;
   tmem_rd_req_t tmem_epi_req;
-  logic [DmaLanes-1:0] tmem_epi_gnt;
+  logic [DmaLanes-1:0] tmem_epi_rdy;
   tmem_rd_rsp_t tmem_epi_rsp;
   logic epi_req_valid;
   logic epi_req_ready;
@@ -117,9 +119,10 @@ module ywm_tdma_tb
       .store_done_o     (store_done),
       .store_abort_i    (store_abort_i),
       .tmem_wr_req_o    (tmem_wr_req),
-      .tmem_wr_gnt_i    (tmem_wr_gnt),
+      .tmem_wr_rdy_i    (tmem_wr_rdy),
+      .tmem_wr_done_i   (tmem_wr_done),
       .tmem_rd_req_o    (tmem_rd_req),
-      .tmem_rd_gnt_i    (tmem_rd_gnt),
+      .tmem_rd_rdy_i    (tmem_rd_rdy),
       .tmem_rd_rsp_i    (tmem_rd_rsp),
       .epi_req_valid_o  (epi_req_valid),
       .epi_req_ready_i  (epi_req_ready),
@@ -141,7 +144,7 @@ module ywm_tdma_tb
       .acc_rd_ready_i(acc_ready),
       .acc_rd_rsp_i  (acc_rsp),
       .tmem_rd_req_o (tmem_epi_req),
-      .tmem_rd_gnt_i (tmem_epi_gnt),
+      .tmem_rd_rdy_i (tmem_epi_rdy),
       .tmem_rd_rsp_i (tmem_epi_rsp),
       .beat_valid_o  (real_beat_valid),
       .beat_ready_i  (epi_beat_ready && !epi_stub_i),
@@ -156,12 +159,13 @@ module ywm_tdma_tb
         .op_reserved_o(),
         .op_rsp_o     (),
         .dma_wr_req_i (tmem_wr_req),
-        .dma_wr_gnt_o (tmem_wr_gnt),
+        .dma_wr_rdy_o (tmem_wr_rdy),
+        .dma_wr_done_o(tmem_wr_done),
         .dma_rd_req_i (tmem_rd_req),
-        .dma_rd_gnt_o (tmem_rd_gnt),
+        .dma_rd_rdy_o (tmem_rd_rdy),
         .dma_rd_rsp_o (tmem_rd_rsp),
         .epi_rd_req_i (tmem_epi_req),
-        .epi_rd_gnt_o (tmem_epi_gnt),
+        .epi_rd_rdy_o (tmem_epi_rdy),
         .epi_rd_rsp_o (tmem_epi_rsp)
     );
   end else begin : g_model
@@ -169,13 +173,15 @@ module ywm_tdma_tb
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .stall_en_i(tmem_stall_en_i),
+        .hold_wr_i (tmem_hold_wr_i),
         .wr_req_i  (tmem_wr_req),
-        .wr_gnt_o  (tmem_wr_gnt),
+        .wr_rdy_o  (tmem_wr_rdy),
+        .wr_done_o (tmem_wr_done),
         .rd_req_i  (tmem_rd_req),
-        .rd_gnt_o  (tmem_rd_gnt),
+        .rd_rdy_o  (tmem_rd_rdy),
         .rd_rsp_o  (tmem_rd_rsp),
         .epi_req_i (tmem_epi_req),
-        .epi_gnt_o (tmem_epi_gnt),
+        .epi_rdy_o (tmem_epi_rdy),
         .epi_rsp_o (tmem_epi_rsp)
     );
   end

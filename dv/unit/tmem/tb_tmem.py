@@ -14,12 +14,14 @@ CHUNK_BITS = 128
 BANK_BITS = 6
 ROW_BITS = 8
 
-# Stall bounds in cycles from the first request cycle to the grant cycle, both
-# counted. LANE_BOUND holds while the lanes of each port name distinct banks,
-# SHARED_BOUND and OP_BOUND under any traffic.
+# Stall bounds in cycles from the first cycle a request is a lane head (or the operand
+# request is presented) to its grant, both counted. LANE_BOUND holds while the lane heads
+# of each port name distinct banks, SHARED_BOUND and OP_BOUND under any traffic.
 LANE_BOUND = {"dma_wr": 8, "dma_rd": 8, "epi_rd": 9}
 SHARED_BOUND = 27
 OP_BOUND = 2
+# Consecutive cycles in which a lane's ready is low, after the first cycle out of reset
+READY_BOUND = 26
 # While no two lanes of any ports share a bank, the operand port is denied at
 # most once in any window of this many cycles.
 OP_DENIAL_SPACING = 5
@@ -27,7 +29,7 @@ OP_DENIAL_SPACING = 5
 
 # A port stalled to its bound is seen only inside the engine, so this cover point is
 # sampled here and merged with the top-level ones by make coverage.
-@CoverPoint("unit.tmem.stalled_to_bound", xf=lambda port: port, bins=["op", *LANE_BOUND])
+@CoverPoint("unit.tmem.stalled_to_bound", xf=lambda port: port, bins=["op", *LANE_BOUND, "ready"])
 def sample_stall_bound(port):
     pass
 
@@ -70,10 +72,11 @@ def bits(value, lsb, width):
 
 
 class Traffic:
-    """Random requester for the four ports that holds every ungranted request."""
+    """Random requester for the four ports that holds every request until it is accepted."""
 
-    def __init__(self, rng):
+    def __init__(self, rng, model):
         self.rng = rng
+        self.model = model
         self.op = None
         self.lanes = {p: [None] * LANES for p in PORTS}
         self.configure([0], [0], 0.0, 0.0, 1, "none")
@@ -87,9 +90,11 @@ class Traffic:
         self.sharing = sharing  # "none", "ports" (across ports only) or "any"
 
     def busy(self):
-        return self.op is not None or any(r is not None for p in PORTS for r in self.lanes[p])
+        return (self.op is not None or any(r is not None for p in PORTS for r in self.lanes[p])
+                or not self.model.idle())
 
-    def next(self, op_gnt, gnt):
+    def next(self, op_gnt, accepted):
+        """Pick the next requests after the cycle in which the given lanes were accepted."""
         rng = self.rng
         if self.op is None or op_gnt:
             self.op = None
@@ -97,13 +102,17 @@ class Traffic:
                 count = rng.randint(1, self.op_width)
                 chosen = rng.sample(range(BANKS), count) if count < BANKS else range(BANKS)
                 self.op = {b: rng.choice(self.rows) for b in chosen}
+        # Banks of accepted requests count as taken until they leave tmem, so the
+        # sharing rule holds for the lane heads in every cycle.
         taken = {r[0] for port in PORTS for lane, r in enumerate(self.lanes[port])
-                 if r is not None and not gnt[port][lane]}
+                 if r is not None and not accepted[port][lane]}
+        for port in PORTS:
+            taken |= self.model.banks_held(port)
         for port in PORTS:
             held = {r[0] for lane, r in enumerate(self.lanes[port])
-                    if r is not None and not gnt[port][lane]}
+                    if r is not None and not accepted[port][lane]} | self.model.banks_held(port)
             for lane in range(LANES):
-                if self.lanes[port][lane] is not None and not gnt[port][lane]:
+                if self.lanes[port][lane] is not None and not accepted[port][lane]:
                     continue
                 self.lanes[port][lane] = None
                 if rng.random() >= self.load:
@@ -133,6 +142,8 @@ class TmemBench:
         self.cycle = 0
         self.op_wait = 0
         self.lane_wait = {p: [0] * LANES for p in PORTS}
+        self.full_run = {p: [0] * LANES for p in PORTS}
+        self.worst_full = 0
         self.worst_op = 0
         self.worst_lane = {p: 0 for p in PORTS}
         self.checked_reads = 0
@@ -154,6 +165,7 @@ class TmemBench:
         self.model.reset()
         self.op_wait = 0
         self.lane_wait = {p: [0] * LANES for p in PORTS}
+        self.full_run = {p: [0] * LANES for p in PORTS}
         self.dut.rst_ni.value = 1
 
     def drive(self, op, lanes):
@@ -171,29 +183,33 @@ class TmemBench:
             f"expected {sorted(self.model.reserved)}")
         self.reserved = reserved
         op_gnt = op is not None and not reserved.intersection(op)
-        gnt = {}
-        for port, signal in (("dma_wr", dut.dma_wr_gnt_o), ("dma_rd", dut.dma_rd_gnt_o),
-                             ("epi_rd", dut.epi_rd_gnt_o)):
+        ready = {}
+        for port, signal in (("dma_wr", dut.dma_wr_rdy_o), ("dma_rd", dut.dma_rd_rdy_o),
+                             ("epi_rd", dut.epi_rd_rdy_o)):
             value = signal.value.to_unsigned()
-            gnt[port] = [bool((value >> lane) & 1) for lane in range(LANES)]
-        return op_gnt, gnt
+            ready[port] = [bool((value >> lane) & 1) for lane in range(LANES)]
+        assert ready == self.model.ready, (
+            f"cycle {self.cycle}: lane ready {ready}, expected {self.model.ready}")
+        return op_gnt
 
     async def step(self, op, lanes, check_bounds, check_spacing=False):
-        """Drive one cycle, compare grants and responses with the model."""
+        """Drive one cycle and compare ready, responses and write done with the model.
+
+        Returns (op granted, bank grants, accepted). Bank grants are the model's and
+        are checked through the responses and write done that follow them.
+        """
         dut = self.dut
         self.cycle += 1
         assert self.cycle <= self.max_cycles, f"cycle watchdog expired after {self.max_cycles} cycles"
         self.drive(op, lanes)
         await FallingEdge(dut.clk_i)
 
-        op_gnt, gnt = self.read_grants(op)
-        exp_op_gnt, exp_gnt = self.model.arbitrate(op, lanes)
+        op_gnt = self.read_grants(op)
+        exp_op_gnt, gnt, accepted, heads, due, done = self.model.step(op, lanes)
         assert op_gnt == exp_op_gnt, f"cycle {self.cycle}: op grant {op_gnt}, expected {exp_op_gnt}"
-        assert gnt == exp_gnt, f"cycle {self.cycle}: lane grants {gnt}, expected {exp_gnt}"
-
-        _, _, due = self.model.step(op, lanes)
-        self.check_responses(due)
-        self.track_waits(op, lanes, op_gnt, gnt, check_bounds)
+        self.check_responses(due, done)
+        self.track_waits(op, heads, op_gnt, gnt, check_bounds)
+        self.track_ready()
         if check_spacing and op is not None and not op_gnt:
             assert self.cycle - self.last_op_denial >= OP_DENIAL_SPACING, (
                 f"cycle {self.cycle}: operand port denied again {self.cycle - self.last_op_denial} "
@@ -201,10 +217,13 @@ class TmemBench:
         if op is not None and not op_gnt:
             self.last_op_denial = self.cycle
         await RisingEdge(dut.clk_i)
-        return op_gnt, gnt
+        return op_gnt, gnt, accepted
 
-    def check_responses(self, due):
+    def check_responses(self, due, done):
         dut = self.dut
+        value = dut.dma_wr_done_o.value.to_unsigned()
+        got_done = [bool((value >> lane) & 1) for lane in range(LANES)]
+        assert got_done == done, f"cycle {self.cycle}: write done {got_done}, expected {done}"
         exp_op_valid, exp_op_data, exp_lane_data, exp_lane_valid = due or (
             False, None, {p: [None] * LANES for p in READ_PORTS},
             {p: [False] * LANES for p in READ_PORTS})
@@ -232,6 +251,20 @@ class TmemBench:
                     assert got == expected, (
                         f"cycle {self.cycle}: {port} lane {lane} data {got:#x}, expected {expected:#x}")
                     self.checked_reads += 1
+
+    def track_ready(self):
+        for port in PORTS:
+            for lane in range(LANES):
+                if self.model.ready[port][lane]:
+                    self.full_run[port][lane] = 0
+                    continue
+                self.full_run[port][lane] += 1
+                run = self.full_run[port][lane]
+                self.worst_full = max(self.worst_full, run)
+                assert run <= READY_BOUND, (
+                    f"cycle {self.cycle}: {port} lane {lane} not ready for {run} cycles")
+                if run == READY_BOUND:
+                    sample_stall_bound("ready")
 
     def track_waits(self, op, lanes, op_gnt, gnt, check_bounds):
         if op is not None:
@@ -266,15 +299,15 @@ class TmemBench:
         """Run traffic for a number of cycles, then let every held request finish."""
         check_bounds = traffic.sharing != "any"
         load, op_load = traffic.load, traffic.op_load
-        op_gnt, gnt = False, {p: [False] * LANES for p in PORTS}
+        op_gnt, accepted = False, {p: [False] * LANES for p in PORTS}
         for cycle in range(cycles + 64):
             if cycle == cycles:
                 traffic.load, traffic.op_load = 0.0, 0.0
-            traffic.next(op_gnt, gnt)
+            traffic.next(op_gnt, accepted)
             if cycle >= cycles and not traffic.busy():
                 break
-            op_gnt, gnt = await self.step(traffic.op, traffic.lanes, check_bounds,
-                                          traffic.sharing == "none")
+            op_gnt, _, accepted = await self.step(traffic.op, traffic.lanes, check_bounds,
+                                                  traffic.sharing == "none")
         assert not traffic.busy(), "requests still held after the traffic stopped"
         traffic.load, traffic.op_load = load, op_load
 
@@ -304,8 +337,10 @@ async def fill(bench, rng, banks, rows):
                 bank, row = targets.pop(0)
                 wr[lane] = (bank, row, rng.getrandbits(CHUNK_BITS))
         lanes = dict(idle, dma_wr=wr)
-        _, gnt = await bench.step(None, lanes, True)
-        pending = [None if gnt["dma_wr"][l] else wr[l] for l in range(LANES)]
+        _, _, accepted = await bench.step(None, lanes, True)
+        pending = [None if accepted["dma_wr"][l] else wr[l] for l in range(LANES)]
+    while not bench.model.idle():
+        await bench.step(None, idle, True)
 
 
 # TESTS
@@ -325,7 +360,7 @@ async def random_bounded(dut):
         (range(16), 0.9, 0.9, 64, "none"),
         (range(BANKS), 1.0, 0.9, 64, "none"),
     ]
-    traffic = Traffic(rng)
+    traffic = Traffic(rng, bench.model)
     for banks, load, op_load, op_width, sharing in phases:
         traffic.configure(banks, range(4), load, op_load, op_width, sharing)
         await bench.run_traffic(traffic, 1500)
@@ -342,7 +377,7 @@ async def random_shared_lanes(dut):
     bench = TmemBench(dut, max_cycles=10000)
     await bench.start()
     await fill(bench, rng, range(4), range(2))
-    traffic = Traffic(rng)
+    traffic = Traffic(rng, bench.model)
     for banks, load in ((range(1), 0.9), (range(2), 0.7), (range(4), 1.0), (range(BANKS), 1.0)):
         traffic.configure(banks, range(2), load, 0.7, 64, "any")
         await bench.run_traffic(traffic, 2000)
@@ -379,26 +414,33 @@ async def reset_mid_traffic(dut):
     await fill(bench, rng, range(8), range(2))
     idle = {p: [None] * LANES for p in PORTS}
     for round_index in range(4):
-        traffic = Traffic(rng)
+        traffic = Traffic(rng, bench.model)
         traffic.configure(range(8), [0, 1], 0.9, 0.8, 64, "ports")
         for _ in range(200 + 37 * round_index):
-            traffic.next(*(await bench.step(traffic.op, traffic.lanes, True)))
+            op_gnt, _, accepted = await bench.step(traffic.op, traffic.lanes, True)
+            traffic.next(op_gnt, accepted)
         bench.drive(None, idle)
         await bench.reset(2 + round_index)
         rd = [(lane, 1) for lane in range(LANES)]
         epi = [(4 + lane, 0) for lane in range(LANES)]
         if round_index % 2 == 0:
-            _, gnt = await bench.step(None, dict(idle, dma_rd=rd, epi_rd=epi), True)
-            assert all(gnt["dma_rd"]) and all(gnt["epi_rd"]), "first request after reset not granted"
+            # No lane is ready in the first cycle after reset, and the held requests are
+            # accepted and read in the second.
+            lanes = dict(idle, dma_rd=rd, epi_rd=epi)
+            _, _, accepted = await bench.step(None, lanes, True)
+            assert not any(accepted[p][l] for p in PORTS for l in range(LANES)), (
+                "lane ready in the first cycle after reset")
+            _, gnt, accepted = await bench.step(None, lanes, True)
+            assert all(gnt["dma_rd"]) and all(gnt["epi_rd"]), "held request after reset not granted"
         else:
             # The operand port is not ready in the first cycle after reset. Its held request is
             # granted in the next, and lanes wait behind it from there, so their age starts there.
-            op_gnt, _ = await bench.step({b: 0 for b in range(8)}, idle, True)
+            op_gnt, _, _ = await bench.step({b: 0 for b in range(8)}, idle, True)
             assert not op_gnt, "operand port ready in the first cycle after reset"
             lanes = dict(idle, dma_rd=rd, epi_rd=epi)
             for cycle in range(8):
-                _, gnt = await bench.step({b: cycle % 2 for b in range(8)}, lanes, True)
-                lanes = {p: [None if gnt[p][l] else lanes[p][l] for l in range(LANES)]
+                _, _, accepted = await bench.step({b: cycle % 2 for b in range(8)}, lanes, True)
+                lanes = {p: [None if accepted[p][l] else lanes[p][l] for l in range(LANES)]
                          for p in PORTS}
             assert bench.worst_lane["epi_rd"] >= 5
         await bench.step({b: 0 for b in range(8, 16)}, idle, True)
@@ -416,17 +458,17 @@ async def operand_starvation(dut):
     op = {b: 0 for b in range(BANKS)}
     lanes = {p: [None] * LANES for p in PORTS}
     first_request = dict(zip(PORTS, ([7, 4, 8, 3], [3, 11, 7, 8], [8, 7, 6, 10])))
-    gnt = {p: [False] * LANES for p in PORTS}
+    accepted = {p: [False] * LANES for p in PORTS}
     op_grants = 0
     for cycle in range(300):
         for port in PORTS:
             for lane in range(LANES):
-                if gnt[port][lane]:
+                if accepted[port][lane]:
                     lanes[port][lane] = None
                 if lanes[port][lane] is None and cycle >= first_request[port][lane]:
                     data = rng.getrandbits(CHUNK_BITS)
                     lanes[port][lane] = (lane, 0, data) if port == "dma_wr" else (lane, 0)
-        op_gnt, gnt = await bench.step(op, lanes, True)
+        op_gnt, _, accepted = await bench.step(op, lanes, True)
         op_grants += op_gnt
     bench.report()
     assert bench.worst_op == OP_BOUND, f"operand port waited {bench.worst_op} cycles"
@@ -440,7 +482,7 @@ async def stall_bounds_reached(dut):
     bench = TmemBench(dut, max_cycles=4000)
     await bench.start()
     for seed, banks in ((1, 2), (9, 3)):
-        traffic = Traffic(random.Random(seed))
+        traffic = Traffic(random.Random(seed), bench.model)
         traffic.configure(range(banks), range(2), 1.0, 1.0, 64, "ports")
         await bench.run_traffic(traffic, 1500)
     await bench.drain()
@@ -458,10 +500,11 @@ async def stall_bounds_reached(dut):
             for other, start in starts.items():
                 if cycle == start:
                     lanes[other][0] = (0, 0, cycle) if other == "dma_wr" else (0, 0)
-            _, gnt = await bench.step({b: 0 for b in range(BANKS)}, lanes, True)
+            _, gnt, accepted = await bench.step({b: 0 for b in range(BANKS)}, lanes, True)
             for other in PORTS:
-                if gnt[other][0]:
+                if accepted[other][0]:
                     lanes[other][0] = None
+                if gnt[other][0]:
                     served.add(other)
             if served == set(PORTS):
                 break
@@ -491,9 +534,9 @@ async def dma_read_stall_to_bound(dut):
         if cycle == 1:
             lanes = dict(lanes, dma_wr=[(0, 0, rng.getrandbits(CHUNK_BITS)), None, None, None],
                          dma_rd=[(0, 0), None, None, None])
-        _, gnt = await bench.step(op, lanes, True)
-        lanes = {p: [None if gnt[p][l] else lanes[p][l] for l in range(LANES)] for p in PORTS}
-        if cycle >= 1 and not any(lane for port in lanes.values() for lane in port):
+        _, _, accepted = await bench.step(op, lanes, True)
+        lanes = {p: [None if accepted[p][l] else lanes[p][l] for l in range(LANES)] for p in PORTS}
+        if cycle >= 1 and bench.model.idle():
             break
     await bench.drain()
     bench.report()
@@ -522,14 +565,14 @@ async def b_read_beside_aged_lane(dut):
     reserved_cycles = 0
     for cycle in range(12):
         op = {b: 0 for b in range(BANKS)} if cycle < 4 else b_read
-        op_gnt, gnt = await bench.step(op, lanes, True)
+        op_gnt, _, accepted = await bench.step(op, lanes, True)
         if cycle < 4:
             assert op_gnt, f"cycle {cycle}: full operand read refused before any lane aged"
         else:
             assert op_gnt, f"cycle {cycle}: B read refused beside reserved banks {sorted(bench.reserved)}"
             b_grants += 1
             reserved_cycles += bench.reserved == {63}
-        lanes = {p: [None if gnt[p][l] else lanes[p][l] for l in range(LANES)] for p in PORTS}
+        lanes = {p: [None if accepted[p][l] else lanes[p][l] for l in range(LANES)] for p in PORTS}
     await bench.drain()
     bench.report()
     assert b_grants == 8
@@ -554,14 +597,52 @@ async def shared_stall_to_bound(dut):
                  for _ in range(LANES)] for p in PORTS}
     granted = {}
     for cycle in range(SHARED_BOUND + 4):
-        _, gnt = await bench.step({b: 0 for b in range(BANKS)}, lanes, False)
+        _, gnt, accepted = await bench.step({b: 0 for b in range(BANKS)}, lanes, False)
         for port in PORTS:
             for lane in range(LANES):
                 if gnt[port][lane]:
                     granted[(port, lane)] = cycle + 1
-        lanes = {p: [None if gnt[p][l] else lanes[p][l] for l in range(LANES)] for p in PORTS}
+        lanes = {p: [None if accepted[p][l] else lanes[p][l] for l in range(LANES)] for p in PORTS}
     await bench.drain()
     bench.report()
     order = [(port, lane) for port in PORTS for lane in range(LANES)]
     assert [granted.get(key) for key in order] == list(range(5, SHARED_BOUND + 1, 2)), (
         f"lane waits {granted}")
+
+
+@cocotb.test()
+async def ready_stall_to_bound(dut):
+    """A lane whose next head meets the shared worst case keeps its ready low to the bound."""
+    rng = random.Random(53)
+    bench = TmemBench(dut, max_cycles=200)
+    await bench.start()
+    await fill(bench, rng, [5], range(1))
+    idle = {p: [None] * LANES for p in PORTS}
+
+    def request(port, bank):
+        return (bank, 0, rng.getrandbits(CHUNK_BITS)) if port == "dma_wr" else (bank, 0)
+
+    # Cycle 0: every lane is accepted on its own bank, and an operand read of those banks
+    # keeps them all waiting. Cycle 1: every lane is accepted again on bank 5, and the first
+    # requests leave, so the bank-5 requests are heads from cycle 2. Cycle 2: epilogue lane 3
+    # is accepted a third time, which fills its buffer until its bank-5 head is granted last,
+    # behind operand reads of bank 5 in every cycle.
+    order = [(port, lane) for port in PORTS for lane in range(LANES)]
+    first = {p: [request(p, 10 + PORTS.index(p) * LANES + l) for l in range(LANES)] for p in PORTS}
+    second = {p: [request(p, 5) for _ in range(LANES)] for p in PORTS}
+    third = dict(idle, epi_rd=[None, None, None, request("epi_rd", 40)])
+    steps = [({10 + i: 0 for i in range(len(order))}, first), (None, second), ({5: 0}, third)]
+    low = 0
+    for cycle in range(SHARED_BOUND + 6):
+        op, lanes = steps[cycle] if cycle < len(steps) else ({5: 0}, idle)
+        _, _, accepted = await bench.step(op, lanes, False)
+        if cycle < len(steps):
+            assert all(accepted[p][l] for p in PORTS for l in range(LANES)
+                       if lanes[p][l] is not None), f"cycle {cycle}: request not accepted"
+        low = low + 1 if not bench.model.ready["epi_rd"][3] else low
+    while not bench.model.idle():
+        await bench.step(None, idle, False)
+    await bench.drain()
+    bench.report()
+    assert low == READY_BOUND, f"epilogue lane 3 not ready for {low} cycles"
+    assert bench.worst_full == READY_BOUND, f"longest not-ready run {bench.worst_full}"

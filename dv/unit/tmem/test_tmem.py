@@ -19,6 +19,7 @@ TESTS = [
     "dma_read_stall_to_bound",
     "b_read_beside_aged_lane",
     "shared_stall_to_bound",
+    "ready_stall_to_bound",
 ]
 
 

@@ -1,4 +1,4 @@
-"""Reference model of the tile memory: bank contents and per-bank arbitration."""
+"""Reference model of the tile memory: bank contents, lane buffers and per-bank arbitration."""
 
 from collections import deque
 
@@ -8,6 +8,7 @@ LANES = 4
 AGE_LIMIT = 4
 WAIT_MAX = 31
 READ_LATENCY = 2
+LANE_DEPTH = 2
 
 # 4-lane ports in fixed priority order
 PORTS = ("dma_wr", "dma_rd", "epi_rd")
@@ -18,7 +19,10 @@ class TmemModel:
     """Cycle model of the four tmem ports.
 
     A lane request is (bank, row) for reads and (bank, row, data) for writes.
-    The operand request is a dict {bank: row} or None.
+    The operand request is a dict {bank: row} or None. Each lane accepts a
+    presented request while its ready is set and keeps up to two accepted
+    requests. The oldest of them, or the accepted one when none is kept, is the
+    lane's head, which is what the banks arbitrate.
     """
 
     def __init__(self):
@@ -26,13 +30,36 @@ class TmemModel:
         self.reset()
 
     def reset(self):
-        """Clear arbitration and read pipeline state; the banks keep their contents."""
+        """Clear the lanes, arbitration and read pipeline; the banks keep their contents."""
         self.age = {port: [0] * LANES for port in PORTS}
-        # every bank reserved in the first cycle after reset
+        self.queue = {port: [deque() for _ in range(LANES)] for port in PORTS}
+        # no lane ready and every bank reserved in the first cycle after reset
+        self.ready = {port: [False] * LANES for port in PORTS}
         self.reserved = set(range(BANKS))
         self.pipe = deque([None] * READ_LATENCY)
+        self.wr_done = [False] * LANES
 
-    def arbitrate(self, op, lanes):
+    def idle(self):
+        return not any(q for port in PORTS for q in self.queue[port])
+
+    def banks_held(self, port):
+        """Banks named by the accepted requests of one port."""
+        return {request[0] for q in self.queue[port] for request in q}
+
+    def heads(self, lanes):
+        """Head of every lane in this cycle, given the presented requests."""
+        accepted = {p: [lanes[p][l] is not None and self.ready[p][l] for l in range(LANES)]
+                    for p in PORTS}
+        heads = {p: [None] * LANES for p in PORTS}
+        for port in PORTS:
+            for lane in range(LANES):
+                if self.queue[port][lane]:
+                    heads[port][lane] = self.queue[port][lane][0]
+                elif accepted[port][lane]:
+                    heads[port][lane] = lanes[port][lane]
+        return accepted, heads
+
+    def arbitrate(self, op, heads):
         """Return (op granted, {port: [granted per lane]}) for one cycle."""
         op_gnt = op is not None and not self.reserved.intersection(op)
         op_banks = set(op) if op_gnt else set()
@@ -40,7 +67,7 @@ class TmemModel:
         contenders = {}
         for rank, port in enumerate(PORTS):
             for lane in range(LANES):
-                request = lanes[port][lane]
+                request = heads[port][lane]
                 if request is None:
                     continue
                 # longest wait first, ties in fixed order
@@ -56,14 +83,18 @@ class TmemModel:
         return op_gnt, gnt
 
     def step(self, op, lanes):
-        """Advance one clock edge.
+        """Advance one clock edge with the presented operand and lane requests.
 
-        Returns (op granted, lane grants, responses due now). Responses are
-        (op data {bank: data} or None, {port: [data or None per lane]}, {port:
-        [valid per lane]}); data is None where the location was never written.
+        Returns (op granted, bank grants, accepted, heads, responses due now,
+        write done now). Responses are (op data {bank: data} or None, {port:
+        [data or None per lane]}, {port: [valid per lane]}); data is None where
+        the location was never written. Write done is the bank grant of each DMA
+        write lane in the cycle before.
         """
-        op_gnt, gnt = self.arbitrate(op, lanes)
+        accepted, heads = self.heads(lanes)
+        op_gnt, gnt = self.arbitrate(op, heads)
         due = self.pipe.popleft()
+        done = self.wr_done
 
         op_data = {b: self.mem.get((b, row)) for b, row in op.items()} if op_gnt else None
         lane_data = {p: [None] * LANES for p in READ_PORTS}
@@ -71,26 +102,34 @@ class TmemModel:
         for port in READ_PORTS:
             for lane in range(LANES):
                 if gnt[port][lane]:
-                    bank, row = lanes[port][lane][:2]
+                    bank, row = heads[port][lane][:2]
                     lane_valid[port][lane] = True
                     lane_data[port][lane] = self.mem.get((bank, row))
         self.pipe.append((op_gnt, op_data, lane_data, lane_valid))
 
         for lane in range(LANES):
             if gnt["dma_wr"][lane]:
-                bank, row, data = lanes["dma_wr"][lane]
+                bank, row, data = heads["dma_wr"][lane]
                 self.mem[(bank, row)] = data
+        self.wr_done = list(gnt["dma_wr"])
 
         for port in PORTS:
             for lane in range(LANES):
-                if lanes[port][lane] is None or gnt[port][lane]:
+                queue = self.queue[port][lane]
+                if accepted[port][lane]:
+                    queue.append(lanes[port][lane])
+                if gnt[port][lane]:
+                    queue.popleft()
+                assert len(queue) <= LANE_DEPTH
+                self.ready[port][lane] = len(queue) < LANE_DEPTH
+                if heads[port][lane] is None or gnt[port][lane]:
                     self.age[port][lane] = 0
                 else:
                     self.age[port][lane] = min(self.age[port][lane] + 1, WAIT_MAX)
-        # A held lane keeps its bank, so the banks of lanes aged in the next
-        # cycle are known now. A denial leaves no bank reserved.
+        # A head that is not granted stays the head, so the banks of lanes aged in the
+        # next cycle are known now. A denial leaves no bank reserved.
         self.reserved = set()
         if op is None or op_gnt:
-            self.reserved = {lanes[port][lane][0] for port in PORTS for lane in range(LANES)
+            self.reserved = {heads[port][lane][0] for port in PORTS for lane in range(LANES)
                              if self.age[port][lane] >= AGE_LIMIT}
-        return op_gnt, gnt, due
+        return op_gnt, gnt, accepted, heads, due, done
