@@ -2152,11 +2152,14 @@ the banks as described below, and a head that is granted leaves the lane.
   head is granted. The responses of a lane come back in the order in which
   the lane accepted the requests. The requester takes them by their valid.
 
-A request accepted into an empty lane that meets no conflict on its bank is
-made in the cycle of its acceptance, so read data follows acceptance by 2
-cycles and the lane can accept a request in every cycle. A request that
-meets a conflict waits as the head within the bounds below, and a request
-accepted behind another one waits first for that one to leave.
+Without conflicts the handshake adds no latency. A lane that keeps no
+request is ready, so a request is accepted in the cycle it is first
+presented, and it is then the head and reaches its bank in the same
+cycle. Read data therefore follows acceptance by 2 cycles, and a lane can
+accept a request in every cycle. A request that meets a conflict waits as
+the head within the bounds below, a request accepted behind another one
+waits first for that one to leave, and a request presented to a full lane
+waits for its ready within the ready bound below.
 
 The arrival of a LOAD follows the ``dma_wr_done`` of its last write, so a
 barrier wait never releases an MMA before the data of the LOAD can be read.
