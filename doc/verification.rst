@@ -1057,7 +1057,7 @@ the stage it passes, which the invariants below rule out.
 The harness computes the box bytes and the in-bounds bytes from each
 request on its own, and the RTL assertions compute them the same way
 without the size limits. The RTL checks run in every Verilator test that
-includes the engines. All 30 cases of the tdma unit test pass with them
+includes the engines. All 31 cases of the tdma unit test pass with them
 and with the ID range checks. The top-level tests have not been run again
 since the tag count became a parameter. The checks keep their own copies of the request order, the
 box bytes and the accepted chunks, which exist only for the checks and are
