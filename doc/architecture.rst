@@ -642,16 +642,8 @@ above. The units have not been synthesized since the table was written, so
 the list has not yet been compared with it.
 
 Crossings chain where a unit passes an input to an output without a
-register, and some return to the unit they started in:
-
-* The tmem lane grants depend on every lane request, so the write lane
-  enables that tdma masks with its kill flags pass through tmem and return
-  to tdma, and reach epi's grants too.
-* The acc readies depend on seq's read request, which is formed from the
-  issue decision, and on epi's read request. They end in seq's issue and in
-  epi.
-* tdma's request readies follow cmd's abort register through an OR and end
-  in cmd's queues.
+register. tdma's request readies follow cmd's abort register through an OR
+and end in cmd's queues.
 
 Build options
 -------------

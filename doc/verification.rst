@@ -1821,11 +1821,10 @@ Not covered yet
   top-level test writes its cover points only when it reaches the
   scoreboard's final comparison, so ``registers_after_reset``, which ends
   without it, adds none.
-* Two unit outputs reach logic in the next unit without a register on
-  either side (Architecture, Unit boundaries): tmem's lane grants and seq's
-  accumulator read request. The layouts of ``make pnr``
-  do not time these paths whole, and no test can show them, because the
-  simulation has no wire delay.
+* One unit output reaches logic in the next unit without a register on
+  either side (Architecture, Unit boundaries): seq's accumulator read
+  request. The layouts of ``make pnr`` do not time this path whole, and no
+  test can show it, because the simulation has no wire delay.
 * The overflow count of the error log saturating at 0xFFFF (Interface,
   Registers) is not tested, because it needs 65,536 lost records.
 * Whether a block was forwarded into C is not seen at the ports, so the

@@ -113,8 +113,8 @@ unit's own, so the input delays of a layout build add 250 ps of clock latency, a
 the dot unit's insertion delay after clock tree synthesis (178 ps to 343 ps at the slow corner).
 Against an ideal launch, the hold repair of the dot unit ran out of buffers with 1,216 input
 paths short by up to 248 ps. The dot unit's die is sized for 30% utilization instead of 40%, so
-that its 4,955 ports fit on the edge. The architecture notes (Unit boundaries) list the two unit outputs that
-do not. A unit's reset is timed like any input, with recovery and removal checks.
+that its 4,955 ports fit on the edge. The architecture notes (Unit boundaries) list the one unit output that
+does not. A unit's reset is timed like any input, with recovery and removal checks.
 The only exception is the false path from the block's own `rst_ni`, which enters the reset
 synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
 
@@ -283,11 +283,12 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   lost array cycle, but the denials of the operand port are not seen at the ports, and the A
   and metadata reads of an MMA take every bank, so no case has a LOAD whose lanes meet no
   operand bank at all.
-- Two unit outputs still reach logic in the next unit without a register on either side, so the
-  unit-by-unit layouts of `make pnr` do not time those paths whole: tmem's lane grants to tdma and
-  epi, and seq's accumulator read request. `make synth` times them in the assembled block, without
-  wires. The architecture notes (Unit boundaries) give the reason for each and the change that
-  would register it.
+- One unit output still reaches logic in the next unit without a register on either side, so the
+  unit-by-unit layouts of `make pnr` do not time that path whole: seq's accumulator read request
+  into acc. `make synth` times it in the assembled block, without wires. The architecture notes
+  (Unit boundaries) give the reason and the cost of registering it. The registered readies of
+  tmem's lanes, acc's read ports and tdma's epilogue beat path have not had an independent design
+  review.
 - The synthesized whole block has not been simulated, neither from unknown state nor in a
   top-level test, because Icarus would need about 59 to 73 GiB to compile it (Netlist simulation).
   `make netlist-xcheck` and `make netlist-top` check cmd, bar and tdma alone from unknown state,
