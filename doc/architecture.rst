@@ -447,8 +447,10 @@ cycle. The register is set a cycle ahead with the banks of every head that
 will then have waited 4 cycles, which a waiting head allows because it keeps
 its bank. It is cleared for one cycle after a denial, so an operand request
 waits at most one cycle. An aged head therefore holds off only the operand
-requests on its own bank, and a sparse B read of 8 banks goes ahead beside
-a LOAD that streams into tile memory. When granted, the operand request
+requests on its own bank, and a B read goes ahead beside a LOAD that
+streams into tile memory while it names no bank where the LOAD's heads have
+aged. The A, metadata and scale reads name every bank, so any aged head
+delays them by a cycle. When granted, the operand request
 takes its banks ahead of every head. Among the heads, the one that has
 waited longest goes first, with ties in the order DMA write, DMA read,
 epilogue read. Interface gives the lane handshake and the stall bounds.
@@ -670,8 +672,15 @@ reported by the make target that measured them.
   memory latency, about 10 KiB must be in flight. 32 bursts of 1 KiB give
   32 KiB, 256-byte rows give 8 KiB (51 bytes per cycle), and 64-byte rows
   only 13 bytes per cycle, so a GEMM schedule must not load short rows.
-* Operand bandwidth. tmem delivers 1,024 bytes per cycle. Dense FP16 needs
-  at most 288, sparse FP8 384 and sparse FP4 with scales 484 (at N = 8).
+* Operand bandwidth. tmem delivers 1,024 bytes per cycle as one read per
+  cycle, and at N = 8 the number of reads is the tighter limit. A dense
+  pass reads two A chunk columns (1 KiB each) and two B chunk columns (128
+  bytes each), which is 4 reads and 288 bytes per cycle in every format. A
+  sparse pass reads the metadata chunk in every pass, although one chunk
+  holds the bits of 128/K-slice passes, and four B chunk columns, which is
+  7 reads and 448 bytes per cycle. FP4 adds an A and a B scale chunk every
+  eighth dense or fourth sparse pass (306 and 484 bytes per cycle). A
+  one-pass sparse FP4 MMA needs 9 reads in its 8 cycles.
 * Store time. A 64 × 256 tile is 1,024 beats in FP32, 512 in FP16 and 256
   in FP8 (512 cycles, because the epilogue converts 32 values per cycle).
   Each is shorter than the next tile's MMAs, so only the last store shows.

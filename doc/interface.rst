@@ -1071,7 +1071,7 @@ Its eight steps need nine operand reads (two A chunk columns, the metadata,
 the A scales, four B chunk columns and the B scales), and the operand port
 takes one read per cycle, so a chain of such MMAs loses about one array
 cycle per MMA. Sparse FP4 MMAs of two or more passes share each scale chunk
-between four passes and run without a bubble.
+between up to four passes and run without a bubble.
 
 .. list-table::
    :header-rows: 1
@@ -2211,7 +2211,10 @@ reserved banks (``op_reserved``, 64 bits, one per bank) from a register, so
 it is known at the start of the cycle and does not depend on the request.
 An operand request is granted in every cycle in which it is valid and names
 no reserved bank, and it then takes all its banks ahead of every lane head.
-The requester decides the grant from its own request and the mask.
+The requester decides the grant from its own request and the mask. seq
+holds a denied operand request unchanged until it is granted, and presents
+none while reset is asserted. The operand bound counts from the first cycle
+a request is presented to the cycle it is granted, both included.
 
 The age of a head in a cycle is the number of earlier cycles in which it
 was the head and was not granted, so it is 0 in the first cycle it is the
@@ -2228,11 +2231,13 @@ The heads share the banks that the operand port leaves free. Heads are
 ordered by age, the oldest first. Heads of equal age go in the fixed order
 DMA write lanes 0 to 3, DMA read lanes 0 to 3, epilogue read lanes 0 to 3.
 A head that arrives later therefore never overtakes a waiting one. A head
-waits only where it meets the operand port or an older head on its bank,
-so an MMA whose operand banks meet no head, while no two heads name one
-bank, issues one step per cycle. An aged head delays only the operand
-requests that name its bank, so a B read of 8 banks is granted while aged
-heads wait on other banks.
+waits only where it meets the operand port or a head on its bank that is
+older, or of equal age and ahead of it in that order, so an MMA whose
+operand banks meet no head, while no two heads name one bank, issues one
+step per cycle. An aged head delays only the operand requests that name its
+bank, so a B read of 8 banks is granted while aged heads wait on other
+banks. The A, metadata and scale reads name every bank, so an aged head on
+any bank delays them.
 
 Stall bounds
 ^^^^^^^^^^^^
