@@ -365,8 +365,9 @@ reviewed again.
        per-bank rule of the earlier design holds again, with a register on
        each side of the crossing.
      - ``b_read_beside_aged_lane`` in the tmem unit test, which fails on
-       the one-bit rule. No test measures the operand rate of a sparse MMA
-       with a LOAD streaming.
+       the one-bit rule, and ``mma_rate_fp4_load_other_banks`` and
+       ``mma_rate_fp4_load_same_banks`` at the top level, which measure
+       the rate of a two-pass sparse FP4 chain with a LOAD streaming
    * - O2
      - "Waited 4 cycles" could be read as 4 earlier refusals, as the 4th
        cycle, or as the cycle after. Only the first gives the stated bounds.

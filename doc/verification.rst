@@ -738,6 +738,18 @@ commands, the vector core idles in 40% of the cycles at random
        denial in any 5 cycles (Interface, Tile memory arbitration) allows.
        A LOAD that ends before its chain fails the case. The loaded rows
        are stored back and the regions of the chains stored raw.
+   * - ``mma_rate_fp4_load_other_banks``, ``mma_rate_fp4_load_same_banks``
+     - The same measurement for chains of 6 and 30 sparse FP4 MMAs with
+       block scales at N = 8 and K = 256 (two passes, 16 steps). Each MMA
+       needs 16 operand reads, so the port is busy in every cycle. The A
+       chunk column, metadata and A scale reads take every bank. In the
+       first case B lies at stride 16 with SWZ_16 (banks 0 to 7, 16 to 23,
+       32 to 39 and 48 to 55, its scales in banks 0 to 7), and the LOAD
+       writes 128-byte rows at stride 16 into the other 32 banks. In the
+       second B lies at stride 8 with SWZ_8 (every bank) and the LOAD writes
+       banks 0 to 31. The lanes of the LOAD meet the A reads in both cases,
+       so Tile memory arbitration promises only its operand bound, and both
+       cases allow up to 5 cycles for every 4 steps (20 cycles per MMA).
    * - ``store_acc_beside_traffic_seed_231`` to ``_233``
      - A STORE_ACC of one tile while a long chain accumulates into the
        other tile and a LOAD and a STORE run, under random R, W and B gaps
@@ -760,8 +772,28 @@ commands, the vector core idles in 40% of the cycles at random
        stretch, and at least 100 beats must be taken in the cycle after a
        refusal.
 
-Both rate cases measure one step per cycle, 8 cycles per sparse MMA and 16
-per dense MMA, while the LOAD receives 52 to 391 R beats during a chain.
+Both FP16 rate cases measure one step per cycle, 8 cycles per sparse MMA
+and 16 per dense MMA, while the LOAD receives 52 to 391 R beats during a chain.
+
+The sparse FP4 chains lose cycles in both placements (``make test``). Each
+case runs in about 11 to 14 s on one core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Cycles per MMA (16 steps)
+     - Limit
+     - R beats during the chains of 6 and 30
+   * - ``mma_rate_fp4_load_other_banks``
+     - 16.42
+     - 20
+     - 89 and 290
+   * - ``mma_rate_fp4_load_same_banks``
+     - 16.88
+     - 20
+     - 88 and 285
 
 Error paths
 ~~~~~~~~~~~
@@ -1799,6 +1831,15 @@ listed here.
 * ``sparse_fp4_one_pass_chain`` in the seq unit test. A one-pass sparse
   FP4 MMA at N = 8 needs nine operand-port accesses for its eight steps, so
   a chain of them loses about one array cycle per MMA.
+* A chain of two-pass sparse FP4 MMAs at N = 8 beside a streaming LOAD
+  loses 0.42 array cycles per MMA even with the LOAD kept off the banks of B
+  (``mma_rate_fp4_load_other_banks``, 0.88 in the banks of B). The A,
+  metadata and A scale reads take every bank, so by the rules of Tile memory
+  arbitration the lanes of the LOAD can age behind them, and apart from B
+  only those reads can then be denied. The denials are not seen at the
+  ports. The operand bound allows this, so the case passes. It is listed
+  because the MMA issue rate of Interface holds only while every read is
+  granted at once.
 
 Not covered yet
 ---------------
@@ -1808,7 +1849,7 @@ Not covered yet
   denial that the operand buffers hide passes unseen. The A and metadata
   reads of an MMA take every bank, so the lanes of a LOAD always meet
   them, and no case meets the condition of Tile memory arbitration (an
-  MMA whose operand banks meet no lane) exactly. The other-banks case keeps
+  MMA whose operand banks meet no lane) exactly. The other-banks cases keep
   the LOAD off the banks of B only.
 * Whether the MMA engine's C read and the epilogue's read met on one
   accumulator tile in the same cycle is not seen at the ports either.

@@ -9,6 +9,7 @@ import stimulus as st
 from env import (REG_IRQ_ENABLE, REG_IRQ_STATUS, CheckFailure, Env, MemoryTiming,
                  pause_pattern, watchdog)
 from model import commands as cm
+from model import stimulus as operands
 from tb_epilogue import OUT_ESIZE, random_words
 from tb_formats_staging import (FULL_BUILD, Staging, mma, random_operand, run_stream,
                                 store_region)
@@ -261,6 +262,144 @@ async def mma_rate_load_other_banks(dut):
 async def mma_rate_load_same_banks(dut):
     """A LOAD into the B banks' other rows: at most one operand denial in 5 cycles."""
     await rate_under_load(dut, 222, same_banks=True)
+
+
+# SPARSE FP4 RATE UNDER A STREAMING LOAD
+FP4_K = 256  # two sparse passes
+FP4_STEPS = 2 * (RATE_N // 8) * 8  # passes, column blocks, row blocks
+FP4_LOAD_BYTES = LOAD_ROWS * LOAD_ROW_BYTES
+
+
+def place_b_apart(staging, rows):
+    """B rows at stride 16 with SWZ_16, so they take banks 0-7, 16-23, 32-39 and 48-55."""
+    rows = np.ascontiguousarray(rows, dtype=np.uint8)
+    count, row_bytes = rows.shape
+    assert row_bytes <= 8 * CHUNK
+    for row in range(count):
+        staging.memory.write(staging.address + row * row_bytes, rows[row])
+    staging.chunk += -staging.chunk % LINE_CHUNKS
+    desc = cm.TmemDesc(staging.chunk, 16, cm.SWZ_16)
+    staging.pending.append((staging.address, count, row_bytes, desc))
+    staging.chunk += -(-count * 16 // LINE_CHUNKS) * LINE_CHUNKS
+    staging.address += -(-count * row_bytes // 4096) * 4096
+    return desc
+
+
+async def fp4_rate_under_load(dut, seed, same_banks):
+    """Chained two-pass sparse FP4 MMAs with block scales while a LOAD streams into tmem.
+
+    Each MMA (K = 256, N = 8) takes 16 steps and 16 operand reads: per pass two A chunk
+    columns, the metadata and four B chunk columns, and in the first pass the A and the
+    B scales as well. The A, metadata and A scale reads name all 64 banks, so the LOAD's
+    heads meet them in both cases and can age while they run.
+
+    With same_banks, B sits at stride 8 with SWZ_8 (every bank) and the LOAD writes
+    512-byte rows into banks 0 to 31. Otherwise B sits at stride 16 with SWZ_16 and its
+    scales in banks 0 to 7, and the LOAD writes 128-byte rows at stride 16 into banks
+    8-15, 24-31, 40-47 and 56-63, which no B or B scale read names.
+
+    Timing and checks are those of rate_under_load. The limit is the operand bound of
+    Interface (Tile memory arbitration) in both cases, one denial in any 5 cycles. Full
+    rate is promised there only for an MMA whose operand banks meet no head.
+    """
+    env = await start(dut, seed, MemoryTiming(read_latency=(4, 12)))
+    rng = np.random.default_rng(seed)
+    count = ChannelCount(dut)
+    builder = st.Builder()
+    staging = Staging(env.initial, 0x2000_0000)
+    a_sparse = random_sparse(rng, "fp4", FP4_K).stage(staging)
+    b_sparse = random_operand(rng, "fp4", RATE_N, FP4_K)
+    if same_banks:
+        b_sparse.stage(staging)
+        assert b_sparse.desc.stride == 8 and b_sparse.desc.swizzle == cm.SWZ_8
+    else:
+        b_sparse.desc = place_b_apart(staging, operands.operand_bytes("fp4", b_sparse.codes))
+        b_sparse.scale_desc = staging.scales(b_sparse.scales)
+        assert b_sparse.scale_desc.base % LINE_CHUNKS == 0 and b_sparse.scale_desc.stride == 1
+    assert staging.chunk <= LOAD_FIRST_LINE * LINE_CHUNKS
+    loaded = staging.finish(builder)
+    gates = {length: builder.barrier(1, qsel=cm.Q_STORE) for length in RATE_CHAINS}
+    load_bars = {length: builder.barrier(1, FP4_LOAD_BYTES) for length in RATE_CHAINS}
+    builder.add(cm.Nop(qsel=cm.Q_MMA).wait(loaded, 0))
+    builder.sync(idle=True)
+
+    if same_banks:
+        row_bytes = LOAD_ROW_BYTES
+        load_desc = cm.TmemDesc(LOAD_FIRST_LINE * LINE_CHUNKS, LINE_CHUNKS, cm.SWZ_NONE)
+    else:
+        row_bytes = 8 * CHUNK
+        load_desc = cm.TmemDesc(LOAD_FIRST_LINE * LINE_CHUNKS + 8, 16, cm.SWZ_NONE)
+    rows = FP4_LOAD_BYTES // row_bytes
+    extent = [row_bytes, rows, 1, 1]
+    stride = [row_bytes, row_bytes * rows, row_bytes * rows]
+    sources = {}
+    for number, length in enumerate(RATE_CHAINS):
+        sources[length] = 0x3000_0000 + number * 0x10_0000
+        st.fill_random(env.initial, rng, sources[length], FP4_LOAD_BYTES)
+    model = begin(env)
+    col_blocks = {RATE_CHAINS[0]: 3, RATE_CHAINS[1]: 9}
+
+    async def body():
+        await env.send(builder.stream)
+        await env.wait_retired(model.retired_counts())
+        spans, loads = [], []
+        for number, length in enumerate(RATE_CHAINS):
+            chain = [sparse_mma(a_sparse, b_sparse, RATE_N, 0, col_blocks[length],
+                                c_zero=index == 0) for index in range(length)]
+            chain[0].wait(gates[length], 0)
+            chain[-1].irq = True
+            load = [cm.Tensor(index=1, esize=cm.ESZ_1, base=sources[length], extent=extent,
+                              stride=stride, qsel=cm.Q_LOAD),
+                    cm.Load(tensor=1, size=extent, tmem=load_desc).arrive(load_bars[length])]
+            span, beats = await timed_chain(env, count, chain, gates[length], load)
+            spans.append(span)
+            loads.append(beats)
+
+            readback = st.Builder()
+            readback.store_tensor(1, cm.ESZ_1, 0x5000_0000 + number * 0x10_0000, extent, stride)
+            readback.add(cm.Store(tensor=1, size=extent, tmem=load_desc)
+                         .wait(load_bars[length], 0))
+            await env.send(readback.stream)
+            await env.wait_retired(model.retired_counts())
+
+        regions = st.Builder()
+        for number, length in enumerate(RATE_CHAINS):
+            store_region(regions, 2 + number, 0x7000_0000 + number * 0x1_0000, 0,
+                         col_blocks[length], RATE_N)
+        await env.send(regions.stream)
+        await env.wait_retired(model.retired_counts())
+        await env.scoreboard()
+        return spans, loads
+    spans, loads = await watchdog(body(), 40000)
+    assert model.error_history == []
+
+    name = "mma_rate_fp4_load_same_banks" if same_banks else "mma_rate_fp4_load_other_banks"
+    place = ("banks 0 to 31, among those of B" if same_banks
+             else "banks 8-15, 24-31, 40-47 and 56-63, apart from B")
+    per_mma = (spans[1] - spans[0]) / (RATE_CHAINS[1] - RATE_CHAINS[0])
+    limit = FP4_STEPS * DENIAL_WINDOW / (DENIAL_WINDOW - 1)
+    text = (f"sparse FP4 K = {FP4_K}, N = {RATE_N} chain beside a LOAD into {place}: chains of "
+            f"{RATE_CHAINS[0]} and {RATE_CHAINS[1]} take {spans[0]} and {spans[1]} cycles with "
+            f"{loads[0]} and {loads[1]} R beats in them, {per_mma:.2f} cycles per MMA of "
+            f"{FP4_STEPS} steps (limit {limit:.2f})")
+    dut._log.info(text)
+    report(name, text)
+    # the array takes one step per cycle at most, so less means a broken measurement
+    assert per_mma >= FP4_STEPS, f"{per_mma:.2f} cycles per MMA of {FP4_STEPS} steps"
+    assert per_mma <= limit, (f"sparse FP4 chain at {per_mma:.2f} cycles per MMA of "
+                              f"{FP4_STEPS} steps")
+
+
+@cocotb.test()
+async def mma_rate_fp4_load_other_banks(dut):
+    """Sparse FP4 beside a LOAD that no B read meets: at most one denial in 5 cycles."""
+    await fp4_rate_under_load(dut, 225, same_banks=False)
+
+
+@cocotb.test()
+async def mma_rate_fp4_load_same_banks(dut):
+    """Sparse FP4 beside a LOAD into the B banks: at most one denial in 5 cycles."""
+    await fp4_rate_under_load(dut, 226, same_banks=True)
 
 
 # STORE_ACC BESIDE MMAS, LOADS AND STORES
