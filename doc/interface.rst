@@ -2126,18 +2126,21 @@ Accumulator read arbitration
 acc has two read ports with valid/ready handshakes, one for the MMA engine
 (an 8 × 8 block per read) and one for the epilogue (a 32-word row segment
 per read). A requester holds its request until it is accepted. Both readies
-come from one register, so they are equal and never depend on the requests
-of their own cycle. The rule is:
+come from registers, so they are equal and never depend on the requests of
+their own cycle. The rule is:
 
 * In a cycle with the readies high, every valid request is accepted. When
   both ports present a read of the same tile, the MMA read is made in that
   cycle and the epilogue read is held in a one-entry buffer.
 * In the cycle after such a meeting, the held read is made and both
-  readies are low. In every other cycle both readies are high.
+  readies are low.
+* Both readies are low while reset is asserted and in the first cycle after
+  it, so a request presented then is accepted at the earliest in the second
+  cycle after reset. The buffer is empty after reset.
 
-Reads of different tiles never meet. While both ports present reads of one
-tile in every cycle, each port is accepted in every second cycle. The
-buffer is empty after reset.
+In every other cycle both readies are high. Reads of different tiles never
+meet. While both ports present reads of one tile in every cycle, each port
+is accepted in every second cycle.
 
 .. list-table::
    :header-rows: 1

@@ -39,26 +39,33 @@ module ywm_acc
   // ARBITRATION
   // An epilogue read that meets an MMA read of its tile is taken into a
   // one-entry buffer and read in the next cycle. Both readies are low in that
-  // cycle, so they come from the buffer flop and never from a request.
+  // cycle, so they come from the buffer flop and never from a request. They
+  // are also low in reset and in the first cycle after it, from a flop that
+  // resets to 0.
   logic conflict;
+  logic open_q;  // set from the second cycle after reset
+  logic ready;
   logic epi_held_q;
   acc_seg_req_t epi_held_req_q;
   acc_seg_req_t epi_req;  // segment read of this cycle
   logic mma_read;
   logic epi_read;
 
-  assign mma_rd_ready_o = !epi_held_q;
-  assign epi_rd_ready_o = !epi_held_q;
-  assign conflict = !epi_held_q && mma_rd_req_i.valid && epi_rd_req_i.valid
+  assign ready = open_q && !epi_held_q;
+  assign mma_rd_ready_o = ready;
+  assign epi_rd_ready_o = ready;
+  assign conflict = ready && mma_rd_req_i.valid && epi_rd_req_i.valid
       && (mma_rd_req_i.tile == epi_rd_req_i.tile);
-  assign mma_read = mma_rd_req_i.valid && !epi_held_q;
+  assign mma_read = mma_rd_req_i.valid && ready;
   assign epi_req = epi_held_q ? epi_held_req_q : epi_rd_req_i;
-  assign epi_read = epi_held_q || (epi_rd_req_i.valid && !conflict);
+  assign epi_read = epi_held_q || (epi_rd_req_i.valid && ready && !conflict);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      open_q <= 1'b0;
       epi_held_q <= 1'b0;
     end else begin
+      open_q <= 1'b1;
       epi_held_q <= conflict;
     end
   end

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 CLOCK_NS = 10
 READ_LATENCY = 2
@@ -240,7 +240,7 @@ async def held_segment_read(dut):
 
 @cocotb.test()
 async def reset_mid_traffic(dut):
-    """Reset with reads in flight: no stale response, memory kept, first cycle usable."""
+    """Reset with reads in flight: no stale response, memory kept, ports open in the second cycle."""
     bench = AccBench(dut, random.Random(23), 3000)
     await bench.start()
     await fill(bench)
@@ -252,3 +252,51 @@ async def reset_mid_traffic(dut):
     for _ in range(200):
         await bench.step(0.8, 0.8, 0.5, 0.5)
     assert bench.checked_words > checked
+
+
+@cocotb.test()
+async def reset_holds_requests(dut):
+    """Requests on both ports during reset and in the first cycle after it are not taken."""
+    bench = AccBench(dut, random.Random(25), 3000)
+    await bench.start()
+    await fill(bench)
+    rng = bench.rng
+    for round_index in range(8):
+        for _ in range(20):
+            await bench.step(0.8, 0.8, 0.5, 0.5)
+        same_tile = round_index % 2 == 0
+        block = (rng.randrange(2), rng.randrange(8), rng.randrange(32))
+        tile = block[0] if same_tile else 1 - block[0]
+        seg = (tile, rng.randrange(64), rng.randrange(8))
+
+        # reset cycles, then the first cycle after reset, all with both requests up
+        await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        dut.mma_wr_i.value = 0
+        dut.mma_rd_req_i.value = pack_block_req(block)
+        dut.epi_rd_req_i.value = pack_seg_req(seg)
+        for cycle in range(4):
+            await FallingEdge(dut.clk_i)
+            if cycle == 3:
+                dut.rst_ni.value = 1
+            await Timer(1, unit="ns")
+            phase = "after reset" if cycle == 3 else "in reset"
+            bench.check(int(dut.mma_rd_ready_o.value) == 0, f"block read ready {phase}")
+            bench.check(int(dut.epi_rd_ready_o.value) == 0, f"segment read ready {phase}")
+            bench.check(dut.mma_rd_rsp_o.value.to_unsigned() >> 2048 == 0,
+                        f"block response {phase}")
+            bench.check(dut.epi_rd_rsp_o.value.to_unsigned() >> 1024 == 0,
+                        f"segment response {phase}")
+
+        # the same requests are taken from the second cycle and answered once
+        bench.held = None
+        bench.due = {}
+        bench.block_req = block
+        bench.seg_req = seg
+        await bench.step(0.0, 0.0, 0.0, 0.0)
+        bench.check(bench.block_req is None and bench.seg_req is None,
+                    "requests not taken in the second cycle after reset")
+        for _ in range(READ_LATENCY + 2):
+            await bench.step(0.0, 0.0, 0.0, 0.0)
+        assert not bench.due
+    assert bench.checked_words > 8 * 64

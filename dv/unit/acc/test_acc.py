@@ -9,7 +9,13 @@ from common import ywm_build
 HERE = Path(__file__).resolve().parent
 TOP = "ywm_acc"
 FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/acc/ywm_acc.f"]
-TESTS = ["random_traffic", "same_tile_alternation", "held_segment_read", "reset_mid_traffic"]
+TESTS = [
+    "random_traffic",
+    "same_tile_alternation",
+    "held_segment_read",
+    "reset_mid_traffic",
+    "reset_holds_requests",
+]
 
 
 @pytest.fixture(scope="module")
