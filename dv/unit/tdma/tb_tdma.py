@@ -1016,6 +1016,80 @@ async def load_done_after_landing(dut):
 
 
 @cocotb.test()
+async def load_abort_held_writes(dut):
+    """A LOAD aborted while its writes wait in the tile memory's lane buffers reports done only
+    after they land. A LOAD of the same range that follows, in the same context once three
+    cancelled LOADs have passed, gets its full byte count and leaves its own data."""
+    env = Env(dut, 36)
+    await env.start(stall=False)
+    env.axi.fill_random(23)
+    model = dut.g_model.u_tmem
+    box = Box([0, 0, 0, 0], [64, 4, 1, 1])
+    tmem = TmemDesc(96, 8, 3)
+    first = Tensor(MEM_BASE + 0x1000, 2, [64, 4, 1, 1], [0, 128, 512, 512])
+    second = Tensor(MEM_BASE + 0x3000, 2, [64, 4, 1, 1], [0, 128, 512, 512])
+    env.axi.read_allowed |= read_allowed(first, box) | read_allowed(second, box)
+    first_image, _ = expect_load(env.axi.mem, MEM_BASE, first, box, tmem)
+    second_image, nbytes = expect_load(env.axi.mem, MEM_BASE, second, box, tmem)
+    assert first_image != second_image
+
+    for fillers in range(4):
+        env.load_done.clear()
+
+        # first LOAD fills every write lane buffer and is aborted there
+        dut.tmem_hold_wr_i.value = 1
+        await env.send("load", load_req(0, first, box, tmem))
+        for _ in range(2000):
+            await RisingEdge(dut.clk_i)
+            if int(model.count_q.value) & 0xFF == 0xAA:
+                break
+        else:
+            raise AssertionError("write lanes never filled with the first LOAD")
+        await ClockCycles(dut.clk_i, 20)
+        dut.load_abort_i.value = 1
+        for slot in range(1, fillers + 1):
+            await env.send("load", load_req(slot, first, box, TmemDesc(900, 8, 0)))
+        await ClockCycles(dut.clk_i, 300)
+        assert not env.load_done, f"aborted LOAD done with its writes held: {env.load_done}"
+        held = sum((int(model.count_q.value) >> (2 * lane)) & 3 for lane in range(4))
+        assert held == 8, f"{held} writes held in the write lanes"
+
+        # release the lanes and count the writes that land before the first done
+        dut.tmem_hold_wr_i.value = 0
+        landed = 0
+        landed_at_done = None
+        for _ in range(5000):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if landed_at_done is None and unpack_done(dut.load_done_o.value)["valid"]:
+                landed_at_done = landed
+            landed += bin(int(dut.tmem_wr_done.value)).count("1")
+            if len(env.load_done) == fillers + 1:
+                break
+        else:
+            raise AssertionError(f"{len(env.load_done)} of {fillers + 1} completions")
+        assert landed_at_done is not None and landed_at_done >= held, (
+            f"aborted LOAD done after {landed_at_done} of its {held} held writes landed")
+        assert [d["slot"] for d in env.load_done] == list(range(fillers + 1)), env.load_done
+        assert all(d["err"] == ERR["CANCELLED"] for d in env.load_done), env.load_done
+
+        # The command unit ends the abort only once every aborted LOAD is done
+        await RisingEdge(dut.clk_i)
+        await ClockCycles(dut.clk_i, 3)
+        dut.load_abort_i.value = 0
+        await env.send("load", load_req(7, second, box, tmem))
+        await env.wait_done("load", fillers + 2, limit=5000)
+        assert env.load_done[-1]["slot"] == 7 and env.load_done[-1]["err"] == ERR["NONE"], (
+            env.load_done[-1])
+        assert env.load_done[-1]["bytes"] == nbytes, (
+            f"second LOAD done with {env.load_done[-1]['bytes']} bytes, expected {nbytes}")
+        await ClockCycles(dut.clk_i, 4)
+        assert len(env.load_done) == fillers + 2, f"extra completions: {env.load_done}"
+        check_tmem(env, physical(second_image, 3))
+    env.check_axi()
+
+
+@cocotb.test()
 async def store_bandwidth(dut):
     """Write bandwidth of merged 1 KiB bursts from tile memory."""
     env = Env(dut, 29, write_latency=(160, 160))

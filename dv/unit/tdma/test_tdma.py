@@ -32,6 +32,7 @@ TESTS = [
     "store_acc_decerr",
     "load_bandwidth",
     "load_done_after_landing",
+    "load_abort_held_writes",
     "store_bandwidth",
     "store_acc_bandwidth",
     "store_acc_wready_toggle",
