@@ -2206,6 +2206,23 @@ waits for its ready within the ready bound below.
 The arrival of a LOAD follows the ``dma_wr_done`` of its last write, so a
 barrier wait never releases an MMA before the data of the LOAD can be read.
 
+Aborted LOADs follow the same handshake. The rules are:
+
+* A LOAD that is aborted (faulted or cancelled) presents no new DMA write
+  request from the second cycle after the abort. A request it has already
+  presented is held until tmem accepts it, like every lane request, so the
+  lane handshake has no exception.
+* Every write that tmem has accepted is made and reported in
+  ``dma_wr_done``, also for an aborted LOAD.
+* Every LOAD, an aborted one included, reports done only after the
+  ``dma_wr_done`` of each of its accepted writes. Its byte count covers its
+  own writes only.
+
+The halt of the load queue ends only after every started LOAD has reported
+done (see Faults). A write of an aborted LOAD has therefore landed before
+any LOAD accepted after HALT_CLEAR writes tmem, and on a shared chunk the
+later LOAD's data stands.
+
 Operand port and arbitration
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

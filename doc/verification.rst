@@ -174,14 +174,17 @@ the same file. The top-level test files get the shipped builds from
      - Every block written once, random block and segment traffic on both
        tiles, the MMA and epilogue ports alternating on one tile, held
        epilogue reads with writes to their words in the cycles of acceptance
-       and read, reset in mid-traffic
+       and read, reset in mid-traffic, requests on both ports during reset
+       and in the first cycle after it
    * - ``dv/unit/tdma/test_tdma.py``
      - LOAD edges and zero fill for every element size, merged rows,
        overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
        walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and its absolute-maximum
        write, STORE_ACC with WREADY toggling every cycle and at random
        (every byte strobed exactly once), AXI errors with the tags full and with older LOADs in flight,
-       aborts (also in the first cycles after a LOAD is taken), reset in
+       aborts (also in the first cycles after a LOAD is taken, and with the
+       LOAD's writes held in the tile memory lanes before a LOAD of its range
+       in the same context), reset in
        mid-traffic, and load, store and STORE_ACC
        bandwidth. Five of the cases run again on the tile memory of the
        design.

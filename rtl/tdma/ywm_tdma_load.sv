@@ -363,16 +363,15 @@ module ywm_tdma_load
   );
 
   // TMEM WRITE STAGE
-  logic wr_valid_q, wr_free, wr_load, wr_killed, prefer_fill_q, take_fill;
+  logic wr_valid_q, wr_free, wr_load, prefer_fill_q, take_fill;
   logic [CtxWidth-1:0] wr_ctx_q;
   tmem_wr_req_t wr_q;
   logic [DmaLanes-1:0] wr_left, wr_accepted;
   chunk_wr_t wr_src;
   logic bb_live;
 
-  assign wr_killed = ctx_killed_q[wr_ctx_q];
   assign wr_left = wr_q.en & ~tmem_wr_rdy_i;
-  assign wr_free = !wr_valid_q || (wr_left == '0) || wr_killed;
+  assign wr_free = !wr_valid_q || (wr_left == '0);
   assign bb_live = !bb_empty && !ctx_killed_q[bb_head.ctx];
   assign take_fill = fill_req_valid && (!bb_live || prefer_fill_q);
   assign wr_load = wr_free && (bb_live || fill_req_valid);
@@ -388,7 +387,7 @@ module ywm_tdma_load
       wr_q <= '0;
       prefer_fill_q <= 1'b0;
     end else begin
-      if (wr_valid_q) wr_q.en <= wr_killed ? '0 : wr_left;
+      if (wr_valid_q) wr_q.en <= wr_left;
       if (wr_free) wr_valid_q <= 1'b0;
       if (wr_load) begin
         wr_valid_q <= 1'b1;
@@ -406,7 +405,7 @@ module ywm_tdma_load
 
   always_comb begin
     tmem_wr_req_o = wr_q;
-    tmem_wr_req_o.en = (wr_valid_q && !wr_killed) ? wr_q.en : '0;
+    tmem_wr_req_o.en = wr_valid_q ? wr_q.en : '0;
   end
 
   // WRITES IN TILE MEMORY
@@ -575,8 +574,7 @@ module ywm_tdma_load
     `YWM_ASSERT(held_in_range, held_count_q[l] <= 2'(HeldDepth))
     `YWM_ASSERT(done_only_held, tmem_wr_done_i[l] |-> (held_count_q[l] != '0))
     `YWM_ASSERT(lane_held,
-                (tmem_wr_req_o.en[l] && !tmem_wr_rdy_i[l]) |=> wr_killed
-                || (tmem_wr_req_o.en[l] && $stable(
+                (tmem_wr_req_o.en[l] && !tmem_wr_rdy_i[l]) |=> (tmem_wr_req_o.en[l] && $stable(
                     tmem_wr_req_o.bank[l]
                 ) && $stable(
                     tmem_wr_req_o.row[l]
