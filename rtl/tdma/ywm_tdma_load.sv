@@ -69,7 +69,9 @@ module ywm_tdma_load
   row_t row;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign kill_new = fault_q || abort_i;
+  // A LOAD taken in the cycle of a fault is killed with the younger ones. Left live, it
+  // would hold the walker, which the killed head waits on, before the abort arrives.
+  assign kill_new = fault_q || fault_event || abort_i;
   assign walk_valid = req_valid_i && (ctx_count_q < (CtxWidth + 1)'(NumCtx)) && !kill_new;
   assign req_ready_o = (ctx_count_q < (CtxWidth + 1)'(NumCtx)) && (kill_new || walk_ready);
   assign alloc = req_valid_i && req_ready_o;

@@ -6,7 +6,7 @@ import random
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from tdma_axi import AxiMemory
 from tdma_model import (ERR, Box, Tensor, TmemDesc, expect_amax, expect_load, expect_store,
@@ -1087,6 +1087,46 @@ async def load_abort_held_writes(dut):
         assert len(env.load_done) == fillers + 2, f"extra completions: {env.load_done}"
         check_tmem(env, physical(second_image, 3))
     env.check_axi()
+
+
+@cocotb.test()
+async def load_in_fault_cycle(dut):
+    """A LOAD taken in the cycle in which a read error is seen is cancelled with the faulting
+    one, and both report done."""
+    env = Env(dut, 38, read_latency=(10, 40))
+    await env.start(stall=False)
+    env.axi.fill_random(6)
+    tensor = Tensor(MEM_BASE + 0x40000, 4, [64, 4, 1, 1], [0, 256, 1024, 1024])
+    box = Box([0, 0, 0, 0], [64, 4, 1, 1])
+    young_box = Box([0, 2, 0, 0], [64, 2, 1, 1])
+    env.axi.read_allowed |= read_allowed(tensor, box)
+    env.axi.read_poison.add(MEM_BASE + 0x40000 + 256 + 64)
+    await env.send("load", load_req(4, tensor, box, TmemDesc(4096, 16, 0)))
+
+    # present the younger LOAD in the cycle of the error, found through the load engine
+    for _ in range(5000):
+        await FallingEdge(dut.clk_i)
+        if int(dut.u_tdma.u_load.fault_event.value):
+            break
+    else:
+        raise AssertionError("the read error was never seen")
+    dut.load_req_i.value = load_req(5, tensor, young_box, TmemDesc(6000, 16, 0))
+    dut.load_req_valid_i.value = 1
+    await RisingEdge(dut.clk_i)
+    assert int(dut.load_req_ready_o.value), "LOAD not taken in the cycle of the error"
+    dut.load_req_valid_i.value = 0
+
+    await env.wait_done("load", 2, limit=5000)
+    bad, young = env.load_done
+    assert (bad["slot"], bad["err"]) == (4, ERR["AXI_SLVERR"]), bad
+    assert (young["slot"], young["err"]) == (5, ERR["CANCELLED"]), young
+    dut.load_abort_i.value = 1
+    await ClockCycles(dut.clk_i, 4)
+    dut.load_abort_i.value = 0
+    env.axi.read_poison.clear()
+    env.load_done.clear()
+    env.tmem_shadow = {}
+    await run_loads(env, 2, [2])
 
 
 @cocotb.test()

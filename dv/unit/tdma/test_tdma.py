@@ -33,6 +33,7 @@ TESTS = [
     "load_bandwidth",
     "load_done_after_landing",
     "load_abort_held_writes",
+    "load_in_fault_cycle",
     "store_bandwidth",
     "store_acc_bandwidth",
     "store_acc_wready_toggle",
