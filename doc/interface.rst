@@ -2126,18 +2126,21 @@ Accumulator read arbitration
 acc has two read ports with valid/ready handshakes, one for the MMA engine
 (an 8 × 8 block per read) and one for the epilogue (a 32-word row segment
 per read). A requester holds its request until it is accepted. Both readies
-come from one register, so they are equal and never depend on the requests
-of their own cycle. The rule is:
+come from registers, so they are equal and never depend on the requests of
+their own cycle. The rule is:
 
 * In a cycle with the readies high, every valid request is accepted. When
   both ports present a read of the same tile, the MMA read is made in that
   cycle and the epilogue read is held in a one-entry buffer.
 * In the cycle after such a meeting, the held read is made and both
-  readies are low. In every other cycle both readies are high.
+  readies are low.
+* Both readies are low while reset is asserted and in the first cycle after
+  it, so a request presented then is accepted at the earliest in the second
+  cycle after reset. The buffer is empty after reset.
 
-Reads of different tiles never meet. While both ports present reads of one
-tile in every cycle, each port is accepted in every second cycle. The
-buffer is empty after reset.
+In every other cycle both readies are high. Reads of different tiles never
+meet. While both ports present reads of one tile in every cycle, each port
+is accepted in every second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -2202,6 +2205,23 @@ waits for its ready within the ready bound below.
 
 The arrival of a LOAD follows the ``dma_wr_done`` of its last write, so a
 barrier wait never releases an MMA before the data of the LOAD can be read.
+
+Aborted LOADs follow the same handshake. The rules are:
+
+* A LOAD that is aborted (faulted or cancelled) presents no new DMA write
+  request from the second cycle after the abort. A request it has already
+  presented is held until tmem accepts it, like every lane request, so the
+  lane handshake has no exception.
+* Every write that tmem has accepted is made and reported in
+  ``dma_wr_done``, also for an aborted LOAD.
+* Every LOAD, an aborted one included, reports done only after the
+  ``dma_wr_done`` of each of its accepted writes. Its byte count covers its
+  own writes only.
+
+The halt of the load queue ends only after every started LOAD has reported
+done (see Faults). A write of an aborted LOAD has therefore landed before
+any LOAD accepted after HALT_CLEAR writes tmem, and on a shared chunk the
+later LOAD's data stands.
 
 Operand port and arbitration
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
