@@ -341,8 +341,8 @@ instead of a grant formed from the requests. Reviewers who had no part in
 the change were given the requirements and the changed plan, and worked
 cases through it with nothing run. They confirmed the stall bounds of 8, 8,
 9 and 27 cycles and the operand bound of 2 under the reading of lane age
-given in O2. O1 was fixed after the review, and the fix has not been
-reviewed again.
+given in O2. O1 was fixed after the review, and the fix was reviewed again
+with the registered unit handshakes (P1 to P5 below).
 
 .. list-table::
    :header-rows: 1
@@ -403,13 +403,125 @@ reviewed again.
        granted, against the rule that a requester holds an ungranted
        request, and may drop ready once with no lane aged.
      - Lesser
-     - Not yet settled in Interface.
-     - No test
+     - Superseded by the lane buffers of tmem (P5 and T3 below).
+     - ``load_abort_held_writes`` in the tdma unit test
    * - O6
      - The sparse FP8 operand budget of Interface assumes one metadata chunk
        serves four passes, while the design reads it in every pass (448
        bytes per cycle measured for sparse FP16).
      - Lesser (documentation)
-     - Not yet corrected. The budget stays under 1,024 bytes per cycle
-       either way.
+     - Architecture (Budgets) now counts the metadata read in every pass
+       and gives the reads per pass, which are the tighter limit at N = 8.
      - The operand-port figures of ``make test``
+
+Review of the registered unit handshakes
+----------------------------------------
+
+Three crossings between units were given registers on the sending side:
+tmem's lane readys (with two-entry lane buffers and a write-done pulse per
+lane), acc's read readies (with a one-entry buffer for an epilogue read that
+meets an MMA read of its tile) and tdma's ready to the epilogue (with a
+two-beat buffer). A reviewer who had no part in them was given the
+requirements and the changed plan, and worked cases through it with nothing
+run. The same review went through the fix of O1 again. It confirmed the
+operand bound of 2, the head bounds of 27, 8, 8 and 9 cycles, the ready
+bound of 26, the rule of one denial in any 5 cycles, a LOAD's arrival after
+its last write, the order of MMA and STORE_ACC reads on one acc tile and the
+two-beat buffer under AXI W back-pressure. It found nothing in the epilogue
+beat buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - An operand request presented in the last cycle of reset and held is
+       denied in that cycle and the next, because every bank is reserved in
+       both, and granted in its third cycle, against the operand bound of 2.
+       Presented a cycle earlier too, it is denied three times in a row.
+       Only a unit-level test can present it, because seq is reset with
+       tmem.
+     - Lesser
+     - Interface states that seq presents no operand request while reset is
+       asserted, and that the operand bound counts from the first cycle a
+       request is presented.
+     - ``reset_mid_traffic`` in the tmem unit test
+   * - P2
+     - An A unit that is due in the cycle its buffer frees cannot start
+       while a B read denied in the cycle before is presented again, so a
+       four-read A unit at N = 8 loses an array cycle. The fix of O4 as
+       worded cannot hold in that case.
+     - Lesser (rate)
+     - Not yet settled. Architecture does not state the cycle in which the
+       A unit's first read is presented (O4).
+     - No test
+   * - P3
+     - Interface said a head waits only where it meets the operand port or
+       an older head, while a head of equal age that comes later in the
+       fixed order also waits.
+     - Lesser (documentation)
+     - Interface names heads of equal age ahead in the order.
+     - ``stall_bounds_reached`` in the tmem unit test
+   * - P4
+     - Architecture said a sparse B read goes ahead beside a streaming
+       LOAD. The A chunk column, metadata and scale reads name every bank,
+       so an aged head on any bank delays them. A chain of two-pass sparse
+       FP4 MMAs at N = 8 needs 16 reads in 16 cycles and loses array cycles
+       whenever the LOAD's heads age.
+     - Lesser (rate, documentation)
+     - Architecture and Interface now say which reads an aged head delays.
+       Interface promises one step per cycle only while every read is
+       granted at once, so the loss breaks no rule.
+     - ``mma_rate_fp4_load_other_banks`` (16.42 cycles per 16-step MMA)
+       and ``mma_rate_fp4_load_same_banks`` (16.88) at the top level,
+       checked against the operand bound of 20
+   * - P5
+     - O5 as first reviewed: a write lane withdrawn by a kill after it has
+       aged leaves its bank reserved for a cycle in which no head names it.
+     - Lesser
+     - Superseded by the lane buffers, whose heads are accepted requests
+       and never leave unmade (T3).
+     - ``load_abort_held_writes`` in the tdma unit test
+   * - T1
+     - Interface did not say when an aborted LOAD reports done against
+       the writes tmem has accepted for it. Under one reading, a write of
+       a cancelled LOAD waits in a lane, the halt ends, a LOAD of the same
+       range completes, and the stale write lands after it.
+     - Medium
+     - Every write that tmem accepts is made and reported in
+       ``dma_wr_done``, and every LOAD, faulted or cancelled included,
+       reports done only after each of its accepted writes has landed.
+       The halt ends only when every started LOAD is done, so a LOAD
+       sent after HALT_CLEAR always writes later. The RTL already did
+       this. Interface now states it.
+     - ``load_abort_held_writes`` and ``load_done_after_landing`` in the
+       tdma unit test, and the ``done_after_landing`` assertion
+   * - T2
+     - The rule that a requester holds a denied operand request, and the
+       start of the operand bound, were lost from Interface when the lane
+       handshake was rewritten.
+     - Lesser (documentation)
+     - Restored (see P1).
+     - ``stall_bounds_reached`` in the tmem unit test
+   * - T3
+     - tdma dropped a presented DMA write of a killed LOAD before tmem
+       accepted it, against the lane handshake, which tmem's own assertion
+       ``dma_wr_lane_hold`` checks.
+     - Lesser
+     - tdma holds a presented write until it is accepted, even after an
+       abort, and starts no new write of the aborted LOAD. The handshake
+       has no exception.
+     - ``load_abort_held_writes`` in the tdma unit test
+   * - A1
+     - acc's read readies were the inverse of a flop that resets to 0, so
+       they were high during reset and a request presented then was
+       accepted.
+     - Lesser
+     - Both readies are low while reset is asserted and in the first cycle
+       after it.
+     - ``reset_holds_requests`` in the acc unit test
