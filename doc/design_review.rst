@@ -406,9 +406,9 @@ with the registered unit handshakes (P1 to P5 below).
      - Superseded by the lane buffers of tmem (P5 and T3 below).
      - ``load_abort_held_writes`` in the tdma unit test
    * - O6
-     - The sparse FP8 operand budget of Interface assumes one metadata chunk
-       serves four passes, while the design reads it in every pass (448
-       bytes per cycle measured for sparse FP16).
+     - The sparse FP8 operand budget of Architecture (384 bytes per cycle)
+       assumes one metadata chunk every second pass, while the design reads
+       it in every pass (448 bytes per cycle measured for sparse FP16).
      - Lesser (documentation)
      - Architecture (Budgets) now counts the metadata read in every pass
        and gives the reads per pass, which are the tighter limit at N = 8.
