@@ -283,19 +283,18 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   that compare every output and register of the module with its faulty copy, not by eqy or mcy
   as the requirements name. eqy took about 758 s on row 1, whose walker multiplies defeat its
   partition proofs, against 198 s for the miter.
-- A review of the registered operand port of the tile memory (design review, O1 to O6) left
-  four points of wording in Interface and Architecture unsettled (O4 to O6 and the stall bound
-  of a request held through reset). Its main finding, O1, is fixed, and the fix has not been
-  reviewed again. The top-level rate cases beside a streaming LOAD (`mma_rate_load_*`) see no
+- Two design reviews, of the registered operand port of the tile memory and of the registered
+  unit handshakes (design review, O1 to O6, P1 to P5, T1 to T3 and A1), leave O4 and P2 open:
+  Architecture does not state the cycle in which the first read of an A unit is presented, and
+  an A unit due in a cycle in which a denied B read is presented again starts a cycle late. The
+  top-level rate cases beside a streaming LOAD (`mma_rate_load_*`) see no
   lost array cycle, but the denials of the operand port are not seen at the ports, and the A
   and metadata reads of an MMA take every bank, so no case has a LOAD whose lanes meet no
   operand bank at all.
 - One unit output still reaches logic in the next unit without a register on either side, so the
   unit-by-unit layouts of `make pnr` do not time that path whole: seq's accumulator read request
   into acc. `make synth` times it in the assembled block, without wires. The architecture notes
-  (Unit boundaries) give the reason and the cost of registering it. The registered readies of
-  tmem's lanes, acc's read ports and tdma's epilogue beat path have not had an independent design
-  review.
+  (Unit boundaries) give the reason and the cost of registering it.
 - The synthesized whole block has not been simulated, neither from unknown state nor in a
   top-level test, because Icarus would need about 59 to 73 GiB to compile it (Netlist simulation).
   `make netlist-xcheck` and `make netlist-top` check cmd, bar and tdma alone from unknown state,
