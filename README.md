@@ -271,10 +271,15 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   129,696 gates, metadata 64,852 and A scales about 26,700), the row multiplexer of the B returns
   (65,088), and the double-buffered A slice and metadata with the kept scale chunk (57,344 flops).
   A sparse FP4 step uses all 128 bits of a metadata chunk, so metadata is kept whole.
-- Only bar (4 barriers) has passed `make pnr` so far. The dot unit, the 2 x 2 array that the
-  requirements name (four dot units, about 228,000 cells), cmd, tdma, tmem, acc, epi, opc and seq
-  (cells under Measured results) have not been run, because each needs more memory than the shared
-  machines had free. The flow takes about 18 GB for 60,000 ASAP7 cells.
+- Only bar (4 barriers) has passed `make pnr` so far, and that was before the input clock latency
+  of layout builds was added. The dot unit (`make pnr-dot`) reaches detailed routing but has no
+  result. After global routing it has 60,087 cells in 7,486 um2 (32% utilization), a worst setup
+  slack of 127.5 ps at the slow corner, no hold path within the 20 ps margin and no routing
+  overflow. Detailed routing then needs about 20 GB. One run was ended by the kernel for lack of
+  memory beside other jobs, and the next was stopped in its second iteration with 5,738 routing
+  violations left (17,359 after the first iteration). The 2 x 2 array that the requirements name
+  (four dot units, about 240,000 cells), tmem, acc, epi, opc and seq (cells under Measured
+  results) have not been run, because each needs more memory than the machine has.
 - cmd and tdma stay past 40,000 cells at their layout sizes: 116,845 and 110,347 cells after the
   flow's synthesis, against 255,192 and 127,418 at full size. Most of their cells do not follow
   the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
