@@ -437,13 +437,13 @@ that no test reaches yet is listed, with its reason, in
 same way as a known test failure. It is reported but does not fail the
 run, and once a run hits it the script fails until the entry is removed.
 
-The table gives the figures of the ``make test`` run (554 passed, one
-known failure) of the two-core CI run in Run time, read by ``make
-coverage``: 264 runs of the unit and top-level testbenches, the full dot
+The table gives the figures of the ``make test`` run (571 passed, one
+known failure) of the four-core CI run on the final RTL in Run time, read
+by ``make coverage``: 281 runs of the unit and top-level testbenches, the full dot
 array and the default top-level build included. The reduced top-level
 builds are built without coverage and add nothing. Every unit is above
 90% of lines and of branches, and every bin of the 50 cover points was
-hit. The report took 10 s.
+hit. The report took 9 s.
 
 .. list-table::
    :header-rows: 1
@@ -455,22 +455,23 @@ hit. The report took 10 s.
      - Unhit, in short
    * - cmd
      - 138 of 138, 100%
-     - 135 of 136, 99.3%
+     - 137 of 138, 99.3%
      - the error log's overflow count saturating at 0xFFFF
    * - bar
      - 23 of 23, 100%
      - 24 of 24, 100%
      -
    * - tdma
-     - 117 of 119, 98.3%
-     - 316 of 322, 98.1%
+     - 126 of 128, 98.4%
+     - 327 of 332, 98.5%
      - a kill reaching the fill while it holds a row and the walker while
-       it starts, a kill of a newly started LOAD, the walker's default
-       state, and 4 if branches that return from a function
+       it starts, the walker's default state, and 4 if branches that
+       return from a function
    * - tmem
-     - 32 of 33, 97.0%
-     - 37 of 38, 97.4%
-     - an age counter and a lane wait counter at their maximum
+     - 44 of 45, 97.8%
+     - 60 of 62, 96.8%
+     - an age counter and a lane wait counter at their maximum, and a
+       full lane's ready held low
    * - seq
      - 123 of 133, 92.5%
      - 175 of 180, 97.2%
@@ -488,11 +489,11 @@ hit. The report took 10 s.
      -
    * - acc
      - 10 of 10, 100%
-     - 14 of 14, 100%
+     - 18 of 18, 100%
      -
    * - epi
-     - 128 of 128, 100%
-     - 152 of 152, 100%
+     - 131 of 131, 100%
+     - 158 of 158, 100%
      -
    * - top
      - no points
@@ -503,8 +504,8 @@ hit. The report took 10 s.
      - 26 of 26, 100%
      -
    * - all
-     - 750 of 763, 98.3%
-     - 968 of 982, 98.6%
+     - 774 of 787, 98.3%
+     - 1,014 of 1,028, 98.6%
      -
 
 Verilator 5.052 never counts a case item or an if branch whose statement
@@ -1761,6 +1762,15 @@ a8c8eec, with the synthesis of ``make synth`` still running on two of
 them, passed in 1,466 s (24 minutes): environment 23 s, lint
 93 s, tests 784 s (556 passed, one known failure), elaboration 275 s, coverage
 9 s, proofs 82 s and mutants 200 s (four copies). That is within the half-hour aim.
+
+On the final RTL, with the registered unit handshakes, ``.ci/run`` passed
+on four cores (``taskset -c 0-3``) in 1,908 s while a layout ran on the
+other four: environment 17 s, lint 708 s, tests 723 s (571 passed, one
+known failure), elaboration 211 s, coverage 9 s, proofs 59 s and mutants
+181 s (two copies). The layout held nearly all the memory during lint, so
+the lint figure is not representative. A full two-core run has not been
+made since the run above. The cases added since then take 284 s of test
+time on two cores with two workers, about 2.5 minutes of a two-core run.
 
 Most of the time goes into the tests. Their simulator builds now take a
 small part of it, and the top-level cases are bound by the Python

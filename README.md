@@ -226,6 +226,8 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 59 to 73 GiB to compile its 6,206,402 cells | both pass | `make netlist-top` |
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass (the whole target took 3 min 55 s with the Verilator build, at 1.45 GiB peak) | every result equal to the model | `make netlist-top` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
+| CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
+| Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
 | CI run as above on all eight cores, two of them still running synthesis | 1,466 s (24 minutes), passed: lint 93 s, tests 784 s, elaboration 275 s, coverage 9 s, proofs 82 s, mutants 200 s | half an hour (aim) | `.ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
@@ -307,8 +309,8 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   from unknown state. No top-level test has run on a netlist. The dot unit netlist alone passes
   cases of the dot unit test in Verilator, which has no unknown values and needs its own
   flip-flop model (Netlist simulation).
-- `make coverage` over the runs of `make test` gives 98.3% of lines (750 of 763) and 98.6% of
-  branches (968 of 982) of the RTL, every unit above 90%, and every cover point bin hit (per
+- `make coverage` over the runs of `make test` gives 98.3% of lines (774 of 787) and 98.6% of
+  branches (1,014 of 1,028) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
   of the build without FP4, which no coverage build contains, are not tested. Verilator 5.052
   does not count 14 case items and if branches of seq and tdma functions that return from
