@@ -10,7 +10,10 @@ specifies what is seen at those ports and registers. The arithmetic of a
 fused step and of the epilogue is specified in Numerics.
 
 The block has one clock (``clk_i``) and one reset domain. Every input is
-sampled and every output changes on the rising edge of ``clk_i``.
+sampled and every output changes on the rising edge of ``clk_i``. Every
+output is formed from registers alone, so none depends combinationally on
+an input of its own cycle. The asynchronous clear of ``rst_ni`` is the only
+path from an input to an output.
 
 
 Ports
@@ -39,7 +42,7 @@ Ports
    * - ``cmd_ready_o``
      - out
      - 1
-     - Command ready, low while the queue named by ``cmd_data_i`` is full
+     - Command ready, from a register (see Command port)
    * - ``cmd_data_i``
      - in
      - 256
@@ -87,7 +90,7 @@ Ports
    * - ``pready_o``
      - out
      - 1
-     - APB ready, high from the end of reset
+     - APB ready, from a register (see Reset and Registers)
    * - ``prdata_o``
      - out
      - 32
@@ -290,9 +293,11 @@ Reset
 inputs. The release is synchronized inside the block by a two-flop
 synchronizer, and the internal reset holds the same outputs until it ends.
 An APB access phase before then does not complete and changes nothing.
-The first command and the first APB access are accepted at the third rising
-edge of ``clk_i`` that samples ``rst_ni`` high. Nothing is accepted and no
-AXI valid is asserted before that edge.
+``cmd_ready_o`` and ``pready_o`` come from registers that are still low in
+the first cycle after the internal reset ends. The first command and the
+first APB access are therefore accepted at the fourth rising edge of
+``clk_i`` that samples ``rst_ni`` high. Nothing is accepted and no AXI valid
+is asserted before that edge.
 
 .. list-table::
    :header-rows: 1
@@ -303,12 +308,15 @@ AXI valid is asserted before that edge.
    * - 1st
      - Still in reset
    * - 2nd
-     - Internal reset released after this edge, ``cmd_ready_o`` and ``pready_o`` may rise
+     - Internal reset released after this edge
    * - 3rd
+     - ``cmd_ready_o`` and ``pready_o`` rise after this edge
+   * - 4th
      - First command and first APB access phase can complete
 
 Reset returns every queue, pointer, counter, barrier, tensor table entry,
-register and the error log to its reset value. Tensor table entries reset to
+register and the error log to its reset value, and drops a command held at
+the command port. Tensor table entries reset to
 all zero. Tile memory and accumulator memory are not cleared, and a write
 that is in flight when reset is asserted may or may not land.
 
@@ -326,18 +334,38 @@ Command port
 A command is accepted on a rising edge where ``cmd_valid_i`` and
 ``cmd_ready_o`` are both high. Once the producer raises ``cmd_valid_i`` it
 holds it, with ``cmd_data_i`` stable, until the command is accepted.
-``cmd_ready_o`` is a combinational function of ``cmd_data_i``, and it is
-low exactly while the queue that the command names is full. The producer must
-not make ``cmd_valid_i`` depend on ``cmd_ready_o``.
+``cmd_ready_o`` comes from a register and does not depend on
+``cmd_valid_i`` or ``cmd_data_i`` in the same cycle. It rises after the
+third edge that samples ``rst_ni`` high (see Reset), and from then on it is
+low only while a command is held at the port. The port takes one command
+per cycle.
 
 Each queue holds 32 commands. ``cmd_free_*_o`` gives the number of entries
 not holding an accepted, unretired command. It drops by one after the edge
 that accepts a command into that queue and rises by one after each
 retirement. The producer sends a command only to a queue whose free count
-is non-zero, so a full queue never blocks a command meant for another
-queue. A stream that ignores this can stall the port (a full MMA queue of
-waiting MMAs in front of the LOAD they wait for), and that stall then ends
-only through the watchdog.
+is non-zero in the cycle it offers it. A producer that keeps to this rule
+never sees ``cmd_ready_o`` low after reset, and a full queue never blocks a
+command meant for another queue.
+
+A command that meets a free entry in its queue enters the queue at the edge
+that accepts it. Because ready cannot depend on the command, a command for
+a queue whose free count is 0 is still accepted while ``cmd_ready_o`` is
+high. It is then held at the port, with these effects:
+
+* ``cmd_ready_o`` is low from the cycle after the accepting edge, so the
+  port takes nothing more, whichever queue the next command names.
+* The free count of its queue reads 0 while it is held.
+* It enters its queue at the end of the first cycle in which the queue has
+  a free entry, which is the cycle after a retirement of that queue.
+  ``cmd_ready_o`` is high again from the cycle after it enters.
+
+A stream that ignores the free counts can therefore stall the port (a full
+MMA queue of waiting MMAs in front of the LOAD they wait for), and that
+stall then ends only through the watchdog. Elsewhere in this note, the edge
+that accepts a command means the edge at which it enters its queue, which
+differs only for a held command. That edge decides its dispatch
+timing and whether a halted queue cancels it.
 
 Queues
 ~~~~~~
@@ -1813,9 +1841,13 @@ shows at ``irq_o`` from the cycle after the access.
 Registers
 ---------
 
-The APB4 target has no wait states, so ``pready_o`` is high in every access
-phase after reset. A read or write of an address not in the map completes
-with ``pslverr_o`` high, returns 0 and changes nothing. A write to a
+``pready_o`` comes from a register. It rises after the third edge that
+samples ``rst_ni`` high (see Reset) and stays high, so every access phase
+after that completes in its first cycle. ``prdata_o`` and ``pslverr_o`` are
+formed from the register contents and from the address and direction
+registered in the cycle before the access completes (the setup phase), not
+from the APB inputs of the access cycle. A read or write of an address not
+in the map completes with ``pslverr_o`` high, returns 0 and changes nothing. A write to a
 read-only register is ignored without error, and a write-only register
 reads 0. ``pstrb_i`` and ``pprot_i`` are ignored.
 
