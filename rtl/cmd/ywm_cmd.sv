@@ -73,6 +73,8 @@ module ywm_cmd
   // QUEUES
   logic [NumQueues-1:0] full;
   logic [NumQueues-1:0] push;
+  cmd_t push_cmd;
+  logic [NumQueues-1:0][FreeWidth-1:0] queue_free;
   logic [NumQueues-1:0] req_valid;
   logic [NumQueues-1:0] req_ready;
   logic [NumQueues-1:0][SlotWidth-1:0] req_slot;
@@ -108,8 +110,48 @@ module ywm_cmd
 
   assign full_by_route = {1'b1, full};
 
-  // Ready depends on the queue the beat names and is low in reset.
-  assign cmd_ready_o = rst_ni && !full_by_route[route];
+  // PORT REGISTER
+  // Ready is a register, so it cannot refuse a command by the queue it names.
+  // A command accepted for a full queue waits here with ready low, and every
+  // other command goes straight into its queue at the accepting edge.
+  logic   cmd_ready_q;
+  logic   hold_valid_q;
+  logic   hold_valid_d;
+  queue_e hold_route_q;
+  cmd_t   hold_cmd_q;
+  logic   accept;
+
+  assign accept = cmd_valid_i && cmd_ready_q;
+  assign hold_valid_d = hold_valid_q ? full_by_route[hold_route_q] : accept && full_by_route[route];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ready_q  <= 1'b0;
+      hold_valid_q <= 1'b0;
+      hold_route_q <= Q_LOAD;
+    end else begin
+      cmd_ready_q  <= !hold_valid_d;
+      hold_valid_q <= hold_valid_d;
+      if (accept) hold_route_q <= route;
+    end
+  end
+
+  // The held command is payload, read only while it is valid.
+  always_ff @(posedge clk_i) begin
+    if (accept && full_by_route[route]) hold_cmd_q <= cmd_in;
+  end
+
+  assign cmd_ready_o = cmd_ready_q;
+  assign push_cmd = hold_valid_q ? hold_cmd_q : cmd_in;
+
+  // A held command is counted against its queue, which then has at most one
+  // entry free, so its count reads 0 until the command is in.
+  for (genvar q = 0; q < NumQueues; q++) begin : g_free
+    assign cmd_free_o[q] = hold_valid_q && hold_route_q == queue_e'(q) ? '0 : queue_free[q];
+
+    `YWM_ASSERT(held_queue_has_no_room,
+                hold_valid_q && hold_route_q == queue_e'(q) |-> queue_free[q] <= FreeWidth'(1))
+  end
 
   assign done[Q_LOAD] = load_done_i;
   assign done[Q_MMA] = mma_done_i;
@@ -119,7 +161,8 @@ module ywm_cmd
   assign req_ready[Q_STORE] = store_req_ready_i;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
-    assign push[q] = cmd_valid_i && cmd_ready_o && route == queue_e'(q);
+    assign push[q] = !full[q] &&
+        (hold_valid_q ? hold_route_q == queue_e'(q) : accept && route == queue_e'(q));
 
     ywm_cmd_queue #(
         .Queue   (queue_e'(q)),
@@ -132,9 +175,9 @@ module ywm_cmd
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .push_i           (push[q]),
-        .push_cmd_i       (cmd_in),
+        .push_cmd_i       (push_cmd),
         .full_o           (full[q]),
-        .free_o           (cmd_free_o[q]),
+        .free_o           (queue_free[q]),
         .req_valid_o      (req_valid[q]),
         .req_ready_i      (req_ready[q]),
         .req_slot_o       (req_slot[q]),
@@ -369,6 +412,9 @@ module ywm_cmd
   `YWM_STATIC_ASSERT(barriers_in_range, Barriers >= 1 && Barriers <= NumBarriers)
   `YWM_ASSERT(ready_low_in_reset, !rst_ni |-> !cmd_ready_o, clk_i, 1'b1)
   `YWM_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
+  `YWM_ASSERT_HANDSHAKE(cmd_port, cmd_valid_i, cmd_ready_o, cmd_data_i)
+  `YWM_ASSERT(no_accept_while_held, hold_valid_q |-> !cmd_ready_o)
+  `YWM_ASSERT(held_command_enters, hold_valid_q && !full_by_route[hold_route_q] |-> |push)
   `YWM_ASSERT_ONEHOT0(one_init_grant, init_gnt)
   `YWM_ASSERT_ONEHOT0(one_push, push)
   `YWM_ASSERT(load_done_in_load_queue, load_done_i.valid |-> !$isunknown(load_done_i.slot))

@@ -57,13 +57,35 @@ module ywm_cmd_regs
 
   logic access;
   logic write;
-  logic [ApbAddrWidth-1:0] addr;
 
-  // An access phase in reset is ignored. Gating it with the reset keeps PSLVERR,
-  // PRDATA and the write strobes known while the requester's signals are not.
-  assign access = rst_ni && apb_req_i.psel && apb_req_i.penable;
-  assign write  = access && apb_req_i.pwrite;
-  assign addr   = apb_req_i.paddr;
+  // ACCESS PHASE
+  // The address and direction are taken in the cycle before an access
+  // completes, so PRDATA and PSLVERR depend on no APB input of the access
+  // cycle. PREADY is low in reset, so an access phase held through reset
+  // changes nothing and its inputs may be unknown.
+  logic pready_q;
+  logic setup_q;  // a setup phase or a waiting access phase was seen
+  logic read_q;
+  logic [ApbAddrWidth-1:0] addr_q;
+  logic capture;
+
+  assign capture = apb_req_i.psel && !(apb_req_i.penable && pready_q);
+  assign access  = pready_q && setup_q && apb_req_i.psel && apb_req_i.penable;
+  assign write   = access && apb_req_i.pwrite;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q <= 1'b0;
+      setup_q  <= 1'b0;
+      read_q   <= 1'b0;
+      addr_q   <= '0;
+    end else begin
+      pready_q <= 1'b1;
+      setup_q  <= capture;
+      read_q   <= capture && !apb_req_i.pwrite;
+      if (capture) addr_q <= apb_req_i.paddr;
+    end
+  end
 
   // WRITABLE STATE
   logic [NumQueues-1:0][31:0] wdog_limit_q;
@@ -82,14 +104,14 @@ module ywm_cmd_regs
       bar_select_q <= '0;
     end else begin
       for (int q = 0; q < NumQueues; q++) begin
-        if (write && addr == RegWdogLimit0 + ApbAddrWidth'(4 * q) && apb_req_i.pwdata != '0) begin
+        if (write && addr_q == RegWdogLimit0 + ApbAddrWidth'(4 * q) && apb_req_i.pwdata != '0) begin
           wdog_limit_q[q] <= apb_req_i.pwdata;
         end
       end
-      if (write && addr == RegIrqEnable) irq_enable_q <= apb_req_i.pwdata[IrqBits-1:0];
-      if (write && addr == RegBarSelect) bar_select_q <= apb_req_i.pwdata[BarWidth-1:0];
+      if (write && addr_q == RegIrqEnable) irq_enable_q <= apb_req_i.pwdata[IrqBits-1:0];
+      if (write && addr_q == RegBarSelect) bar_select_q <= apb_req_i.pwdata[BarWidth-1:0];
       // New events win over a clear of the same bit.
-      if (write && addr == RegIrqStatus) begin
+      if (write && addr_q == RegIrqStatus) begin
         irq_status_q <= (irq_status_q & ~apb_req_i.pwdata[IrqBits-1:0]) | irq_events;
       end else begin
         irq_status_q <= irq_status_q | irq_events;
@@ -98,10 +120,10 @@ module ywm_cmd_regs
   end
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_halt_clear
-    assign halt_clear_o[q] = write && addr == RegHaltClear && apb_req_i.pwdata[q];
+    assign halt_clear_o[q] = write && addr_q == RegHaltClear && apb_req_i.pwdata[q];
   end
 
-  assign log_pop_o = write && addr == RegErrPop;
+  assign log_pop_o = write && addr_q == RegErrPop;
   assign wdog_limit_o = wdog_limit_q;
   assign bar_select_o = bar_select_q;
   assign irq_o = |(irq_status_q & irq_enable_q);
@@ -130,7 +152,7 @@ module ywm_cmd_regs
   always_comb begin
     rdata  = '0;
     mapped = 1'b1;
-    unique case (addr)
+    unique case (addr_q)
       RegId: rdata = IdValue;
       RegVersion: rdata = VersionValue;
       RegBuild: rdata = BuildValue;
@@ -142,9 +164,9 @@ module ywm_cmd_regs
       RegFree: begin
         for (int q = 0; q < NumQueues; q++) rdata[8*q+:FreeWidth] = free_i[q];
       end
-      RegRetired0, RegRetired0 + 12'h4, RegRetired0 + 12'h8: rdata = retired[addr[3:2]];
-      RegPointers0, RegPointers0 + 12'h4, RegPointers0 + 12'h8: rdata = pointers[addr[3:2]];
-      RegWdogLimit0, RegWdogLimit0 + 12'h4, RegWdogLimit0 + 12'h8: rdata = wdog_limit[addr[3:2]];
+      RegRetired0, RegRetired0 + 12'h4, RegRetired0 + 12'h8: rdata = retired[addr_q[3:2]];
+      RegPointers0, RegPointers0 + 12'h4, RegPointers0 + 12'h8: rdata = pointers[addr_q[3:2]];
+      RegWdogLimit0, RegWdogLimit0 + 12'h4, RegWdogLimit0 + 12'h8: rdata = wdog_limit[addr_q[3:2]];
       RegHaltClear, RegErrPop: rdata = '0;
       RegIrqEnable: rdata = 32'(irq_enable_q);
       RegIrqStatus: rdata = 32'(irq_status_q);
@@ -167,10 +189,9 @@ module ywm_cmd_regs
     endcase
   end
 
-  // Every transfer finishes in its access cycle, so PREADY follows the reset alone.
-  assign apb_rsp_o.pready  = rst_ni;
-  assign apb_rsp_o.prdata  = access && !apb_req_i.pwrite ? rdata : '0;
-  assign apb_rsp_o.pslverr = access && !mapped;
+  assign apb_rsp_o.pready  = pready_q;
+  assign apb_rsp_o.prdata  = read_q ? rdata : '0;
+  assign apb_rsp_o.pslverr = setup_q && !mapped;
 
   // CHECKS
   `YWM_ASSERT(ready_in_reset, !rst_ni |-> !apb_rsp_o.pready, clk_i, 1'b1)
@@ -178,6 +199,8 @@ module ywm_cmd_regs
   `YWM_ASSERT(quiet_in_reset, !rst_ni |-> !apb_rsp_o.pslverr && apb_rsp_o.prdata == '0, clk_i,
               1'b1)
   `YWM_ASSERT(no_read_data_on_write, apb_req_i.pwrite |-> apb_rsp_o.prdata == '0)
+  `YWM_ASSERT(read_data_only_in_access, read_q |-> access)
+  `YWM_ASSERT(address_stable, access |-> apb_req_i.paddr == addr_q)
   `YWM_ASSERT(wdog_limit_nonzero,
               wdog_limit_q[0] != '0 && wdog_limit_q[1] != '0 && wdog_limit_q[2] != '0)
 

@@ -30,6 +30,7 @@ BAR_SELECT, BAR_STATUS, BAR_BYTES, BAR_PHASES, BAR_RELOAD, BAR_RELOAD_BYTES = (
     0x080, 0x084, 0x088, 0x08C, 0x090, 0x094)
 
 PERIOD_NS = 10
+QUEUE_DEPTH = 32
 
 
 # COMMAND BUILDERS
@@ -331,7 +332,7 @@ def check_requests(env, queue, beats, tables_by_beat):
 # TESTS
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def reset_first_access(dut):
-    """First command and APB access at the third edge that samples rst_ni high, also mid-traffic."""
+    """First command and APB access at the fourth edge that samples rst_ni high, also mid-traffic."""
     env = Env(dut, 1)
     await env.start(20000)
 
@@ -380,17 +381,17 @@ async def reset_first_access(dut):
         dut.apb_penable.value = 0
         dut.apb_pwrite.value = 0
         dut.apb_paddr.value = ID
-        for edge in (1, 2, 3):
+        # the access phase starts before the readies rise and waits at edge 3
+        for edge in (1, 2, 3, 4):
             await Timer(1, unit="ns")
             ready = int(dut.cmd_ready_o.value)
             pready = int(dut.apb_pready.value)
-            if edge < 3:
-                assert ready == 0 and pready == 0, f"accepted before edge 3 (edge {edge})"
+            if edge < 4:
+                assert ready == 0 and pready == 0, f"accepted before edge 4 (edge {edge})"
             else:
-                assert ready == 1, "command not accepted at edge 3"
+                assert ready == 1, "command not accepted at edge 4"
                 assert pready == 1 and int(dut.apb_pslverr.value) == 0
                 assert int(dut.apb_prdata.value) == 0x5957_4D41
-            if edge == 3:
                 assert env.free() == [32, 32, 32]
             await RisingEdge(dut.clk_i)
             if edge == 2:
@@ -507,17 +508,12 @@ async def full_queue_and_free_counts(dut):
     assert (pointers >> 16) & 0x3F == 32 and pointers & 0x1F == 0 and (pointers >> 8) & 0x1F == 0
     assert (await env.read(QSTATUS) >> 8) & 0x7 == 0b100
 
-    # an MMA beat is refused, the LOAD behind it on the port is taken
+    # the LOAD is taken at once while the MMA queue stays full
     await FallingEdge(dut.clk_i)
-    dut.cmd_data_i.value = mma_cmd()
-    dut.cmd_valid_i.value = 1
-    for _ in range(20):
-        await Timer(1, unit="ns")
-        assert int(dut.cmd_ready_o.value) == 0
-        await FallingEdge(dut.clk_i)
-    dut.cmd_valid_i.value = 0
+    await Timer(1, unit="ns")
+    assert int(dut.cmd_ready_o.value) == 1
     assert env.requests(Q_MMA) == []
-    await env.send(copy_cmd(LOAD, tensor=0, sizes=(64, 4, 1, 1), arrive=0))
+    await env.send(copy_cmd(LOAD, tensor=0, sizes=(64, 4, 1, 1), arrive=0), timeout=1)
     await env.wait_retired(Q_MMA, 32, limit=4000)
     assert len(env.requests(Q_MMA)) == 32
     assert [a[1:] for a in env.arrivals] == [(Q_LOAD, 0, 256, 0)]
@@ -526,6 +522,73 @@ async def full_queue_and_free_counts(dut):
     await Timer(1, unit="ns")
     assert env.free() == [32, 32, 32]
     assert await env.read(FREE) == 0x202020
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def command_held_at_port(dut):
+    """A command for a full queue is taken and held with ready low and its count at 0, blocks a
+    command for another queue, and enters in the cycle after a retirement frees an entry.
+    Ready never moves with the port inputs of its own cycle."""
+    env = Env(dut, 18)
+    await env.start(30000)
+    await env.write(IRQ_ENABLE, 1 << (1 + Q_MMA))
+    env.engines[Q_MMA].hold = True
+    await env.send(mma_cmd(irq=1))
+    for _ in range(QUEUE_DEPTH - 1):
+        await env.send(mma_cmd(), timeout=1)
+    await Timer(1, unit="ns")
+    assert env.free() == [32, 0, 32]
+
+    async def inputs_leave_ready(expected, offered):
+        """Change valid and data within one cycle and end on the offered command."""
+        for valid, beat in ((1, mma_cmd()), (1, nop_cmd(Q_LOAD)), (0, mma_cmd()),
+                            (1, nop_cmd(Q_STORE)), (0, 0), offered):
+            dut.cmd_valid_i.value = valid
+            dut.cmd_data_i.value = beat
+            await Timer(1, unit="ns")
+            ready = int(dut.cmd_ready_o.value)
+            assert ready == expected, f"ready {ready} after valid {valid}, data {beat:#x}"
+
+    await FallingEdge(dut.clk_i)
+    await inputs_leave_ready(1, (0, 0))
+
+    # the 33rd MMA is taken at once and held
+    held = mma_cmd(k=16, n_blocks_m1=0)
+    await env.send(held, timeout=1)
+    blocked = nop_cmd(Q_LOAD)
+    dut.cmd_data_i.value = blocked
+    dut.cmd_valid_i.value = 1
+    for _ in range(20):
+        await FallingEdge(dut.clk_i)
+        await inputs_leave_ready(0, (1, blocked))
+        assert env.free() == [32, 0, 32], f"free counts {env.free()} with a command held"
+    assert len(env.requests(Q_MMA)) == QUEUE_DEPTH
+
+    # the first retirement shows at irq_o in the cycle the held MMA enters
+    env.engines[Q_MMA].hold = False
+    samples = {}
+    while True:
+        await FallingEdge(dut.clk_i)
+        await Timer(1, unit="ns")
+        samples[env.cycle] = (int(dut.irq_o.value), int(dut.cmd_ready_o.value), env.free()[Q_MMA])
+        if samples[env.cycle][1]:
+            break
+        assert len(samples) < 200, "held command never entered"
+    ready_cycle = env.cycle
+    await RisingEdge(dut.clk_i)
+    dut.cmd_valid_i.value = 0
+    irq_cycle = min(cycle for cycle, sample in samples.items() if sample[0])
+    assert ready_cycle == irq_cycle + 1, f"ready rose in {ready_cycle}, retirement seen in {irq_cycle}"
+    assert all(free == 0 for cycle, (_, _, free) in samples.items() if cycle <= irq_cycle)
+
+    await env.wait_retired(Q_LOAD, 1)
+    await env.wait_retired(Q_MMA, QUEUE_DEPTH + 1, limit=4000)
+    requests = env.requests(Q_MMA)
+    assert len(requests) == QUEUE_DEPTH + 1 and requests[-1]["k"] == 16
+    assert [r[2] for r in env.engines[Q_MMA].reports] == [ERR["NONE"]] * (QUEUE_DEPTH + 1)
+    await Timer(1, unit="ns")
+    assert env.free() == [32, 32, 32]
+    assert await env.read(ERR_STATUS) == 0
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
