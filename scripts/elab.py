@@ -26,8 +26,19 @@ LATCHES = "t:$dlatch t:$adlatch t:$dlatchsr t:$sr t:$_DLATCH_* t:$_DLATCHSR_* t:
 # one of its inputs, and the unit run proves that.
 BLACK_BOXES = ("ywm_opc", "ywm_dot_unit")
 
+# cmd drives the block's command and APB outputs. Its readies, free counts and interrupt depend
+# on no input, and its APB response on no input but the barrier status, which bar registers.
+# Depth and barrier count do not change the paths, so the proof runs at the layout size.
+PORT_PROOFS = {
+    "ywm_cmd": ({"Depth": 4, "Barriers": 4}, [
+        "select -assert-none w:cmd_ready_o w:cmd_free_o w:irq_o %u %u %cie* i:* %i",
+        "select -assert-none w:apb_rsp_o %cie* w:apb_req_i w:cmd_valid_i w:cmd_data_i w:rst_ni "
+        "%u %u %u %i",
+    ]),
+}
 
-def script(name, top, params, boxed):
+
+def script(name, top, params, boxed, checks=None):
     overrides = " ".join(f"-G {param}={value}" for param, value in params.items())
     boxes = " ".join(f"--blackboxed-module {module}" for module in BLACK_BOXES if boxed)
     lines = [
@@ -45,6 +56,8 @@ def script(name, top, params, boxed):
     if boxed:
         lines += ["select t:* t:$* %d", f"write_json -selected {OUT / name}_boxes.json",
                   "select -clear"]
+    elif checks:
+        lines += ["select -list i:* %coe* o:* %i"] + checks
     else:
         # The cone search stops at flip-flops and at any cell it cannot see through, so the
         # unit must hold no memory or unresolved instance. The outputs on an input's path
@@ -120,6 +133,12 @@ def main():
             lambda key: yosys(names[key], script(names[key], key[0], {
                 param: f"{len(bits)}'b{bits}" for param, bits in key[1]}, False), args.timeout),
             units)))
+        failures.update(zip([f"ports_{module}" for module in PORT_PROOFS], pool.map(
+            lambda module: yosys(f"ports_{module}", script(f"ports_{module}", module,
+                                                           PORT_PROOFS[module][0], False,
+                                                           PORT_PROOFS[module][1]),
+                                 args.timeout),
+            PORT_PROOFS)))
 
     # BLACK-BOX INPUTS
     # An input left open or tied to x would have been an undriven net of the flattened build.
