@@ -157,9 +157,17 @@ Pipelines
 Command
 ~~~~~~~
 
-A command is accepted into the queue that its opcode (or ``qsel``) names.
-At the dispatch pointer it waits for its barrier, is validated with the
-tensor table read at that point, and is handed to its engine with its slot
+A command is accepted into the queue that its opcode (or ``qsel``) names,
+and it is written into that queue at the accepting edge. ``cmd_ready_o`` is
+a register, so it cannot look at the command it is about to take. A command
+for a full queue is therefore taken anyway and parked in a one-entry port
+register, and the ready register stays low until the command has moved into
+its queue. The free count of that queue reads 0 meanwhile. A producer that
+follows the free counts never meets this case, so the port keeps one
+command per cycle and adds no latency.
+
+At the dispatch pointer a command waits for its barrier, is validated with
+the tensor table read at that point, and is handed to its engine with its slot
 number. Engines report done with the slot, an error code, a failing
 address and a byte count. Once the oldest command's done is in, cmd
 retires it. A command that carries an arrival first loads it into a register
@@ -646,6 +654,70 @@ the list has not yet been compared with it.
 Crossings chain where a unit passes an input to an output without a
 register. tdma's request readies follow cmd's abort register through an OR
 and end in cmd's queues.
+
+Block ports
+~~~~~~~~~~~
+
+No block output depends combinationally on a block input. Every output is
+formed from registers, and ``rst_ni`` reaches the outputs only through the
+asynchronous clears of those registers. We wrote the table below from the
+RTL, tracing each output of ``ywm_top`` back through the units, because no
+synthesized netlist was at hand. For cmd's outputs the same result is
+proved by ``make elab``, which elaborates ``ywm_cmd`` alone and checks the
+input cones of its ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Block output
+     - Register
+     - Logic after the register
+   * - ``cmd_ready_o``
+     - Yes
+     - None. The register is loaded with the inverse of the next held flag
+   * - ``cmd_free_load_o``, ``cmd_free_mma_o``, ``cmd_free_store_o``
+     - Yes
+     - Difference of the queue's write and retire pointers, forced to 0
+       while the port register holds a command for that queue
+   * - ``pready_o``
+     - Yes
+     - None
+   * - ``prdata_o``
+     - Yes
+     - Read multiplexer on the address registered in the setup phase, gated
+       by the registered read flag. Its data are cmd's registers, the queue
+       status (head waiting compares the dispatch head with bar's phase
+       register) and bar's registered status and phase vector
+   * - ``pslverr_o``
+     - Yes
+     - Address decode of the registered address
+   * - ``irq_o``
+     - Yes
+     - AND of IRQ_STATUS with IRQ_ENABLE and an OR over the bits
+   * - AW channel, valid and fields
+     - Yes
+     - AWVALID is masked by the kill flag of its context, a register of the
+       store engine
+   * - W channel, valid and fields
+     - Yes
+     - None
+   * - ``m_axi_bready_o``
+     - Constant
+     - Tied high, because every B response is taken at once
+   * - AR channel, valid and fields
+     - Yes
+     - None
+   * - ``m_axi_rready_o``
+     - Yes
+     - Formed from the R input register, its tag entry, the kill flag of its
+       context and the count of the beat buffer, so RVALID does not reach it
+
+PRDATA is the usual exception in APB targets, where the read data are
+formed from PADDR in the access phase. We register the address, direction
+and select in the setup phase instead. It costs 15 flops and no wait state,
+and a read still returns the register as it stands in the access cycle, so
+a read of BAR_STATUS right after a write to BAR_SELECT sees the new barrier.
 
 Build options
 -------------

@@ -161,8 +161,9 @@ Plan review
      - "The first cycle after reset release accepts a command" contradicts
        the internal reset synchronizer.
      - Lesser
-     - Interface states acceptance at the third rising edge of ``clk_i``
-       that samples ``rst_ni`` high.
+     - Interface states acceptance at the fourth rising edge of ``clk_i``
+       that samples ``rst_ni`` high (two edges of the synchronizer and one
+       of the ready registers).
      - ``reset_in_mid_traffic`` (command and APB access at the first
        accepting edge), and ``reset_first_access`` in the cmd unit test
        (one pytest case, ``test_cmd``, runs every cmd unit case)

@@ -150,10 +150,14 @@ the same file. The top-level test files get the shipped builds from
      - Each barrier rule, same-cycle arrival order, random INITs and
        arrivals against a model, with the answers registered
    * - ``dv/unit/cmd/test_cmd.py``
-     - Reset and first access, an APB access phase in reset (no PREADY,
+     - Reset and first access at the fourth edge (an APB access phase that
+       waits through the third), an APB access phase in reset (no PREADY,
        PSLVERR or read data, and a write that changes nothing), register
-       map, routing, full queues and free
-       counts, waits, pointers, watchdog, halt and HALT_CLEAR (also written
+       map, routing, full queues and free counts, a command for a full queue
+       held at the port (ready low, its count at 0, a command for another
+       queue blocked behind it, and ready rising in the cycle after the
+       retirement shows at ``irq_o``), ready unchanged by changes of
+       ``cmd_valid_i`` and ``cmd_data_i`` within a cycle, waits, pointers, watchdog, halt and HALT_CLEAR (also written
        while an aborted LOAD is still in its engine), every
        validation rule (default and reduced builds), engine faults and
        abort, barrier errors, error log overflow, BARRIER_INIT order,
@@ -541,7 +545,7 @@ completion. Every test runs these checks:
   time. A write that meets an earlier write still awaiting its B response
   fails too;
 * no AXI valid, ``cmd_ready_o`` or ``pready_o`` high in reset or before the
-  third edge after its release;
+  fourth edge after its release;
 * at the end of the stream, RETIRED, the error log, the halted bits,
   barrier state and memory compared with the model.
 
@@ -873,7 +877,7 @@ retirements imply.
    * - ``reset_during_loads``, ``reset_during_stores``,
        ``reset_during_store_acc``, ``reset_during_mmas``
      - Reset with each kind of traffic in flight, a command and an APB write
-       held through the release and completing at the third edge, register
+       held through the release and completing at the fourth edge, register
        and barrier reset values, tensor entries reset to zero, and a job
    * - One test per row of Validation in ``tb_errors_decode.py``
      - Each broken rule alone, with a legal neighbour where the rule has a

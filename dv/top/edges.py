@@ -1,4 +1,6 @@
-RESET_SYNC_EDGES = 2  # edges sampling rst_n high before the block accepts anything
+# Edges sampling rst_n high before the block accepts anything: two in the reset
+# synchronizer and one more for the ready registers.
+RESET_SYNC_EDGES = 3
 
 
 class ResetEdges:

@@ -1198,12 +1198,12 @@ async def reset_in_traffic(dut, kind, seed):
         await Timer(1, "ns")
         dut.rst_n.value = 1
         readies = []
-        for _ in range(3):
+        for _ in range(4):
             await RisingEdge(dut.clk)
             readies.append((int(dut.cmd_ready.value), int(dut.s_apb_pready.value)))
         dut.cmd_valid.value = 0
         apb.idle()
-        assert readies == [(0, 0), (0, 0), (1, 1)], f"(cmd_ready, pready) at edges {readies}"
+        assert readies == [(0, 0)] * 3 + [(1, 1)], f"(cmd_ready, pready) at edges {readies}"
 
         fresh = env.new_model(memory=after)
         fresh.submit(marker)

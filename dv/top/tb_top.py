@@ -350,16 +350,17 @@ async def reset_in_mid_traffic(dut):
         await Timer(1, "ns")
         dut.rst_n.value = 1
         readies = []
-        for _ in range(3):
+        for _ in range(4):
             await RisingEdge(dut.clk)
             readies.append(int(dut.cmd_ready.value))
-        third_edge = get_sim_time("ns")
+        fourth_edge = get_sim_time("ns")
         dut.cmd_valid.value = 0
-        assert readies == [0, 0, 1], f"cmd_ready at the first three edges {readies}"
+        assert readies == [0, 0, 0, 1], f"cmd_ready at the first four edges {readies}"
         value = await read_task
         done_time = get_sim_time("ns")
         assert value == 0x5957_4D41
-        assert done_time == third_edge, f"APB read ended at {done_time} ns, edge 3 at {third_edge}"
+        assert done_time == fourth_edge, \
+            f"APB read ended at {done_time} ns, edge 4 at {fourth_edge}"
 
         fresh = env.new_model(memory=after)
         fresh.submit(marker)

@@ -410,7 +410,9 @@ module ywm_cmd
 
   // CHECKS
   `YWM_STATIC_ASSERT(barriers_in_range, Barriers >= 1 && Barriers <= NumBarriers)
-  `YWM_ASSERT(ready_low_in_reset, !rst_ni |-> !cmd_ready_o, clk_i, 1'b1)
+  // Checked from the second cycle of reset, because the ready register holds its
+  // random initial state until the first clock edge in simulation.
+  `YWM_ASSERT(ready_low_in_reset, (!rst_ni ##1 !rst_ni) |-> !cmd_ready_o, clk_i, 1'b1)
   `YWM_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
   `YWM_ASSERT_HANDSHAKE(cmd_port, cmd_valid_i, cmd_ready_o, cmd_data_i)
   `YWM_ASSERT(no_accept_while_held, hold_valid_q |-> !cmd_ready_o)

@@ -194,10 +194,12 @@ module ywm_cmd_regs
   assign apb_rsp_o.pslverr = setup_q && !mapped;
 
   // CHECKS
-  `YWM_ASSERT(ready_in_reset, !rst_ni |-> !apb_rsp_o.pready, clk_i, 1'b1)
+  // Checked from the second cycle of reset, because the registers hold their
+  // random initial state until the first clock edge in simulation.
+  `YWM_ASSERT(ready_in_reset, (!rst_ni ##1 !rst_ni) |-> !apb_rsp_o.pready, clk_i, 1'b1)
   `YWM_ASSERT(error_only_in_access, apb_rsp_o.pslverr |-> access)
-  `YWM_ASSERT(quiet_in_reset, !rst_ni |-> !apb_rsp_o.pslverr && apb_rsp_o.prdata == '0, clk_i,
-              1'b1)
+  `YWM_ASSERT(quiet_in_reset,
+              (!rst_ni ##1 !rst_ni) |-> !apb_rsp_o.pslverr && apb_rsp_o.prdata == '0, clk_i, 1'b1)
   `YWM_ASSERT(no_read_data_on_write, apb_req_i.pwrite |-> apb_rsp_o.prdata == '0)
   `YWM_ASSERT(read_data_only_in_access, read_q |-> access)
   `YWM_ASSERT(address_stable, access |-> apb_req_i.paddr == addr_q)
