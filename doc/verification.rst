@@ -1350,6 +1350,17 @@ cannot see through either. If an output comes to depend on an input without a re
 between them, the unit run fails and names both ports. That module must
 then come off the black-box list in ``scripts/elab.py``.
 
+cmd drives the command and APB outputs of the block, and a third kind of run
+checks its ports. ``ywm_cmd`` is read alone at its layout size (``Depth`` =
+4, ``Barriers`` = 4), because the queue depth and the barrier count do not
+change its paths. The input cone of ``cmd_ready_o``, ``cmd_free_o`` and
+``irq_o`` must hold no input port, and that of ``apb_rsp_o`` none of
+``apb_req_i``, ``cmd_valid_i``, ``cmd_data_i`` and ``rst_ni``. The APB
+response still depends on ``bar_status_i`` and ``bar_phase_i``, which bar
+drives from registers. The run takes about 5 s and 80 MB. On a copy of the
+tree with a ready formed from ``cmd_data_i`` and ``rst_ni`` it fails and
+names both inputs.
+
 A second driver on a unit output is still found at the top level, because
 ``check`` knows the port directions of the black boxes. A black-box input
 that is left unconnected or tied to x fails the build, as the flattened
