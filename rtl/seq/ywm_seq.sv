@@ -293,6 +293,7 @@ module ywm_seq
   logic [    Parts-1:0]                a_granted;
   logic [    Parts-1:0]                a_granted_next;
   logic                                a_load;
+  logic                                a_load_due;
   logic                                b_load;
 
   ywm_seq_fetch #(
@@ -317,6 +318,7 @@ module ywm_seq
       .a_granted_i     (a_granted),
       .a_granted_next_i(a_granted_next),
       .a_load_i        (a_load),
+      .a_load_due_i    (a_load_due),
       .b_load_i        (b_load),
       .gnt_o           (gnt),
       .gnt_b_o         (gnt_b),
@@ -336,6 +338,7 @@ module ywm_seq
   logic                                     b_valid;
   logic                                     take_a;
   logic                                     take_b;
+  logic                                     pass_end;
   logic [RowBlockWidth-1:0]                 row_block;
   logic [    BlockRows-1:0][  StepBits-1:0] step_a;
   logic [    BlockCols-1:0][2*StepBits-1:0] step_b;
@@ -364,11 +367,13 @@ module ywm_seq
       .a_granted_o     (a_granted),
       .a_granted_next_o(a_granted_next),
       .a_load_o        (a_load),
+      .a_load_due_o    (a_load_due),
       .b_load_o        (b_load),
       .a_valid_o       (a_valid),
       .b_valid_o       (b_valid),
       .take_a_i        (take_a),
       .take_b_i        (take_b),
+      .pass_end_i      (pass_end),
       .row_block_i     (row_block),
       .step_a_o        (step_a),
       .step_b_o        (step_b),
@@ -392,6 +397,7 @@ module ywm_seq
       .b_valid_i     (b_valid),
       .take_a_o      (take_a),
       .take_b_o      (take_b),
+      .pass_end_o    (pass_end),
       .row_block_o   (row_block),
       .step_a_i      (step_a),
       .step_b_i      (step_b),

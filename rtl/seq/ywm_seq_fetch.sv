@@ -36,6 +36,7 @@ module ywm_seq_fetch
     input  logic [    Parts-1:0]                a_granted_i,
     input  logic [    Parts-1:0]                a_granted_next_i,
     input  logic                                a_load_i,
+    input  logic                                a_load_due_i,
     input  logic                                b_load_i,
     output logic                                gnt_o,
     output logic                                gnt_b_o,
@@ -78,6 +79,7 @@ module ywm_seq_fetch
   logic                 a_last_part;
   logic                 a_last_pass;
   logic [PartWidth-1:0] a_part_next;
+  logic                 a_select;
   logic                 a_may;
   logic                 take_a;
 
@@ -150,16 +152,24 @@ module ywm_seq_fetch
   end
 
   // ARBITRATION
-  // A unit starts only into a free next A buffer and then keeps the port
-  // until its last part, because the A slice of a pass at N = 8 has no cycle
-  // to spare. B units fill two slots ahead whenever A leaves the port.
+  // A unit starts into a free next A buffer, or in the cycle that buffer is
+  // loaded, and then keeps the port until its last part. B units fill two
+  // slots ahead whenever A leaves the port.
+  //
+  // In a cycle where the next A buffer may be loaded, the A unit is selected
+  // and starts only if the load happens. The cycle is lost to B if it does
+  // not, which happens only while the array waits. Starting in the load cycle
+  // gives a four-read A unit at N = 8 one cycle to spare, so a denial of the
+  // read presented just before it does not delay the next pass.
   logic f1_load;
 
-  assign a_may = mma_a_valid_i && !flush_i && ((a_part_q != PartCol0) || !a_busy_q);
+  assign a_select = mma_a_valid_i && !flush_i
+      && ((a_part_q != PartCol0) || !a_busy_q || a_load_due_i);
+  assign a_may = mma_a_valid_i && !flush_i && ((a_part_q != PartCol0) || !a_busy_q || a_load_i);
   assign b_may = mma_b_valid_i && !flush_i
       && ((b_part_q != PartCol0) || (b_units_q < UnitWidth'(Slots)));
-  assign take_a = f1_load && a_may;
-  assign take_b = f1_load && !a_may && b_may;
+  assign take_a = f1_load && a_select && a_may;
+  assign take_b = f1_load && !a_select && b_may;
   assign mma_a_fetched_o = take_a && a_last_part && a_last_pass;
   assign mma_b_fetched_o = take_b && b_last_part && b_last_col_block && b_last_pass;
 
@@ -244,7 +254,7 @@ module ywm_seq_fetch
   logic       [     BankWidth-1:0]                   line_step;
   logic       [     BankWidth-1:0]                   line_step_inverse;
 
-  assign unit_b = !a_may;
+  assign unit_b = !a_select;
   assign part = unit_b ? b_part_q : a_part_q;
   assign last_part = unit_b ? b_last_part : a_last_part;
   assign pass_chunks = ChunkAddrWidth'(unit_b ? b_pass_q : a_pass_q);
@@ -535,6 +545,7 @@ module ywm_seq_fetch
   `YWM_ASSERT(part_in_range, op_req_o.valid |-> f2_part_q < PartWidth'(Parts))
   `YWM_ASSERT(b_units_bounded, b_units_q <= UnitWidth'(Slots))
   `YWM_ASSERT(a_load_of_busy, a_load_i |-> a_busy_q || flush_i)
+  `YWM_ASSERT(a_load_foreseen, a_load_i |-> a_load_due_i)
   `YWM_ASSERT_KNOWN(op_req_valid_known, op_req_o.valid)
 
   if (!EnFp4) begin : g_no_scale_check

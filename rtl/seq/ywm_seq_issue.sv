@@ -22,6 +22,7 @@ module ywm_seq_issue
     input  logic                                     b_valid_i,
     output logic                                     take_a_o,
     output logic                                     take_b_o,
+    output logic                                     pass_end_o,      // at the last step of a pass
     output logic [RowBlockWidth-1:0]                 row_block_o,
     input  logic [    BlockRows-1:0][  StepBits-1:0] step_a_i,
     input  logic [    BlockCols-1:0][2*StepBits-1:0] step_b_i,
@@ -142,6 +143,7 @@ module ywm_seq_issue
   assign take_b_o = fire && last_row_block;
   assign take_a_o = take_b_o && last_col_block;
   assign mma_issued_o = take_a_o && last_pass;
+  assign pass_end_o = mma_valid_i && last_row_block && last_col_block;
   assign row_block_o = row_block_q;
 
   // The read request leaves unregistered, because C must be read in the cycle
@@ -387,6 +389,7 @@ module ywm_seq_issue
               (acc_rd_req_o.valid && !acc_rd_ready_i) |=> (!acc_rd_req_o.valid || $stable
               (acc_rd_req_o)))
   `YWM_ASSERT(fire_with_operands, fire |-> a_valid_i && b_valid_i && mma_valid_i)
+  `YWM_ASSERT(take_a_at_pass_end, take_a_o |-> pass_end_o)
   `YWM_ASSERT_KNOWN(step_valid_known, step_o.valid)
   `YWM_ASSERT_KNOWN(step_c_valid_known, step_c_o.valid)
   `YWM_ASSERT_KNOWN(acc_rd_valid_known, acc_rd_req_o.valid)

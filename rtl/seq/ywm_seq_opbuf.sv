@@ -29,6 +29,7 @@ module ywm_seq_opbuf
     output logic [    Parts-1:0]                 a_granted_o,
     output logic [    Parts-1:0]                 a_granted_next_o,
     output logic                                 a_load_o,
+    output logic                                 a_load_due_o,
     output logic                                 b_load_o,
 
     // ISSUE
@@ -36,6 +37,7 @@ module ywm_seq_opbuf
     output logic                                     b_valid_o,
     input  logic                                     take_a_i,
     input  logic                                     take_b_i,
+    input  logic                                     pass_end_i,
     input  logic [RowBlockWidth-1:0]                 row_block_i,
     output logic [    BlockRows-1:0][  StepBits-1:0] step_a_o,
     output logic [    BlockCols-1:0][2*StepBits-1:0] step_b_o,
@@ -345,10 +347,16 @@ module ywm_seq_opbuf
       a_granted_next_o[gnt_part_i] = 1'b1;
     end
   end
-  assign a_load_o  = load_a;
-  assign b_load_o  = load_b;
+  assign a_load_o = load_a;
+  assign b_load_o = load_b;
   assign a_valid_o = cur_a_valid_q;
   assign b_valid_o = cur_b_valid_q;
+
+  // Tell the fetch stage from registers alone whether the next A slice can be
+  // loaded in this cycle. The step's own fire depends on the acc ready, and
+  // it must reach the fetch stage as an enable, not through its row addresses.
+  assign a_load_due_o = (next_a_full_q || a_bypass) && !flush_i
+      && (!cur_a_valid_q || (pass_end_i && cur_b_valid_q));
 
   // CHECKS
   `YWM_ASSERT(a_grant_into_free_part, (gnt_i && !gnt_b_i) |-> !next_a_granted_q[gnt_part_i])

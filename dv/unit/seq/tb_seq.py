@@ -1,5 +1,6 @@
 """cocotb tests of the MMA sequencer against tile-memory, array and accumulator models."""
 
+import copy
 import os
 import random
 
@@ -443,6 +444,8 @@ class SeqBench:
         self.writes = 0
         self.forwards = 0
         self.granted = {}
+        self.deny_at = set()  # cycles whose operand request is refused
+        self.port_log = []  # (cycle, banks named, granted) of every operand request
 
     def check(self, cond, message):
         assert cond, f"cycle {self.cycle}: {message}"
@@ -506,7 +509,9 @@ class SeqBench:
         # hold it and reserved banks elsewhere must never hold it.
         valid = OP_REQ.get(op_req, "valid") == 1
         en = OP_REQ.get(op_req, "bank_en")
-        self.gnt = valid and rng.random() >= self.grant_deny
+        self.gnt = valid and rng.random() >= self.grant_deny and cycle not in self.deny_at
+        if valid:
+            self.port_log.append((cycle, bin(en).count("1"), self.gnt))
         if not valid:
             reserved = 0
         elif self.gnt:
@@ -1548,3 +1553,117 @@ async def sparse_random_backpressure(dut):
     await check_tiles(bench, init, everything, partial=cancelled)
     dut._log.info("%d MMAs (%d sparse) in %d cycles, %d cancelled", len(everything),
                   sum(m.sparse for m in everything), bench.cycle, len(cancelled))
+
+
+# DENIED OPERAND READS
+A_READ_BANKS = 64
+B_READ_BANKS = 8
+
+
+def a_unit_starts(log):
+    """First cycle and length of every run of A reads (64 banks) granted back to back."""
+    runs = []
+    for cycle, banks, granted in log:
+        if banks != A_READ_BANKS or not granted:
+            continue
+        if runs and runs[-1][0] + runs[-1][1] == cycle:
+            runs[-1][1] += 1
+        else:
+            runs.append([cycle, 1])
+    return [tuple(run) for run in runs]
+
+
+def replay(mma, index):
+    """The same operands and region under a new index, so one MMA can be timed again."""
+    again = copy.copy(mma)
+    again.index = index
+    again.slot = index % 32
+    return again
+
+
+async def timed_run(bench, mma, deny=()):
+    """Runs one MMA from an idle unit and returns its port log, with cycles counted from the
+    start, and the cycles of its steps."""
+    start = bench.cycle
+    bench.port_log = []
+    bench.deny_at = {start + cycle for cycle in deny}
+    await bench.run([mma])
+    bench.deny_at = set()
+    assert bench.done[mma.index] == ERR_NONE
+    log = [(cycle - start, banks, granted) for cycle, banks, granted in bench.port_log]
+    return log, [cycle - start for cycle in bench.fired[mma.index]]
+
+
+@cocotb.test()
+async def b_denied_before_a_unit(dut):
+    """A B read denied just before a four-read A unit at N = 8 costs no array cycle."""
+    if not EN_FP4:
+        dut._log.info("FP4 is left out of this build")
+        return
+    bench, rng, init = await setup(dut, 39, 4000)
+    passes = 12
+    mma = sparse_mma(bench, rng, 0, FMT_FP4, passes, 8, c_zero=True, case2_prob=0.0)
+    log, fired = await timed_run(bench, mma)
+    units = a_unit_starts(log)
+    assert len(units) == passes, f"{len(units)} A units for {passes} passes"
+
+    mmas = [mma]
+    report = []
+    requests = {cycle: banks for cycle, banks, _ in log}
+    for pass_index, (first, length) in enumerate(units):
+        if length != 4 or first < fired[0]:
+            continue
+        assert requests.get(first - 1) == B_READ_BANKS, \
+            f"no B read in the cycle before the A unit of pass {pass_index}"
+        again = replay(mma, len(mmas))
+        replayed, steps = await timed_run(bench, again, deny=[first - 1])
+        mmas.append(again)
+        denied = [(cycle, banks) for cycle, banks, granted in replayed if not granted]
+        assert denied == [(first - 1, B_READ_BANKS)], f"denials {denied}"
+        idle = idle_cycles(bench, [again])
+        per_mma = steps[-1] - steps[0] + 1
+        report.append(f"pass {pass_index}: B read denied in cycle {first - 1}, {per_mma} cycles "
+                      f"for {again.steps} steps, {idle} idle")
+        assert idle == 0 and per_mma == again.steps, report[-1]
+    dut._log.info("B read denied before a four-read A unit: %s", "; ".join(report))
+    assert len(report) == 2, f"{len(report)} four-read A units timed"
+
+    # The A unit of pass p is presented two cycles after the last step of pass p - 2 fires.
+    for pass_index, (first, _) in enumerate(units[2:], start=2):
+        freed = fired[8 * (pass_index - 1) - 1] - STEP_DELAY
+        assert first == freed + 2, f"A unit of pass {pass_index} presented in cycle {first}, " \
+            f"its buffer freed in cycle {freed}"
+    await check_tiles(bench, init, mmas)
+
+
+@cocotb.test()
+async def single_denial_sweep(dut):
+    """One operand read denied once, in turn every read of a sparse MMA at N = 8, costs no
+    array cycle."""
+    bench, rng, init = await setup(dut, 40, 40000)
+    mmas = []
+    report = []
+    failing = []
+    for fmt in (FMT_FP4, FMT_FP16):
+        if fmt == FMT_FP4 and not EN_FP4:
+            continue
+        bench.tmem = Tmem()
+        mma = sparse_mma(bench, rng, len(mmas), fmt, 8, 8, c_zero=True, case2_prob=0.0)
+        log, fired = await timed_run(bench, mma)
+        mmas.append(mma)
+        first_fire = fired[0] - STEP_DELAY
+        last_fire = fired[-1] - STEP_DELAY
+        cycles = [cycle for cycle, _, _ in log if first_fire - 8 <= cycle <= last_fire]
+        lost = 0
+        for cycle in cycles:
+            again = replay(mma, len(mmas))
+            _, steps = await timed_run(bench, again, deny=[cycle])
+            mmas.append(again)
+            idle = idle_cycles(bench, [again])
+            if idle:
+                lost += 1
+                failing.append(f"{FMT_NAMES[fmt]} read of cycle {cycle}: {idle} idle")
+        report.append(f"{FMT_NAMES[fmt]}: {len(cycles)} reads denied in turn, {lost} cost a cycle")
+    dut._log.info("single denials of sparse MMAs at N = 8, 8 passes: %s", "; ".join(report))
+    await check_tiles(bench, init, mmas)
+    assert not failing, f"{len(failing)} denials cost array cycles: {'; '.join(failing)}"

@@ -19,7 +19,8 @@ TESTS = ["single_mma", "chained_k16_n8", "chained_two_tiles", "random_backpressu
          "fp4_scale_descriptors", "full_rate_formats", "chained_fp4_k64_n8",
          "int8_words_opaque", "random_formats_backpressure", "sparse_formats",
          "sparse_chained", "sparse_duplicate_index", "sparse_operand_rate", "sparse_full_rate",
-         "sparse_fp4_one_pass_chain", "sparse_random_backpressure"]
+         "sparse_fp4_one_pass_chain", "sparse_random_backpressure", "b_denied_before_a_unit",
+         "single_denial_sweep"]
 # The build without FP4 drops the scale registers, so its own tests check the
 # other formats and the refusal of FP4.
 NO_FP4_TESTS = ["unsupported_formats", "k_walk_formats", "full_rate_formats",
