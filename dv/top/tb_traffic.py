@@ -9,6 +9,7 @@ import stimulus as st
 from env import (REG_IRQ_ENABLE, REG_IRQ_STATUS, CheckFailure, Env, MemoryTiming,
                  pause_pattern, watchdog)
 from model import commands as cm
+from model import engine
 from model import stimulus as operands
 from tb_epilogue import OUT_ESIZE, random_words
 from tb_formats_staging import (FULL_BUILD, Staging, mma, random_operand, run_stream,
@@ -400,6 +401,126 @@ async def mma_rate_fp4_load_other_banks(dut):
 async def mma_rate_fp4_load_same_banks(dut):
     """Sparse FP4 beside a LOAD into the B banks: at most one denial in 5 cycles."""
     await fp4_rate_under_load(dut, 226, same_banks=True)
+
+
+# ONE WRITE BEAT BESIDE A LONG SPARSE FP4 MMA
+BEAT_K = 1024  # eight sparse passes
+BEAT_STEPS = 8 * (RATE_N // 8) * 8  # passes, column blocks, row blocks
+BEAT_BYTES = 64  # one R beat, four chunks on four banks
+BEAT_LATENCIES = range(20, 52)  # 32 consecutive cycles, four passes of the MMA
+
+
+async def timed_mma(env, gate, commands):
+    """Cycles from the store-queue NOP that opens gate to irq_o, with commands queued, and
+    the cycles of the R beats in that span counted from the same NOP."""
+    await env.registers.write(REG_IRQ_ENABLE, 1 << (1 + cm.Q_MMA))
+    await env.send(commands)
+    await env.send([cm.Nop(qsel=cm.Q_STORE).arrive(gate)])
+    start = env.accept_cycles[-1]
+    beats = []
+    while not int(env.dut.irq.value):
+        await RisingEdge(env.dut.clk)
+        if int(env.dut.m_axi_rvalid.value) and int(env.dut.m_axi_rready.value):
+            beats.append(env.cycle - start)
+    end = env.cycle
+    await env.registers.write(REG_IRQ_STATUS, 0x7F)
+    await env.registers.write(REG_IRQ_ENABLE, 0)
+    await env.wait_retired(env.model.retired_counts())
+    return end - start, beats
+
+
+async def beat_beside_sparse_fp4(dut, seed):
+    """A one-beat LOAD into the banks of B beside a sparse FP4 MMA of 8 passes at N = 8.
+
+    The LOAD and the MMA wait on one gate, and the read latency of the memory, fixed for each
+    measurement, moves the beat one cycle later from one measurement to the next, so it lands
+    in each of 32 consecutive cycles of the MMA, four passes with a four-read A unit among
+    them. Its four writes are accepted in one cycle on four banks, which no other lane names.
+    By the head bound of Interface (Tile memory arbitration) their heads are aged in at most
+    4 cycles, so they deny the operand port at most once, and one denied read costs an MMA
+    of eight or more passes no array cycle. Every span from the gate to irq_o must therefore
+    equal the span without a LOAD. Whether a measurement produces a denial, and whether it
+    falls on the B read ahead of the four-read A unit, is not seen at the ports.
+    """
+    timing = MemoryTiming(read_latency=(BEAT_LATENCIES[0], BEAT_LATENCIES[0]))
+    env = await start(dut, seed, timing)
+    rng = np.random.default_rng(seed)
+    builder = st.Builder()
+    staging = Staging(env.initial, 0x2000_0000)
+    a_sparse = random_sparse(rng, "fp4", BEAT_K).stage(staging)
+    b_sparse = random_operand(rng, "fp4", RATE_N, BEAT_K).stage(staging)
+    loaded = staging.finish(builder)
+    gate = builder.barrier(1, qsel=cm.Q_STORE)
+    builder.add(cm.Nop(qsel=cm.Q_MMA).wait(loaded, 0))
+    builder.sync(idle=True)
+
+    first_chunk = -(-staging.chunk // LINE_CHUNKS) * LINE_CHUNKS
+    load_desc = cm.TmemDesc(first_chunk, LINE_CHUNKS, cm.SWZ_NONE)
+    desc = b_sparse.desc
+    row_chunks = BEAT_K * 4 // 8 // CHUNK
+    b_banks = {engine.swizzle_bank(desc.base + row * desc.stride + chunk, desc.swizzle)
+               for row in range(RATE_N) for chunk in range(row_chunks)}
+    beat_banks = {(first_chunk + chunk) % LINE_CHUNKS for chunk in range(BEAT_BYTES // CHUNK)}
+    assert beat_banks <= b_banks, f"beat banks {sorted(beat_banks)} not all among those of B"
+    source = 0x3000_0000
+    st.fill_random(env.initial, rng, source, BEAT_BYTES)
+    model = begin(env)
+    arrivals = {}
+
+    async def body():
+        await env.send(builder.stream)
+        await env.wait_retired(model.retired_counts())
+        spans = {}
+        for number, latency in enumerate([None, *BEAT_LATENCIES, None]):
+            commands = []
+            if latency is not None:
+                env.timing.read_latency = (latency, latency)
+                commands = [cm.Tensor(index=1, esize=cm.ESZ_1, base=source,
+                                      extent=[BEAT_BYTES, 1, 1, 1],
+                                      stride=[BEAT_BYTES, BEAT_BYTES, BEAT_BYTES],
+                                      qsel=cm.Q_LOAD),
+                            cm.Load(tensor=1, size=[BEAT_BYTES, 1, 1, 1], tmem=load_desc)
+                            .wait(gate, number % 2)]
+            command = sparse_mma(a_sparse, b_sparse, RATE_N, 0, 5).wait(gate, number % 2)
+            command.irq = True
+            span, beats = await timed_mma(env, gate, commands + [command])
+            if len(beats) != (latency is not None):
+                raise CheckFailure(f"{len(beats)} R beats before irq_o at latency {latency}")
+            spans.setdefault(latency, []).append(span)
+            arrivals[latency] = beats
+
+        regions = st.Builder()
+        store_region(regions, 2, 0x7000_0000, 0, 5, RATE_N)
+        await env.send(regions.stream)
+        await env.wait_retired(model.retired_counts())
+        await env.scoreboard()
+        return spans
+    spans = await watchdog(body(), 60000)
+    assert model.error_history == []
+
+    baseline = spans.pop(None)
+    if baseline[0] != baseline[1]:
+        raise CheckFailure(f"spans without a LOAD differ: {baseline}")
+    late = {latency: span[0] - baseline[0] for latency, span in spans.items()
+            if span[0] != baseline[0]}
+    text = (f"sparse FP4 K = {BEAT_K}, N = {RATE_N}, {BEAT_STEPS} steps, beside one 64-byte "
+            f"LOAD into the banks of B at read latencies {BEAT_LATENCIES[0]} to "
+            f"{BEAT_LATENCIES[-1]} (beat in cycles {arrivals[BEAT_LATENCIES[0]][0]} to "
+            f"{arrivals[BEAT_LATENCIES[-1]][0]} after the gate): {baseline[0]} cycles from the "
+            f"gate to irq_o without the LOAD, and {len(spans) - len(late)} of {len(spans)} "
+            f"latencies the same")
+    if late:
+        text += ", longer at " + ", ".join(f"{latency} (+{extra})"
+                                           for latency, extra in sorted(late.items()))
+    dut._log.info(text)
+    report("mma_rate_fp4_beat_same_banks", text)
+    assert not late, text
+
+
+@cocotb.test()
+async def mma_rate_fp4_beat_same_banks(dut):
+    """One write beat into the B banks, swept over four passes: no array cycle lost."""
+    await beat_beside_sparse_fp4(dut, 227)
 
 
 # STORE_ACC BESIDE MMAS, LOADS AND STORES

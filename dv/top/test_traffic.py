@@ -14,7 +14,8 @@ from common.ywm_build import TOP_TOPLEVEL as TOPLEVEL, run  # noqa: E402
 BUILD_NAME = "top"
 
 RATE_TESTS = ["mma_rate_load_other_banks", "mma_rate_load_same_banks",
-              "mma_rate_fp4_load_other_banks", "mma_rate_fp4_load_same_banks"]
+              "mma_rate_fp4_load_other_banks", "mma_rate_fp4_load_same_banks",
+              "mma_rate_fp4_beat_same_banks"]
 TRAFFIC_TESTS = ["store_acc_beside_traffic_seed_231", "store_acc_beside_traffic_seed_232",
                  "store_acc_beside_traffic_seed_233", "mixed_stream_w_ready_stretches_seed_241"]
 
