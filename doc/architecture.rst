@@ -237,12 +237,29 @@ made of these reads:
 The operand port takes one read per cycle. Two sequencers, one for A units
 and one for B units, share it. The A buffer is double (the operand register
 and one next slice) and the B buffer triple (the operand register and two
-next blocks), so B units can run two blocks ahead. An A unit starts only
-into a free next buffer and then keeps the port until its last read,
-because at N = 8 its data must be usable seven cycles after the buffer
-frees. B units take the cycles that A leaves. The scale chunk is read last
-and goes into the operand register in the cycle it returns, which saves the
-cycle that a four-read A unit at N = 8 has no room for.
+next blocks), so B units can run two blocks ahead. B units take the cycles
+that A leaves. A read is picked by a sequencer in cycle *c*, its bank lines
+are worked out in *c* + 1, and it is presented to tmem in *c* + 2, where it
+is held until granted.
+
+An A unit starts into a free next buffer, or in the cycle in which that
+buffer is loaded into the operand register, and then keeps the port until
+its last read. The load happens in the cycle of the last step of a pass.
+seq tells from registers alone whether the load can happen in a cycle (the
+next slice is complete, the step at the issue position ends its pass and
+its B block is there), and picks the A sequencer in such a cycle. The unit
+starts only if the load then happens, so the acc ready behind the step
+reaches the fetch stage as an enable and never through its row addresses.
+When the load does not happen, the cycle is lost to B, which costs nothing
+because the array is waiting.
+
+The first read of an A unit is therefore presented two cycles after the
+cycle in which its buffer is loaded, and its other reads follow in
+consecutive cycles. Data returns two cycles after the grant, and the scale
+chunk is read last and goes into the operand register in the cycle it
+returns. At N = 8 the next load comes eight cycles after the last, so a unit
+of three or four reads has one cycle to spare. One denied read, whether
+ahead of the unit or one of its own, then costs no array cycle.
 
 .. list-table::
    :header-rows: 1
@@ -266,7 +283,9 @@ cycle that a four-read A unit at N = 8 has no room for.
 
 A pass at N = 8 lasts 8 cycles, so every case fits except a sparse FP4 MMA
 of one pass, which needs nine reads for its eight steps. Chains of those
-lose about one cycle per MMA (Verification, Known issues).
+lose about one cycle per MMA (Verification, Known issues). A chain of
+two-pass sparse FP4 MMAs needs 16 reads in 16 cycles, so it has no cycle to
+spare for a denial.
 
 A read names one line in each of its banks. Every bank works out its own
 line from the descriptor, which cmd has checked against the conflict-free
@@ -285,8 +304,9 @@ scale chunk serves eight dense or four sparse passes, so one copy of it is
 kept, and the two or four bytes of a pass are picked from it into the
 operand register when the pass's A slice is loaded. The row multiplexers of
 the A scales then select 32 bits of a bank instead of a chunk. The chunk of
-the next group can replace the kept one, because its A unit starts only
-after the last pass of the current group has been loaded.
+the next group can replace the kept one, because its A unit starts no
+earlier than the cycle in which the last pass of the current group is
+loaded, and its scale chunk returns at least four cycles later.
 
 A B block is put in row order as it returns, through one row multiplexer
 that its chunk columns and its scale chunk share. Its scale chunk is kept

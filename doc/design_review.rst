@@ -394,10 +394,13 @@ with the registered unit handshakes (P1 to P5 below).
        sparse pass is presented. Presented a cycle after its buffer frees,
        every sparse pass at N = 8 would lose an array cycle.
      - Lesser (rate)
-     - seq presents it in the cycle the buffer frees, decided a cycle
-       ahead. Not yet written in Architecture.
-     - ``sparse_full_rate`` in the seq unit test and the operand-port
-       figures of ``make test``
+     - seq starts the A unit in the cycle its buffer is loaded into the
+       operand register, a cycle that is foreseen from registers, and
+       presents the first read two cycles later. Architecture (MMA step)
+       states the cycle.
+     - ``b_denied_before_a_unit`` in the seq unit test, which checks the
+       presentation cycle of every A unit from the third pass on,
+       ``sparse_full_rate`` and the operand-port figures of ``make test``
    * - O5
      - A DMA write lane whose context is killed is withdrawn before it is
        granted, against the rule that a requester holds an ungranted
@@ -428,7 +431,9 @@ operand bound of 2, the head bounds of 27, 8, 8 and 9 cycles, the ready
 bound of 26, the rule of one denial in any 5 cycles, a LOAD's arrival after
 its last write, the order of MMA and STORE_ACC reads on one acc tile and the
 two-beat buffer under AXI W back-pressure. It found nothing in the epilogue
-beat buffer.
+beat buffer. The fix of O4 and P2, which changes when seq starts an A
+unit, came after both reviews and has not been reviewed by outside
+reviewers.
 
 .. list-table::
    :header-rows: 1
@@ -457,9 +462,19 @@ beat buffer.
        four-read A unit at N = 8 loses an array cycle. The fix of O4 as
        worded cannot hold in that case.
      - Lesser (rate)
-     - Not yet settled. Architecture does not state the cycle in which the
-       A unit's first read is presented (O4).
-     - No test
+     - Settled with the start of O4, which gives an A unit of three or
+       four reads at N = 8 a cycle to spare. The denied B read is granted
+       in the next cycle and the unit still completes in time. With the
+       earlier start a single denied read cost a cycle for 28 of the 54
+       reads of a sparse FP4 MMA of 8 passes and for 18 of 54 in sparse
+       FP16. Interface now promises full rate for one denied read at N = 8
+       in MMAs of eight or more passes. The operand-port rules of Interface
+       are unchanged.
+     - ``b_denied_before_a_unit`` (97 cycles for 96 steps under the earlier
+       start) and ``single_denial_sweep`` in the seq unit test, and
+       ``mma_rate_fp4_beat_same_banks`` at the top level, which moves one
+       LOAD beat into the banks of B over 32 cycles of a sparse FP4 MMA of
+       8 passes. Whether a denial happens there is not seen at the ports
    * - P3
      - Interface said a head waits only where it meets the operand port or
        an older head, while a head of equal age that comes later in the

@@ -1073,6 +1073,12 @@ takes one read per cycle, so a chain of such MMAs loses about one array
 cycle per MMA. Sparse FP4 MMAs of two or more passes share each scale chunk
 between up to four passes and run without a bubble.
 
+An MMA at N = 8 of eight or more passes also issues its steps in
+consecutive cycles when one of its operand reads is denied once, sparse FP4
+included, and so does a B read denied just before an A unit of four reads.
+A chain of two-pass sparse FP4 MMAs needs every cycle of the port, so a
+denial there can cost an array cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60
@@ -1100,7 +1106,15 @@ between up to four passes and run without a bubble.
        for FP4
      - 0, 8 cycles per pass
    * - ``sparse_fp4_one_pass_chain``: 8 sparse FP4 MMAs, K = 128, N = 8
-     - 5 over the last 7 MMAs (known issue)
+     - 4 over the last 7 MMAs (known issue)
+   * - ``b_denied_before_a_unit``: sparse FP4, N = 8, 12 passes, the B read
+       presented just before each four-read A unit after the first denied
+       once, one run per unit
+     - 0 in both runs, 96 cycles for 96 steps
+   * - ``single_denial_sweep``: sparse FP4 and sparse FP16, N = 8, 8 passes,
+       one run for every read from eight cycles before the first step to the
+       last, that read denied once
+     - 0 in every run (54 runs of each)
 
 The operand port delivers up to 1,024 bytes per cycle. The sequencer unit
 test ``sparse_operand_rate`` counts the chunks granted to one sparse MMA of

@@ -201,6 +201,8 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 | Chained two-pass sparse FP4 MMAs with scales at N = 8 and K = 256 beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | 16.42 and 16.88 cycles per MMA of 16 steps | at most 5 cycles per 4 steps in both cases | `make test` (top level) |
 | Operand-port bytes per cycle, worst sparse case (FP4 with scales, N = 8, 16 passes) | 484 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | Operand-port bytes per cycle, sparse FP16, N = 8, 16 passes | 448 of 1,024 | no idle array cycle | `make test` (seq unit test) |
+| One operand read denied once, in turn each read of a sparse FP4 and a sparse FP16 MMA at N = 8 with 8 passes | no idle array cycle in any of the 108 runs | no idle array cycle | `make test` (seq unit test) |
+| One 64-byte LOAD beat into the banks of B, moved over 32 cycles of a sparse FP4 MMA at N = 8 with 8 passes | 100 cycles from the gate to the interrupt at every position, as without the LOAD | no lost array cycle | `make test` (top level) |
 | FP16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | BF16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | TF32 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
@@ -237,7 +239,7 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 
 - A chain of one-pass sparse FP4 MMAs (K = 128) at N = 8 loses array cycles: each MMA needs nine
   operand-port accesses for its eight steps, and the B chunk columns and B scales of eight rows
-  are not conflict-free together under the descriptor rules. The seq unit test measures 5 idle
+  are not conflict-free together under the descriptor rules. The seq unit test measures 4 idle
   cycles over 7 chained MMAs (`sparse_fp4_one_pass_chain`, a known failure). Every other sparse
   case without other traffic, two-pass sparse FP4 chains included, measures none.
 - A chain of two-pass sparse FP4 MMAs (K = 256) at N = 8 beside a streaming LOAD loses array
@@ -290,14 +292,15 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   that compare every output and register of the module with its faulty copy, not by eqy or mcy
   as the requirements name. eqy took about 758 s on row 1, whose walker multiplies defeat its
   partition proofs, against 198 s for the miter.
-- Two design reviews, of the registered operand port of the tile memory and of the registered
-  unit handshakes (design review, O1 to O6, P1 to P5, T1 to T3 and A1), leave O4 and P2 open:
-  Architecture does not state the cycle in which the first read of an A unit is presented, and
-  an A unit due in a cycle in which a denied B read is presented again starts a cycle late. The
-  top-level rate cases beside a streaming LOAD (`mma_rate_load_*`) see no
-  lost array cycle, but the denials of the operand port are not seen at the ports, and the A
-  and metadata reads of an MMA take every bank, so no case has a LOAD whose lanes meet no
-  operand bank at all.
+- O4 and P2 of the two reviews of the registered operand port and unit handshakes (design
+  review) are settled by starting an A unit in the cycle its buffer is loaded (Architecture, MMA
+  step). That change came after both reviews and has had no outside review. The seq unit test
+  denies the B read ahead of a four-read A unit directly (`b_denied_before_a_unit`). At the top
+  level, `mma_rate_fp4_beat_same_banks` moves one LOAD beat into the banks of B over 32 cycles
+  of a sparse FP4 MMA and loses no cycle, but the denials of the operand port are not seen at
+  the ports, so that case does not show which read, if any, was denied. The A and metadata
+  reads of an MMA take every bank, so no top-level case has a LOAD whose lanes meet no operand
+  bank at all.
 - One unit output still reaches logic in the next unit without a register on either side, so the
   unit-by-unit layouts of `make pnr` do not time that path whole: seq's accumulator read request
   into acc. `make synth` times it in the assembled block, without wires. The architecture notes
