@@ -492,8 +492,8 @@ reviewers.
      - Architecture and Interface now say which reads an aged head delays.
        Interface promises one step per cycle only while every read is
        granted at once, so the loss breaks no rule.
-     - ``mma_rate_fp4_load_other_banks`` (16.42 cycles per 16-step MMA)
-       and ``mma_rate_fp4_load_same_banks`` (16.88) at the top level,
+     - ``mma_rate_fp4_load_other_banks`` (16.54 cycles per 16-step MMA)
+       and ``mma_rate_fp4_load_same_banks`` (16.71) at the top level,
        checked against the operand bound of 20
    * - P5
      - O5 as first reviewed: a write lane withdrawn by a kill after it has

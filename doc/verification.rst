@@ -791,13 +791,13 @@ case runs in about 11 to 14 s on one core.
      - Limit
      - R beats during the chains of 6 and 30
    * - ``mma_rate_fp4_load_other_banks``
-     - 16.42
+     - 16.54
      - 20
-     - 89 and 290
+     - 86 and 286
    * - ``mma_rate_fp4_load_same_banks``
-     - 16.88
+     - 16.71
      - 20
-     - 88 and 285
+     - 85 and 287
 
 Error paths
 ~~~~~~~~~~~
@@ -1845,8 +1845,8 @@ listed here.
   FP4 MMA at N = 8 needs nine operand-port accesses for its eight steps, so
   a chain of them loses about one array cycle per MMA.
 * A chain of two-pass sparse FP4 MMAs at N = 8 beside a streaming LOAD
-  loses 0.42 array cycles per MMA even with the LOAD kept off the banks of B
-  (``mma_rate_fp4_load_other_banks``, 0.88 in the banks of B). The A,
+  loses 0.54 array cycles per MMA even with the LOAD kept off the banks of B
+  (``mma_rate_fp4_load_other_banks``, 0.71 in the banks of B). The A,
   metadata and A scale reads take every bank, so by the rules of Tile memory
   arbitration the lanes of the LOAD can age behind them, and apart from B
   only those reads can then be denied. The denials are not seen at the

@@ -198,7 +198,7 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
 | Long sparse MMA at N = 8 and N = 256, FP16 and FP4 | one array step per cycle | one per cycle | `make test` (top level) |
 | Chained MMAs at N = 8 and K = 32, sparse FP16 (one pass) and dense FP16 (two passes), beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | one array step per cycle in both cases (8 and 16 cycles per MMA) | one per cycle apart from B, at most 5 cycles per 4 steps in the banks of B | `make test` (top level) |
-| Chained two-pass sparse FP4 MMAs with scales at N = 8 and K = 256 beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | 16.42 and 16.88 cycles per MMA of 16 steps | at most 5 cycles per 4 steps in both cases | `make test` (top level) |
+| Chained two-pass sparse FP4 MMAs with scales at N = 8 and K = 256 beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | 16.54 and 16.71 cycles per MMA of 16 steps | at most 5 cycles per 4 steps in both cases | `make test` (top level) |
 | Operand-port bytes per cycle, worst sparse case (FP4 with scales, N = 8, 16 passes) | 484 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | Operand-port bytes per cycle, sparse FP16, N = 8, 16 passes | 448 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | One operand read denied once, in turn each read of a sparse FP4 and a sparse FP16 MMA at N = 8 with 8 passes | no idle array cycle in any of the 108 runs | no idle array cycle | `make test` (seq unit test) |
@@ -243,7 +243,7 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   cycles over 7 chained MMAs (`sparse_fp4_one_pass_chain`, a known failure). Every other sparse
   case without other traffic, two-pass sparse FP4 chains included, measures none.
 - A chain of two-pass sparse FP4 MMAs (K = 256) at N = 8 beside a streaming LOAD loses array
-  cycles: 0.42 per MMA of 16 steps with the LOAD kept off the banks of B and 0.88 with it in them
+  cycles: 0.54 per MMA of 16 steps with the LOAD kept off the banks of B and 0.71 with it in them
   (`mma_rate_fp4_load_other_banks`, `mma_rate_fp4_load_same_banks`). The A, metadata and A scale
   reads take every bank, so by the rules of Tile memory arbitration the LOAD's lanes can age
   behind them, and apart from B only those reads can then be denied. The denials are not seen at
