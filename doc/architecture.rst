@@ -206,6 +206,41 @@ burst takes one of 16 write tags, used as AWID. An AW that overlaps an
 outstanding write burst waits for that burst's B response. A command is
 done when all its B responses are in.
 
+The store engine is split in two. ``ywm_tdma_write_tags`` takes each cut
+burst into a one-entry AW stage and sends it once a tag is free, both burst
+queues have room and no open tag overlaps it. It decodes each B response
+into a byte count or a fault for the context table, which stays in
+``ywm_tdma_store`` with the W register and retirement. The tile DMA is
+built from these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contains
+   * - ``ywm_tdma``
+     - Both engines on one AXI4 manager port
+   * - ``ywm_tdma_load``
+     - LOAD contexts, tmem overlap gate, read tags and AR, R beats, beat
+       buffer, tmem write stage
+   * - ``ywm_tdma_store``
+     - STORE and STORE_ACC contexts, epilogue request, row merge, W register
+   * - ``ywm_tdma_write_tags``
+     - AW stage, write tags and overlap check, burst queues, B responses
+   * - ``ywm_tdma_walker``
+     - Box walker (one in each engine)
+   * - ``ywm_tdma_cutter``
+     - Bursts from merged rows (one in each engine)
+   * - ``ywm_tdma_fill``
+     - Zero fill of LOAD rows
+   * - ``ywm_tdma_reader``
+     - tmem reads of STORE bursts into W beats
+   * - ``ywm_tdma_realign``
+     - Epilogue beats onto AXI byte lanes
+   * - ``ywm_tdma_fifo``
+     - The small FIFOs of both engines
+
 MMA step
 ~~~~~~~~
 

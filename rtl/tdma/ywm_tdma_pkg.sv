@@ -66,6 +66,14 @@ package ywm_tdma_pkg;
     logic [10:0] bytes;  // bytes of the box inside the burst
   } burst_t;
 
+  // Burst that still owes W beats
+  typedef struct packed {
+    logic [CtxWidth-1:0] ctx;
+    logic [3:0] len;
+    logic from_acc;
+    logic phantom;  // no AW was sent; data beats are only consumed
+  } wburst_t;
+
   localparam int unsigned ChunkCountWidth = 10;
 
   // Zero fill of one row, lead piece then tail piece

@@ -41,21 +41,6 @@ module ywm_tdma_store
   localparam int unsigned BurstQueueDepth = 4;
   localparam int unsigned AccRowsSize = 64;
 
-  typedef struct packed {
-    logic [CtxWidth-1:0] ctx;
-    logic [3:0] len;
-    logic from_acc;
-    logic phantom;  // no AW was sent; data beats are only consumed
-  } wburst_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [CtxWidth-1:0] ctx;
-    logic [AxiAddrWidth-1:0] lo;
-    logic [AxiAddrWidth-1:0] hi;
-    logic [10:0] bytes;
-  } write_tag_t;
-
   // CONTEXTS
   logic [NumCtx-1:0] ctx_valid_q, ctx_killed_q, ctx_walked_q, ctx_acc_q, ctx_acc_done_q;
   logic [NumCtx-1:0][SlotWidth-1:0] ctx_slot_q;
@@ -68,7 +53,6 @@ module ywm_tdma_store
   logic fault_q;
 
   logic alloc, kill_new, retire, fault_event, pipe_empty, head_complete;
-  logic [CtxWidth-1:0] fault_ctx;
   err_e fault_err;
   logic [AxiAddrWidth-1:0] fault_addr;
   logic [NumCtx-1:0] kill_set, drop_early;
@@ -283,159 +267,47 @@ module ywm_tdma_store
       .busy_o       (cut_busy)
   );
 
-  // WRITE TAGS AND AW
-  write_tag_t [NumTags-1:0] tag_q;
-  logic [NumTags-1:0] tag_busy, tag_overlap;
-  logic [WriteTagWidth-1:0] free_tag;
-  logic tag_available;
-  burst_t aw_burst_q;
-  logic aw_valid_q, aw_shown_q, aw_acc, aw_killed, aw_phantom, aw_drop, aw_free, aw_fire;
-  logic [ AxiAddrWidth-1:0] aw_hi_q;
-  logic [WriteTagWidth-1:0] aw_tag_q;
-  logic aw_ok, aw_clear_q;
-  logic wb_push, wb_full, wb_empty, wb_pop, wb_two_unused;
-  logic [$clog2(BurstQueueDepth+1)-1:0] wb_count_unused;
-  wburst_t wb_in, wb_head, wb_next_unused;
-  logic rb_push, rb_full, rb_empty, rb_ready, rb_two_unused;
-  logic [$clog2(BurstQueueDepth+1)-1:0] rb_count_unused;
-  burst_t rb_head, rb_next_unused;
+  // WRITE TAGS, AW AND B
+  logic issue_busy, b_ok, wb_empty, wb_pop, rb_empty, rb_ready;
+  logic [CtxWidth-1:0] b_ctx;
+  logic [10:0] b_bytes;
+  logic [NumCtx-1:0] ctx_staged, ctx_tagged;
+  wburst_t wb_head;
+  burst_t  rb_head;
 
-  always_comb begin
-    free_tag = '0;
-    tag_available = 1'b0;
-    for (int t = NumTags - 1; t >= 0; t--) begin
-      tag_busy[t] = tag_q[t].valid;
-      if (!tag_q[t].valid) begin
-        free_tag = WriteTagWidth'(t);
-        tag_available = 1'b1;
-      end
-    end
-  end
-
-  assign aw_acc = ctx_acc_q[aw_burst_q.ctx];
-  assign aw_killed = aw_valid_q && !aw_shown_q && ctx_killed_q[aw_burst_q.ctx];
-
-  always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
-      tag_overlap[t] = tag_q[t].valid && (aw_burst_q.addr < tag_q[t].hi) && (tag_q[t].lo < aw_hi_q);
-    end
-  end
-
-  assign aw_phantom = aw_killed && aw_acc && !wb_full;
-  assign aw_drop = aw_killed && !aw_acc;
-  // The checks are registered to keep the AW port off the overlap comparators. They can only
-  // stay true once met, because this stage is the only one that allocates tags and fills the queues.
-  assign aw_ok = !(|tag_overlap) && tag_available && !wb_full && (aw_acc || !rb_full);
-  assign aw_valid_o = aw_valid_q && aw_clear_q && !aw_killed;
-  assign aw_fire = aw_valid_o && aw_ready_i;
-  assign aw_free = !aw_valid_q || aw_fire || aw_phantom || aw_drop;
-  assign burst_ready = aw_free;
-  assign wb_push = aw_fire || aw_phantom;
-  assign rb_push = aw_fire && !aw_acc;
-
-  always_comb begin
-    wb_in.ctx = aw_burst_q.ctx;
-    wb_in.len = aw_burst_q.len;
-    wb_in.from_acc = aw_acc;
-    wb_in.phantom = !aw_fire;
-  end
-
-  always_comb begin
-    aw_o = '0;
-    aw_o.id = AxiIdWidth'(aw_tag_q);
-    aw_o.addr = aw_burst_q.addr;
-    aw_o.len = 8'(aw_burst_q.len);
-    aw_o.size = aw_burst_q.wide ? AxiSizeWide : AxiSizeNarrow;
-    aw_o.burst = AxiBurstIncr;
-    aw_o.cache = AxiCacheValue;
-    aw_o.prot = AxiProtValue;
-    aw_o.qos = AxiQosValue;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_shown_q <= 1'b0;
-      aw_burst_q <= '0;
-      aw_tag_q   <= '0;
-      aw_hi_q    <= '0;
-      aw_clear_q <= 1'b0;
-    end else begin
-      if (!aw_valid_o) aw_tag_q <= free_tag;
-      aw_clear_q <= aw_valid_q && !aw_free && aw_ok;
-      if (aw_free) begin
-        aw_valid_q <= 1'b0;
-        aw_shown_q <= 1'b0;
-      end else if (aw_valid_o) begin
-        aw_shown_q <= 1'b1;
-      end
-      if (burst_valid && burst_ready) begin
-        aw_valid_q <= 1'b1;
-        aw_burst_q <= burst;
-        aw_hi_q <= burst.addr + AxiAddrWidth'(burst.bytes);
-      end
-    end
-  end
-
-  ywm_tdma_fifo #(
-      .Depth (BurstQueueDepth),
-      .data_t(wburst_t)
-  ) u_wbursts (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (wb_push),
-      .data_i (wb_in),
-      .pop_i  (wb_pop),
-      .data_o (wb_head),
-      .next_o (wb_next_unused),
-      .empty_o(wb_empty),
-      .full_o (wb_full),
-      .two_o  (wb_two_unused),
-      .count_o(wb_count_unused)
+  ywm_tdma_write_tags #(
+      .NumTags        (NumTags),
+      .BurstQueueDepth(BurstQueueDepth)
+  ) u_write_tags (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .burst_valid_i(burst_valid),
+      .burst_ready_o(burst_ready),
+      .burst_i      (burst),
+      .ctx_killed_i (ctx_killed_q),
+      .ctx_acc_i    (ctx_acc_q),
+      .aw_valid_o   (aw_valid_o),
+      .aw_ready_i   (aw_ready_i),
+      .aw_o         (aw_o),
+      .b_valid_i    (b_valid_i),
+      .b_ready_o    (b_ready_o),
+      .b_i          (b_i),
+      .wb_empty_o   (wb_empty),
+      .wb_pop_i     (wb_pop),
+      .wb_head_o    (wb_head),
+      .rb_empty_o   (rb_empty),
+      .rb_ready_i   (rb_ready),
+      .rb_head_o    (rb_head),
+      .b_ok_o       (b_ok),
+      .b_ctx_o      (b_ctx),
+      .b_bytes_o    (b_bytes),
+      .fault_o      (fault_event),
+      .fault_err_o  (fault_err),
+      .fault_addr_o (fault_addr),
+      .busy_o       (issue_busy),
+      .ctx_staged_o (ctx_staged),
+      .ctx_tagged_o (ctx_tagged)
   );
-
-  ywm_tdma_fifo #(
-      .Depth (BurstQueueDepth),
-      .data_t(burst_t)
-  ) u_rbursts (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rb_push),
-      .data_i (aw_burst_q),
-      .pop_i  (!rb_empty && rb_ready),
-      .data_o (rb_head),
-      .next_o (rb_next_unused),
-      .empty_o(rb_empty),
-      .full_o (rb_full),
-      .two_o  (rb_two_unused),
-      .count_o(rb_count_unused)
-  );
-
-  // B RESPONSES
-  /* verilator lint_off UNUSEDSIGNAL */  // the upper bound serves the overlap check
-  write_tag_t b_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign b_ready_o = 1'b1;
-  assign b_tag = tag_q[b_i.id[WriteTagWidth-1:0]];
-  assign fault_event = b_valid_i && b_i.resp[1] && !ctx_killed_q[b_tag.ctx];
-  assign fault_ctx = b_tag.ctx;
-  assign fault_err = (b_i.resp == AxiRespDecErr) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
-  assign fault_addr = b_tag.lo;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_q <= '0;
-    end else begin
-      if (b_valid_i) tag_q[b_i.id[WriteTagWidth-1:0]].valid <= 1'b0;
-      if (aw_fire) begin
-        tag_q[aw_tag_q].valid <= 1'b1;
-        tag_q[aw_tag_q].ctx <= aw_burst_q.ctx;
-        tag_q[aw_tag_q].lo <= aw_burst_q.addr;
-        tag_q[aw_tag_q].hi <= aw_hi_q;
-        tag_q[aw_tag_q].bytes <= aw_burst_q.bytes;
-      end
-    end
-  end
 
   // W DATA SOURCES
   logic tm_valid, tm_ready, tm_busy, acc_valid, acc_ready, align_busy;
@@ -530,12 +402,12 @@ module ywm_tdma_store
   always_comb begin
     for (int c = 0; c < NumCtx; c++) age[c] = CtxWidth'(c) - head_q;
     for (int c = 0; c < NumCtx; c++) begin
-      kill_set[c] = ctx_valid_q[c] && (abort_i || (fault_event && (age[c] >= age[fault_ctx])));
+      kill_set[c] = ctx_valid_q[c] && (abort_i || (fault_event && (age[c] >= age[b_ctx])));
     end
   end
 
-  assign pipe_empty = !walk_busy && !pend_valid_q && !cut_busy && !aw_valid_q && (tag_busy == '0)
-                      && wb_empty && !w_valid_q && rb_empty && !tm_busy && !align_busy;
+  assign pipe_empty = !walk_busy && !pend_valid_q && !cut_busy && !issue_busy && wb_empty
+                      && !w_valid_q && rb_empty && !tm_busy && !align_busy;
   assign head_complete = ctx_valid_q[head_q]
                          && (ctx_killed_q[head_q] ? pipe_empty
                              : (ctx_walked_q[head_q] && ctx_acc_done_q[head_q]
@@ -571,8 +443,8 @@ module ywm_tdma_store
         end
       end
       if (fault_event && !abort_i) begin
-        ctx_err_q[fault_ctx]  <= fault_err;
-        ctx_addr_q[fault_ctx] <= fault_addr;
+        ctx_err_q[b_ctx]  <= fault_err;
+        ctx_addr_q[b_ctx] <= fault_addr;
       end
 
       // Byte accounting
@@ -583,9 +455,7 @@ module ywm_tdma_store
         if (row.last) ctx_walked_q[row.ctx] <= 1'b1;
       end
       if (walk_abandon) ctx_walked_q[walk_abandon_ctx] <= 1'b1;
-      if (b_valid_i && !b_i.resp[1]) begin
-        ctx_done_bytes_q[b_tag.ctx] <= ctx_done_bytes_q[b_tag.ctx] + ByteCountWidth'(b_tag.bytes);
-      end
+      if (b_ok) ctx_done_bytes_q[b_ctx] <= ctx_done_bytes_q[b_ctx] + ByteCountWidth'(b_bytes);
       if (row_done) ctx_acc_done_q[row_done_ctx] <= 1'b1;
 
       // Retire in order
@@ -621,29 +491,16 @@ module ywm_tdma_store
   assign done_o = done_q;
 
   // CHECKS
-  `YWM_ASSERT_HANDSHAKE(aw_hs, aw_valid_o, aw_ready_i, aw_o)
   `YWM_ASSERT_HANDSHAKE(w_hs, w_valid_o, w_ready_i, w_o)
   `YWM_ASSERT_HANDSHAKE(req_hs, req_valid_i, req_ready_o, req_i)
   `YWM_ASSERT_HANDSHAKE(epi_req_hs, epi_req_valid_o, epi_req_ready_i, epi_req_o)
-  `YWM_ASSERT(b_tag_known, b_valid_i |-> tag_q[b_i.id[WriteTagWidth-1:0]].valid)
-  `YWM_ASSERT(b_id_in_range, b_valid_i |-> (32'(b_i.id) < NumTags))
-  `YWM_ASSERT(aw_len_max, aw_valid_o |-> (aw_o.len <= 8'd15))
-  `YWM_ASSERT(
-      aw_no_page_cross,
-      aw_valid_o |-> ({1'b0, aw_o.addr[11:0]} + ((13'(aw_o.len) + 13'd1) << aw_o.size) - ((aw_o.size == AxiSizeWide) ? 13'(aw_o.addr[5:0]) : 13'(aw_o.addr[3:0]))) <= 13'd4096)
-  `YWM_ASSERT(aw_no_overlap, aw_valid_o |-> (tag_overlap == '0))
-  `YWM_ASSERT(tag_alloc_free, aw_fire |-> !tag_q[aw_tag_q].valid)
   `YWM_ASSERT(
       done_within_expected,
       (ctx_valid_q[head_q] && !ctx_killed_q[head_q]) |-> (ctx_done_bytes_q[head_q] <= ctx_expected_q[head_q]))
   `YWM_ASSERT(acc_needs_epi, (epi_beat_valid_i && epi_beat_ready_o) |-> (walk_busy || align_busy))
-  `YWM_ASSERT(no_tag_without_ctx, ctx_count_q == '0 |-> tag_busy == '0)
-  for (genvar t = 0; t < NumTags; t++) begin : g_tag_owner
-    `YWM_ASSERT(tag_has_owner, tag_q[t].valid |-> ctx_valid_q[tag_q[t].ctx])
-  end
+  `YWM_ASSERT(no_tag_without_ctx, ctx_count_q == '0 |-> ctx_tagged == '0)
+  `YWM_ASSERT(tag_has_owner, (ctx_tagged & ~ctx_valid_q) == '0)
   `YWM_ASSERT(ctx_count_max, ctx_count_q <= (CtxWidth + 1)'(NumCtx))
-  `YWM_ASSERT(aw_id_in_range, aw_valid_o |-> (32'(aw_o.id) < NumTags))
-  `YWM_STATIC_ASSERT(tags_fit_id, (NumTags >= 2) && (NumTags <= (1 << WriteTagWidth)))
 
   // W BEATS AGAINST AW
   // The burst queue is pushed on the AW handshake and its head loads the W register a cycle
@@ -660,8 +517,9 @@ module ywm_tdma_store
   logic [OpenPtrWidth-1:0] open_rd_q, open_wr_q;
   logic [OpenCountWidth-1:0] open_count_q;
   logic [7:0] open_beat_q;
-  logic open_push, open_pop, open_any, w_fire;
+  logic open_push, open_pop, open_any, aw_fire, w_fire;
 
+  assign aw_fire = aw_valid_o && aw_ready_i;
   assign w_fire = w_valid_o && w_ready_i;
   assign open_any = (open_count_q != '0);
   assign open_push = aw_fire && (open_count_q != OpenCountWidth'(OpenDepth));
@@ -724,7 +582,6 @@ module ywm_tdma_store
   logic [OrderPtrWidth-1:0] order_rd_q, order_wr_q;
   logic [OrderPtrWidth:0] order_count_q;
   logic [ByteCountWidth-1:0] req_inbox, amax_inbox;
-  logic [NumTags-1:0] head_tags;
   logic retire_live;
 
   always_comb begin
@@ -742,12 +599,6 @@ module ywm_tdma_store
   end
 
   assign retire_live = retire && !ctx_killed_q[head_q];
-
-  always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
-      head_tags[t] = tag_q[t].valid && (tag_q[t].ctx == head_q);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -770,8 +621,7 @@ module ywm_tdma_store
 
   `YWM_ASSERT(done_in_order,
               done_o.valid |-> (order_count_q != '0) && (done_o.slot == order_slot_q[order_rd_q]))
-  `YWM_ASSERT(done_after_b,
-              retire_live |-> (head_tags == '0) && !(aw_valid_q && (aw_burst_q.ctx == head_q)))
+  `YWM_ASSERT(done_after_b, retire_live |-> !ctx_tagged[head_q] && !ctx_staged[head_q])
   `YWM_ASSERT(done_box_bytes, retire_live |-> (ctx_done_bytes_q[head_q] == chk_inbox_q[head_q]))
 `endif
 

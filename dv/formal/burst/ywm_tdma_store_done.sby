@@ -13,7 +13,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -DYWM_NO_ASSERT -I . ywm_pkg.sv ywm_tdma_pkg.sv ywm_tdma_fifo.sv ywm_tdma_walker.sv ywm_tdma_cutter.sv ywm_tdma_reader.sv ywm_tdma_realign.sv ywm_tdma_store.sv ywm_tdma_store_done_formal.sv --top ywm_tdma_store_done_formal
+read_slang -DYWM_NO_ASSERT -I . ywm_pkg.sv ywm_tdma_pkg.sv ywm_tdma_fifo.sv ywm_tdma_walker.sv ywm_tdma_cutter.sv ywm_tdma_reader.sv ywm_tdma_realign.sv ywm_tdma_write_tags.sv ywm_tdma_store.sv ywm_tdma_store_done_formal.sv --top ywm_tdma_store_done_formal
 prep -top ywm_tdma_store_done_formal
 flatten
 cutpoint w:u_store.rb_ready w:u_store.tm_valid w:u_store.acc_valid
@@ -38,6 +38,7 @@ chformal -assert -assert2assume t:$assert @own %d
 ../../../rtl/tdma/ywm_tdma_cutter.sv
 ../../../rtl/tdma/ywm_tdma_reader.sv
 ../../../rtl/tdma/ywm_tdma_realign.sv
+../../../rtl/tdma/ywm_tdma_write_tags.sv
 ../../../rtl/tdma/ywm_tdma_store.sv
 ywm_tdma_done_common.svh
 ywm_tdma_store_done_formal.sv

@@ -23,6 +23,7 @@ module ywm_tdma_store_done_formal
   done_t done;
 
 `define YWM_ENGINE u_store
+`define YWM_TAGS u_store.u_write_tags
 `include "ywm_tdma_done_common.svh"
 
   // DESIGN
@@ -164,7 +165,7 @@ module ywm_tdma_store_done_formal
 
   always_comb begin
     for (int t = 0; t < ProofTags; t++) begin
-      head_tags[t] = u_store.tag_q[t].valid && (u_store.tag_q[t].ctx == head);
+      head_tags[t] = `YWM_TAGS.tag_q[t].valid && (`YWM_TAGS.tag_q[t].ctx == head);
     end
   end
 
@@ -172,7 +173,7 @@ module ywm_tdma_store_done_formal
   always_comb begin
     if (rst_ni && retire_live && head == watch) begin
       assert (head_tags == '0);
-      assert (!(u_store.aw_valid_q && u_store.aw_burst_q.ctx == head));
+      assert (!(`YWM_TAGS.aw_valid_q && `YWM_TAGS.aw_burst_q.ctx == head));
       assert (u_store.ctx_done_bytes_q[head] == box_q);
     end
   end
@@ -196,8 +197,8 @@ module ywm_tdma_store_done_formal
         into_cutter <= into_cutter + chunks_t'(u_store.pend_q.bytes >> 4);
       if (u_store.burst_valid && u_store.burst_ready && u_store.burst.ctx == watch)
         into_aw <= into_aw + chunks_t'(u_store.burst.bytes >> 4);
-      if (aw_fire && u_store.aw_burst_q.ctx == watch)
-        into_tags <= into_tags + chunks_t'(u_store.aw_burst_q.bytes >> 4);
+      if (aw_fire && `YWM_TAGS.aw_burst_q.ctx == watch)
+        into_tags <= into_tags + chunks_t'(`YWM_TAGS.aw_burst_q.bytes >> 4);
     end
   end
 
@@ -221,12 +222,12 @@ module ywm_tdma_store_done_formal
                  ? chunks_t'(u_store.pend_q.bytes >> 4) : '0;
     cutter_held = (u_store.u_cutter.seg_valid_q && u_store.u_cutter.seg_q.ctx == watch)
                   ? chunks_t'(u_store.u_cutter.seg_q.bytes >> 4) : '0;
-    aw_held = (u_store.aw_valid_q && u_store.aw_burst_q.ctx == watch)
-              ? chunks_t'(u_store.aw_burst_q.bytes >> 4) : '0;
+    aw_held = (`YWM_TAGS.aw_valid_q && `YWM_TAGS.aw_burst_q.ctx == watch)
+              ? chunks_t'(`YWM_TAGS.aw_burst_q.bytes >> 4) : '0;
     tags_held = '0;
     for (int t = 0; t < ProofTags; t++) begin
-      if (u_store.tag_q[t].valid && u_store.tag_q[t].ctx == watch)
-        tags_held = tags_held + chunks_t'(u_store.tag_q[t].bytes >> 4);
+      if (`YWM_TAGS.tag_q[t].valid && `YWM_TAGS.tag_q[t].ctx == watch)
+        tags_held = tags_held + chunks_t'(`YWM_TAGS.tag_q[t].bytes >> 4);
     end
   end
 
@@ -236,9 +237,9 @@ module ywm_tdma_store_done_formal
                  || (u_store.u_walker.row_valid_q && walk_row.ctx == CtxWidth'(c))
                  || (u_store.pend_valid_q && u_store.pend_q.ctx == CtxWidth'(c))
                  || (u_store.u_cutter.seg_valid_q && u_store.u_cutter.seg_q.ctx == CtxWidth'(c))
-                 || (u_store.aw_valid_q && u_store.aw_burst_q.ctx == CtxWidth'(c));
+                 || (`YWM_TAGS.aw_valid_q && `YWM_TAGS.aw_burst_q.ctx == CtxWidth'(c));
       for (int t = 0; t < ProofTags; t++) begin
-        if (u_store.tag_q[t].valid && u_store.tag_q[t].ctx == CtxWidth'(c)) holds[c] = 1'b1;
+        if (`YWM_TAGS.tag_q[t].valid && `YWM_TAGS.tag_q[t].ctx == CtxWidth'(c)) holds[c] = 1'b1;
       end
     end
   end
@@ -285,15 +286,16 @@ module ywm_tdma_store_done_formal
       end
 
       // bursts waiting for AW and for B are whole, non-empty chunks
-      if (u_store.aw_valid_q) begin
-        assert (u_store.aw_burst_q.bytes != '0 && u_store.aw_burst_q.bytes[3:0] == '0);
+      if (`YWM_TAGS.aw_valid_q) begin
+        assert (`YWM_TAGS.aw_burst_q.bytes != '0 && `YWM_TAGS.aw_burst_q.bytes[3:0] == '0);
       end
-      if (u_store.aw_valid_q && u_store.aw_clear_q) assert (!u_store.tag_q[u_store.aw_tag_q].valid);
-      assert (u_store.aw_tag_q < WriteTagWidth'(ProofTags));
+      if (`YWM_TAGS.aw_valid_q && `YWM_TAGS.aw_clear_q)
+        assert (!`YWM_TAGS.tag_q[`YWM_TAGS.aw_tag_q].valid);
+      assert (`YWM_TAGS.aw_tag_q < WriteTagWidth'(ProofTags));
       for (int t = 0; t < ProofTags; t++) begin
-        if (u_store.tag_q[t].valid)
-          assert (u_store.tag_q[t].bytes != '0 && u_store.tag_q[t].bytes[3:0] == '0);
-        assert (u_store.tag_q[t].valid == open_q[t]);
+        if (`YWM_TAGS.tag_q[t].valid)
+          assert (`YWM_TAGS.tag_q[t].bytes != '0 && `YWM_TAGS.tag_q[t].bytes[3:0] == '0);
+        assert (`YWM_TAGS.tag_q[t].valid == open_q[t]);
       end
     end
   end

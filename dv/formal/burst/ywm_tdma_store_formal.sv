@@ -28,6 +28,8 @@ module ywm_tdma_store_formal
   always_ff @(posedge clk_i) started_q <= 1'b1;
   assign rst_ni = started_q;
 
+`define YWM_TAGS u_store.u_write_tags
+
   // DESIGN
   logic req_ready, epi_req_valid, epi_beat_ready;
   done_t done;
@@ -140,15 +142,15 @@ module ywm_tdma_store_formal
   logic head_real;
 
   assign held_last  = u_store.w_valid_q && u_store.w_q.last;
-  assign slot_count = u_store.u_wbursts.count_q;
+  assign slot_count = `YWM_TAGS.u_wbursts.count_q;
 
   always_comb begin
     real_count = (PtrWidth + 1)'(held_last);
     for (int k = 0; k < BurstSlots; k++) begin
       logic [1:0] index;
-      index = u_store.u_wbursts.rd_ptr_q + 2'(k);
-      slot_real[k] = (k < 32'(slot_count)) && !u_store.u_wbursts.mem_q[index].phantom;
-      slot_len[k] = u_store.u_wbursts.mem_q[index].len;
+      index = `YWM_TAGS.u_wbursts.rd_ptr_q + 2'(k);
+      slot_real[k] = (k < 32'(slot_count)) && !`YWM_TAGS.u_wbursts.mem_q[index].phantom;
+      slot_len[k] = `YWM_TAGS.u_wbursts.mem_q[index].len;
       slot_pos[k] = queue_rd_q + real_count[PtrWidth-1:0];
       real_count = real_count + (PtrWidth + 1)'(slot_real[k]);
     end
@@ -172,14 +174,14 @@ module ywm_tdma_store_formal
       // BREADY stays high, and the engine frees a tag exactly at its B response
       assert (b_ready);
       for (int t = 0; t < NumWriteTags; t++) begin
-        assert (u_store.tag_q[t].valid == open_q[t]);
+        assert (`YWM_TAGS.tag_q[t].valid == open_q[t]);
       end
 
       // queue bookkeeping
       assert (queue_count_q <= (PtrWidth + 1)'(AwQueueDepth));
       assert (queue_wr_q == queue_rd_q + queue_count_q[PtrWidth-1:0]);
       assert (slot_count <= 3'(BurstSlots));
-      assert (u_store.u_wbursts.wr_ptr_q == u_store.u_wbursts.rd_ptr_q + slot_count[1:0]);
+      assert (`YWM_TAGS.u_wbursts.wr_ptr_q == `YWM_TAGS.u_wbursts.rd_ptr_q + slot_count[1:0]);
 
       // the AW queue holds exactly the engine's bursts that still owe beats
       assert (queue_count_q == real_count);
@@ -196,9 +198,9 @@ module ywm_tdma_store_formal
       if (!held_last && head_real) assert (beat_q <= slot_len[0]);
 
       // a cleared AW has a free tag and room in the W queue
-      if (u_store.aw_valid_q && u_store.aw_clear_q) begin
-        assert (!u_store.tag_q[u_store.aw_tag_q].valid);
-        assert (!u_store.wb_full);
+      if (`YWM_TAGS.aw_valid_q && `YWM_TAGS.aw_clear_q) begin
+        assert (!`YWM_TAGS.tag_q[`YWM_TAGS.aw_tag_q].valid);
+        assert (!`YWM_TAGS.wb_full);
       end
     end
   end
