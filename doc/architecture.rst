@@ -187,6 +187,12 @@ full. A LOAD is done when all its bursts and fills have landed. Several
 LOADs can be in flight, and a LOAD whose tmem range overlaps an earlier one
 still in flight is held back until that one is done.
 
+An aborted LOAD is done once the engine holds nothing of it, and all its
+accepted writes have landed. A live LOAD that waits at the range gate holds
+nothing yet, so it does not hold an aborted LOAD back. A LOAD taken after
+the abort has dropped can therefore wait for an aborted LOAD of the same
+range and then complete over it with its own data.
+
 Store
 ~~~~~
 

@@ -56,7 +56,7 @@ module ywm_tdma_load
   err_e fault_err;
   logic [AxiAddrWidth-1:0] fault_addr;
   logic [NumCtx-1:0] kill_set;
-  logic pipe_empty, head_complete;
+  logic walk_parked, pipe_empty, head_complete;
   done_t done_q;
 
   // WALKER
@@ -459,8 +459,12 @@ module ywm_tdma_load
     end
   end
 
-  assign pipe_empty = !walk_busy && !pend_valid_q && !cut_busy && !ar_valid_q && (tag_valid_q == '0)
-                      && !r_valid_q && bb_empty && !wr_valid_q && !fill_busy
+  // A live LOAD that waits at the tmem gate holds nothing in the walker, so the walker counts
+  // as empty for a killed head. The live LOAD may be waiting on that head's range, and both
+  // would hang if the head waited on the walker.
+  assign walk_parked = walk_wait && !ctx_killed_q[walk_wait_ctx] && !row_valid;
+  assign pipe_empty = (!walk_busy || walk_parked) && !pend_valid_q && !cut_busy && !ar_valid_q
+                      && (tag_valid_q == '0) && !r_valid_q && bb_empty && !wr_valid_q && !fill_busy
                       && held_empty;
   assign head_complete = ctx_valid_q[head_q]
                          && (ctx_killed_q[head_q] ? pipe_empty

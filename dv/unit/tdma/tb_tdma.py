@@ -1130,6 +1130,60 @@ async def load_in_fault_cycle(dut):
 
 
 @cocotb.test()
+async def load_abort_drops_overlap(dut):
+    """An abort of one cycle while a LOAD is outstanding, then a live LOAD of the same tmem
+    range: the aborted LOAD reports cancelled, and the live one completes over it with its
+    own data. This is done with the reads of the first LOAD in flight, then with its writes
+    held in the tile memory's lane buffers."""
+    # The case takes about 1,500 cycles, so a LOAD that never completes is stopped after
+    # 20,000.
+    env = Env(dut, 40, cycles=20_000, read_latency=(150, 250))
+    await env.start(stall=False)
+    env.axi.fill_random(25)
+    model = dut.g_model.u_tmem
+    tmem = TmemDesc(96, 64, 0)
+    box = Box([0, 0, 0, 0], [512, 8, 1, 1])
+    first = Tensor(MEM_BASE + 0x8000, 2, [512, 8, 1, 1], [0, 1024, 8192, 8192])
+    second = Tensor(MEM_BASE + 0x10000, 2, [512, 8, 1, 1], [0, 1024, 8192, 8192])
+    env.axi.read_allowed |= read_allowed(first, box) | read_allowed(second, box)
+    second_image, nbytes = expect_load(env.axi.mem, MEM_BASE, second, box, tmem)
+
+    for held in (False, True):
+        env.load_done.clear()
+        dut.tmem_hold_wr_i.value = int(held)
+        await env.send("load", load_req(0, first, box, tmem))
+        if held:
+            for _ in range(2000):
+                await RisingEdge(dut.clk_i)
+                if int(model.count_q.value) & 0xFF == 0xAA:
+                    break
+            else:
+                raise AssertionError("write lanes never filled with the first LOAD")
+        else:
+            await ClockCycles(dut.clk_i, 40)
+            assert int(dut.u_tdma.u_load.tag_valid_q.value), "no read of the first LOAD in flight"
+
+        # one cycle of abort, then the live LOAD
+        dut.load_abort_i.value = 1
+        await RisingEdge(dut.clk_i)
+        dut.load_abort_i.value = 0
+        await env.send("load", load_req(1, second, box, tmem))
+        if held:
+            await ClockCycles(dut.clk_i, 300)
+            assert not env.load_done, f"done with the first LOAD's writes held: {env.load_done}"
+            dut.tmem_hold_wr_i.value = 0
+
+        await env.wait_done("load", 2, limit=8000)
+        aborted, live = env.load_done
+        assert (aborted["slot"], aborted["err"]) == (0, ERR["CANCELLED"]), aborted
+        assert (live["slot"], live["err"], live["bytes"]) == (1, ERR["NONE"], nbytes), live
+        await ClockCycles(dut.clk_i, 20)
+        assert len(env.load_done) == 2, f"extra completions: {env.load_done}"
+        check_tmem(env, physical(second_image, tmem.swizzle))
+    env.check_axi()
+
+
+@cocotb.test()
 async def store_bandwidth(dut):
     """Write bandwidth of merged 1 KiB bursts from tile memory."""
     env = Env(dut, 29, write_latency=(160, 160))

@@ -39,6 +39,7 @@ TESTS = [
     "store_acc_wready_toggle",
     "dim3_walk",
     "load_fill_both_sides",
+    "load_abort_drops_overlap",
 ]
 
 
