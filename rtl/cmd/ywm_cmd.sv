@@ -7,8 +7,6 @@ module ywm_cmd
     parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1,
     parameter bit EnFp8Out = 1'b1,
-    // Set only by the unit testbench, to check the rules of features not built yet.
-    parameter bit BuildAll = 1'b0,
     // Entries per queue and barriers tracked, reduced for layout only
     parameter int unsigned Depth = QueueDepth,
     parameter int unsigned Barriers = NumBarriers
@@ -126,7 +124,6 @@ module ywm_cmd
         .EnSparse(EnSparse),
         .EnFp4   (EnFp4),
         .EnFp8Out(EnFp8Out),
-        .BuildAll(BuildAll),
         .Depth   (Depth)
     ) u_queue (
         .clk_i            (clk_i),

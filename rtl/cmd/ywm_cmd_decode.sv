@@ -4,9 +4,7 @@ module ywm_cmd_decode
 #(
     parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1,
-    parameter bit EnFp8Out = 1'b1,
-    // Set only by the unit testbench, to check the rules of features not built yet.
-    parameter bit BuildAll = 1'b0
+    parameter bit EnFp8Out = 1'b1
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -58,38 +56,6 @@ module ywm_cmd_decode
       default: shift = 3'd5;
     endcase
     return shift;
-  endfunction
-
-  // BUILT SET
-  // Datapaths are switched on here one by one as they are integrated. A command
-  // that needs one still off faults with ERR_FEATURE rather than return
-  // unspecified results.
-  localparam bit BuiltTf32 = 1'b1;
-  localparam bit BuiltE4m3 = 1'b1;
-  localparam bit BuiltE5m2 = 1'b1;
-  localparam bit BuiltInt8 = 1'b1;
-  localparam bit BuiltFp4 = 1'b1;
-  localparam bit BuiltSparse = 1'b1;
-  localparam bit BuiltEpilogue = 1'b1;  // output formats other than raw, ReLU, scale, bias
-  localparam bit BuiltAmax = 1'b1;
-
-  localparam bit HasSparse = BuiltSparse || BuildAll;
-  localparam bit DecodeSparse = EnSparse && HasSparse;  // metadata rules present
-  localparam bit HasEpilogue = BuiltEpilogue || BuildAll;
-  localparam bit HasAmax = BuiltAmax || BuildAll;
-
-  function automatic logic format_built(input fmt_e fmt);
-    logic built;
-    unique case (fmt)
-      FMT_FP16, FMT_BF16: built = 1'b1;
-      FMT_TF32: built = BuiltTf32 || BuildAll;
-      FMT_E4M3: built = BuiltE4m3 || BuildAll;
-      FMT_E5M2: built = BuiltE5m2 || BuildAll;
-      FMT_INT8: built = BuiltInt8 || BuildAll;
-      FMT_FP4: built = BuiltFp4 || BuildAll;
-      default: built = 1'b0;
-    endcase
-    return built;
   endfunction
 
   function automatic logic conflict_free(input tmem_desc_t desc,
@@ -188,8 +154,7 @@ module ywm_cmd_decode
     mma_k_bad1 = mma1.k == '0 || (mma1.k & ((16'd1 << k_shift1) - 16'd1)) != '0;
     mma_n_bad1 = ({1'b0, mma1.col_block} + {1'b0, mma1.n_blocks_m1}) > 6'd31;
     mma_feature_bad1 = (mma1.sparse && !EnSparse) ||
-        ((mma1.a_fmt == FMT_FP4 || mma1.b_fmt == FMT_FP4) && !EnFp4) ||
-        (mma1.sparse && !HasSparse) || !format_built(mma1.a_fmt) || !format_built(mma1.b_fmt);
+        ((mma1.a_fmt == FMT_FP4 || mma1.b_fmt == FMT_FP4) && !EnFp4);
     b_span1 = {mma1.n_blocks_m1, 3'b111} * mma1.b.stride;
     scale_b_span1 = {mma1.n_blocks_m1, 3'b111} * mma1.scale_b.stride;
   end
@@ -200,10 +165,8 @@ module ywm_cmd_decode
   esize_e acc_esize1;
 
   always_comb begin
-    acc_format1 = 1'b0;
-    acc_feature1 = (!HasEpilogue &&
-                    (acc1.out_fmt != OUT_RAW || acc1.relu || acc1.scale_en || acc1.bias_en)) ||
-        (!HasAmax && acc1.amax_en);
+    acc_format1  = 1'b0;
+    acc_feature1 = 1'b0;
     unique case (acc1.out_fmt)
       OUT_RAW, OUT_FP32:  acc_esize1 = ESZ_4;
       OUT_FP16, OUT_BF16: acc_esize1 = ESZ_2;
@@ -319,7 +282,7 @@ module ywm_cmd_decode
         SpanWidth'(scale_row_chunks2);
 
     // 2:4 metadata, four bits per group of four K positions
-    mma_sparse2 = DecodeSparse && mma2.sparse;
+    mma_sparse2 = EnSparse && mma2.sparse;
     meta_row_chunks2 = 15'((17'(mma2.k) + 17'd127) >> 7);
     meta_end2 = SpanWidth'(mma2.meta.base) + (SpanWidth'(mma2.meta.stride) << 6) -
         SpanWidth'(mma2.meta.stride) + SpanWidth'(meta_row_chunks2);

@@ -6,7 +6,6 @@ module ywm_cmd_queue
     parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1,
     parameter bit EnFp8Out = 1'b1,
-    parameter bit BuildAll = 1'b0,
     parameter int unsigned Depth = QueueDepth  // reduced for layout only
 ) (
     input logic clk_i,
@@ -162,8 +161,7 @@ module ywm_cmd_queue
   ywm_cmd_decode #(
       .EnSparse(EnSparse),
       .EnFp4   (EnFp4),
-      .EnFp8Out(EnFp8Out),
-      .BuildAll(BuildAll)
+      .EnFp8Out(EnFp8Out)
   ) u_decode (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

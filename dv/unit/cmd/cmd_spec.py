@@ -1,20 +1,14 @@
 """Command routing, validation and request contents, written from the interface rules."""
 
-from cmd_fields import (BARRIER_INIT, BF16, E4M3, E5M2, FMT_RSVD, FP4, FP16, INT8, LOAD, MMA, NOP,
-                        OUT_E4M3, OUT_E5M2, OUT_RAW, Q_LOAD, Q_MMA, Q_RSVD, Q_STORE, STORE, STORE_ACC,
-                        TENSOR, TF32, header, payload)
+from cmd_fields import (BARRIER_INIT, E4M3, E5M2, FMT_RSVD, FP4, LOAD, MMA, NOP, OUT_E4M3, OUT_E5M2,
+                        OUT_RAW, Q_LOAD, Q_MMA, Q_RSVD, Q_STORE, STORE, STORE_ACC, TENSOR, header,
+                        payload)
 
 TMEM_CHUNKS = 16384
 ESIZE_BYTES = {0: 1, 1: 2, 2: 4}
 FORMAT_BITS = {0: 16, 1: 16, 2: 32, 3: 8, 4: 8, 5: 8, 6: 4}
 FORMAT_SLICE = {0: 16, 1: 16, 2: 8, 3: 32, 4: 32, 5: 32, 6: 64}
 OUT_ESIZE = {0: 2, 1: 2, 2: 1, 3: 1, 4: 0, 5: 0}
-# Features built so far, as Features not built yet lists them. The testbench can switch on
-# every one of them with build["AllBuilt"].
-BUILT_FORMATS = (FP16, BF16, TF32, E4M3, E5M2, INT8, FP4)
-SPARSE_BUILT = True
-EPILOGUE_BUILT = True
-AMAX_BUILT = True
 
 
 def route(beat):
@@ -98,12 +92,6 @@ def validate(beat, tables, build):
             return "SHAPE"
         if out in (OUT_E4M3, OUT_E5M2) and not build["EnFp8Out"]:
             return "FEATURE"
-        epilogue = EPILOGUE_BUILT or build["AllBuilt"]
-        if not epilogue and (out != OUT_RAW or fields["relu"] or fields["scale_en"]
-                             or fields["bias_en"]):
-            return "FEATURE"
-        if fields["amax_en"] and not (AMAX_BUILT or build["AllBuilt"]):
-            return "FEATURE"
         if fields["amax_en"] and table[fields["amax_tensor"]]["esize"] != 2:
             return "FORMAT"
         chunks = (fields["n_blocks_m1"] + 1) * 8 // 4
@@ -123,10 +111,6 @@ def validate(beat, tables, build):
         if k == 0 or k % slice_k or fields["col_block"] * 8 + n > 256:
             return "SHAPE"
         if (fields["sparse"] and not build["EnSparse"]) or (FP4 in (a, b) and not build["EnFp4"]):
-            return "FEATURE"
-        every = build["AllBuilt"]
-        if (fields["sparse"] and not (SPARSE_BUILT or every)) \
-                or not every and (a not in BUILT_FORMATS or b not in BUILT_FORMATS):
             return "FEATURE"
         a_chunks = k * FORMAT_BITS[a] // 8 // (2 if fields["sparse"] else 1) // 16
         b_chunks = k * FORMAT_BITS[b] // 8 // 16

@@ -12,13 +12,10 @@ from cmd_fields import (ARRIVE, BARRIER_INIT, BF16, DONE, E4M3, E5M2, ERR, FP4, 
                         LOAD_REQ, MMA, MMA_REQ, NOP, OUT_E4M3, OUT_E5M2, OUT_FP16, OUT_FP32, OUT_RAW, Q_LOAD,
                         Q_MMA, Q_RSVD, Q_STORE, STORE, STORE_ACC, STORE_REQ, SWZ_8, SWZ_64,
                         TENSOR, TF32, command, header, pack, payload, unpack)
-from cmd_spec import (AMAX_BUILT, BUILT_FORMATS, EPILOGUE_BUILT, SPARSE_BUILT, empty_tables,
-                      expected_request, load_bytes, route, tensor_entry, validate)
+from cmd_spec import empty_tables, expected_request, load_bytes, route, tensor_entry, validate
 
 BUILD = {name: int(os.environ.get(f"YWM_{name.upper()}", "1"))
          for name in ("EnSparse", "EnFp4", "EnFp8Out")}
-# The testbench can switch on every feature that is not built yet.
-BUILD["AllBuilt"] = int(os.environ.get("YWM_BUILDALL", "0"))
 
 # REGISTER MAP
 ID, VERSION, BUILD_REG, QSTATUS, FREE = 0x000, 0x004, 0x008, 0x010, 0x014
@@ -709,9 +706,9 @@ VALIDATION_CASES = [
     ("store_4gib_zero_size", copy_cmd(STORE, tensor=4, sizes=(1024, 1024, 0, 4), stride=0)),
     ("acc_ok", acc_cmd(tensor=4, out_fmt=OUT_FP32)),
     ("acc_raw_ok", acc_cmd(tensor=4)),
-    ("acc_relu_not_built", acc_cmd(tensor=4, relu=1)),
-    ("acc_scale_not_built", acc_cmd(tensor=4, scale_en=1, bias_en=1)),
-    ("mma_tf32_not_built", mma_cmd(a_fmt=TF32, b_fmt=TF32, k=64,
+    ("acc_raw_relu_ok", acc_cmd(tensor=4, relu=1)),
+    ("acc_raw_scale_bias_ok", acc_cmd(tensor=4, scale_en=1, bias_en=1)),
+    ("mma_tf32_k64_ok", mma_cmd(a_fmt=TF32, b_fmt=TF32, k=64,
                                    a={"base": 0, "stride": 16, "swizzle": 4},
                                    b={"base": 1024, "stride": 16, "swizzle": 4})),
     ("acc_format", acc_cmd(tensor=1, out_fmt=OUT_FP32)),
@@ -833,11 +830,8 @@ VALIDATION_CASES = [
 ]
 
 
-@cocotb.test(timeout_time=3000, timeout_unit="us")
-async def validation_rules(dut):
-    """Each decode rule, with its error and the log entry naming the command."""
-    env = Env(dut, 8)
-    await env.start(120000)
+async def validation_setup(env):
+    """Tensor entries of both tables that the validation cases name."""
     tables = empty_tables()
     setup = [
         tensor_cmd(1, esize=0, extents=(64, 64, 4, 4)),
@@ -852,12 +846,17 @@ async def validation_rules(dut):
             await env.send(tensor)
     tables[Q_STORE][2] = dict(tables[Q_STORE][2], esize=1)
     await env.send(tensor_cmd(2, esize=1, extents=(40, 64, 1, 1), qsel=Q_STORE))
-    seq = [len(env.accepted[q]) for q in range(3)]
     assert await env.read(ERR_STATUS) == 0
+    return tables
 
+
+async def check_validation(env, cases, tables):
+    """Send each case alone and check its queue, its log entry and its dispatch."""
+    seq = [len(env.accepted[q]) for q in range(3)]
     checked = set()
-    for name, beat in VALIDATION_CASES:
+    for name, beat in cases:
         queue = route(beat)
+        hdr = header(beat)
         expected = validate(beat, tables, BUILD)
         requests_before = len(env.requests(queue))
         await env.send(beat)
@@ -865,25 +864,36 @@ async def validation_rules(dut):
         entries = await env.log_entries()
         if expected == "NONE":
             assert entries == [], f"{name}: unexpected fault {entries}"
-            if header(beat)["opcode"] in (LOAD, STORE, STORE_ACC, MMA):
+            if hdr["opcode"] in (LOAD, STORE, STORE_ACC, MMA):
                 assert len(env.requests(queue)) == requests_before + 1, f"{name}: not dispatched"
+            if hdr["opcode"] == TENSOR:
+                tables[queue][payload(beat)["index"]] = tensor_entry(payload(beat))
         else:
             assert len(entries) == 1, f"{name}: expected {expected}, log {entries}"
             q, s, opcode, err, _ = entries[0]
-            assert (q, s, opcode, err) == (queue, seq[queue], header(beat)["opcode"],
-                                           ERR[expected]), \
+            assert (q, s, opcode, err) == (queue, seq[queue], hdr["opcode"], ERR[expected]), \
                 f"{name}: log {entries[0]}, expected {expected} seq {seq[queue]}"
             assert len(env.requests(queue)) == requests_before, f"{name}: faulted but dispatched"
             await env.clear_halt(queue)
         checked.add(expected)
         seq[queue] += 1
+    for q in range(3):
+        retired = await env.read(RETIRED + 4 * q)
+        assert retired == seq[q], f"queue {q} retired {retired} commands, expected {seq[q]}"
+    return checked
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def validation_rules(dut):
+    """Each decode rule, with its error and the log entry naming the command."""
+    env = Env(dut, 8)
+    await env.start(120000)
+    tables = await validation_setup(env)
+    checked = await check_validation(env, VALIDATION_CASES, tables)
     required = {"OPCODE", "QUEUE", "ALIGN", "TMEM_RANGE", "FORMAT", "SHAPE", "BOX", "BAR_INIT",
                 "NONE"}
-    # ERR_FEATURE is reachable only while some feature is left out or not built yet
-    formats = {FP16, BF16, TF32, E4M3, E5M2, INT8, FP4}
-    all_built = SPARSE_BUILT and EPILOGUE_BUILT and AMAX_BUILT and formats <= set(BUILT_FORMATS) \
-        or BUILD["AllBuilt"]
-    if not all_built or not all(BUILD[k] for k in ("EnSparse", "EnFp4", "EnFp8Out")):
+    # ERR_FEATURE is reachable only in a build that leaves a feature out
+    if not all(BUILD[k] for k in ("EnSparse", "EnFp4", "EnFp8Out")):
         required.add("FEATURE")
     assert required <= checked, f"rules not reached: {required - checked}"
 

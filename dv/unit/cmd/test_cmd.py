@@ -1,5 +1,4 @@
-"""Command unit tests in Verilator: the default build, one build without the options, and
-both again with every feature that is not built yet switched on by the testbench."""
+"""Command unit tests in Verilator: the default build and one build without the options."""
 
 from pathlib import Path
 
@@ -28,14 +27,4 @@ def test_cmd_reduced(testcase):
     params = {"EnSparse": 0, "EnFp4": 0, "EnFp8Out": 0}
     runner = build("cmd_reduced", "ywm_cmd_tb", FILELISTS, extra_sources=TB, parameters=params)
     run(runner, "cmd_reduced", "ywm_cmd_tb", "tb_cmd", HERE, testcase=testcase, seed=1,
-        extra_env={f"YWM_{k.upper()}": str(v) for k, v in params.items()}, plusargs=PLUSARGS)
-
-
-@pytest.mark.parametrize("reduced", [0, 1], ids=["default", "reduced"])
-def test_cmd_all_built(reduced):
-    params = {"EnSparse": 1 - reduced, "EnFp4": 1 - reduced, "EnFp8Out": 1 - reduced,
-              "BuildAll": 1}
-    name = "cmd_reduced_all" if reduced else "cmd_all"
-    runner = build(name, "ywm_cmd_tb", FILELISTS, extra_sources=TB, parameters=params)
-    run(runner, name, "ywm_cmd_tb", "tb_cmd", HERE, testcase="validation_rules", seed=1,
         extra_env={f"YWM_{k.upper()}": str(v) for k, v in params.items()}, plusargs=PLUSARGS)

@@ -4,8 +4,7 @@ module ywm_cmd_tb
 #(
     parameter bit EnSparse = 1'b1,
     parameter bit EnFp4 = 1'b1,
-    parameter bit EnFp8Out = 1'b1,
-    parameter bit BuildAll = 1'b0
+    parameter bit EnFp8Out = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -78,8 +77,7 @@ module ywm_cmd_tb
   ywm_cmd #(
       .EnSparse(EnSparse),
       .EnFp4   (EnFp4),
-      .EnFp8Out(EnFp8Out),
-      .BuildAll(BuildAll)
+      .EnFp8Out(EnFp8Out)
   ) u_cmd (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
