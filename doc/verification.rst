@@ -1531,37 +1531,48 @@ that the fault leaves unchanged. The opc faults leave few of them
 unchanged (see Run time).
 
 A fault that no test can catch is proved equivalent, and no row is waived.
-The proofs are in ``dv/formal/mutants`` and run in the baseline of
-``make mutants`` only. Each builds a miter of the mutated module and its
-original, driven by the same inputs, which asserts every output and every
-register equal in both copies. Reset is asserted in the first cycle.
+The equivalence proof of a row is a SymbiYosys miter of the mutated module
+and its original, driven by the same inputs, with reset asserted in the
+first cycle. The miter asserts every output of the module and every one of
+its registers equal in both copies, in every cycle. Each proof is unbounded,
+so the faulty module can never be told apart from the original at its
+ports. These proofs stand in for eqy and mcy, which the requirements name.
+We use miters because eqy took about 758 s on row 1, whose multiplies
+defeat its partition proofs, against 198 s for the miter. The proofs are in
+``dv/formal/mutants`` and run in the baseline of ``make mutants`` only.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 86
+   :widths: 10 22 68
 
    * - Rows
+     - Miter compares
      - Proof
    * - 1
+     - Every output and register of ``ywm_tdma_walker``
      - The fault changes the clamp of the tile memory range, which gives
        16'hFFFF for an end of 16'hFFFF either way. The walker's
        digit-serial multiplies defeat register correspondence, so the
-       miter is proved by k-induction of two steps (``smtbmc`` with
-       bitwuzla). It is the longest proof (198 s, see Run time).
+       miter is proved by k-induction (``smtbmc`` with bitwuzla), whose
+       induction step holds at a depth of two. It is the longest proof
+       (198 s, see Run time).
    * - 8, 15
+     - Every output and register of ``ywm_tdma_cutter``
      - The faults change a bound of the tile DMA cutter at exactly the
        bound, where both branches give the same count. ``abc pdr`` after
-       register correspondence (``scorr``) proves the miter without a
-       bound, in a few seconds each.
-   * - 22, 23, 25
-     - Each fault changes the reset value of a register of the command
-       decoder that is loaded before anything reads it. A miter of the
-       decoder and its faulty copy asserts every other register and every
-       output equal, and the changed register equal once it has been
-       loaded, and ``abc pdr`` proves it without a bound. Outputs that the
-       queue reads only while it holds a command are compared only then.
-       The same miter with the head outputs compared in every cycle must
-       fail on row 23, which shows that it can fail.
+       register correspondence (``scorr``) proves each miter in a few
+       seconds.
+
+The miter of row 8 with its comparison reversed (``>`` for ``<``), which
+changes the count, must fail (``test_miter_finds_cutter_fault``). It runs
+with the proof of row 8 and shows that a miter can fail.
+
+Rows 22, 23 and 25 flipped the reset values of ``size3_stride_q``,
+``acc_format_o`` and ``acc_feature_o`` in the command decoder. The decoder
+registers now have no reset, because the queue reads them only while the
+stage holds a command, so the three lines are gone. The rows left the table
+with their proofs, and the table holds 30 rows (27 killed, 3 proved
+equivalent).
 
 To find the case that catches a new row, ``scripts/mutants.py run --ids N
 --tests CASES`` runs the fault against the given cases in turn until one
@@ -1749,8 +1760,8 @@ and changed documents.
    * - Proofs (18 passed)
      - 150 s
      - ``make formal``
-   * - Every row of the mutation table (27 killed, 6 proved equivalent,
-       one copy)
+   * - Every row of the mutation table as it then stood (27 killed, 6 proved
+       equivalent, one copy)
      - 437 s
      - ``make mutants``
    * - Whole run
@@ -1830,8 +1841,8 @@ rate cases, 49 s, 53 s and 46 s for the three seeds of
 ``make mutants`` was also run on its own from an empty build folder, with
 two copies on six cores that other work shared (``make mutants
 MUTANT_JOBS=2`` under ``taskset -c 2-7``). It built its testbenches in
-the baseline, killed 27 rows and proved 6 equivalent in 455 s of wall
-time and 1,009 s of CPU time. Rows 38 and 39, on the 8 x 8 dot array,
+the baseline, killed 27 rows and proved 6 equivalent (of the 33 rows the
+table then held) in 455 s of wall time and 1,009 s of CPU time. Rows 38 and 39, on the 8 x 8 dot array,
 took 47 s and 70 s, and every other row 6 to 22 s.
 
 Known issues

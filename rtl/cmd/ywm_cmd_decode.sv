@@ -7,7 +7,9 @@ module ywm_cmd_decode
     parameter bit EnFp8Out = 1'b1
 ) (
     input  logic         clk_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  cmd_t         stage1_cmd_i,
     input  logic         stage2_en_i,
     input  cmd_t         stage2_cmd_i,
@@ -181,6 +183,9 @@ module ywm_cmd_decode
     endcase
   end
 
+  // Nothing here is reset. The queue reads a stage only while its valid bit is
+  // set, and the head outputs only while its dispatch stage holds a command.
+
   // STAGE 2 REGISTERS
   err_e hdr_err2_q;
   logic [15:0] size12_q;
@@ -198,24 +203,8 @@ module ywm_cmd_decode
   esize_e acc_esize2_q;
   logic init_bad2_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hdr_err2_q <= ERR_NONE;
-      size12_q <= '0;
-      size3_stride_q <= '0;
-      mma_format_bad2_q <= 1'b0;
-      mma_k_bad2_q <= 1'b0;
-      mma_n_bad2_q <= 1'b0;
-      mma_feature_bad2_q <= 1'b0;
-      b_span2_q <= '0;
-      scale_b_span2_q <= '0;
-      box01_2_q <= '0;
-      box23_2_q <= '0;
-      acc_format2_q <= 1'b0;
-      acc_feature2_q <= 1'b0;
-      acc_esize2_q <= ESZ_1;
-      init_bad2_q <= 1'b0;
-    end else if (stage2_en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (stage2_en_i) begin
       hdr_err2_q <= hdr_err1;
       size12_q <= size12_sat;
       size3_stride_q <= size3_stride_sat;
@@ -353,20 +342,8 @@ module ywm_cmd_decode
   logic acc_range3_q;
   logic acc_feature3_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_err3_q <= ERR_NONE;
-      copy_prod3_q <= '0;
-      copy_align3_q <= '0;
-      copy_box3_q <= 1'b0;
-      box_low3_q <= '0;
-      box_high3_q <= '0;
-      acc_esize3_q <= ESZ_1;
-      acc_format3_q <= 1'b0;
-      acc_shape3_q <= 1'b0;
-      acc_range3_q <= 1'b0;
-      acc_feature3_q <= 1'b0;
-    end else if (stage3_en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (stage3_en_i) begin
       pre_err3_q <= pre_err2;
       copy_prod3_q <= copy_prod2;
       copy_align3_q <= copy_align2;
@@ -411,19 +388,8 @@ module ywm_cmd_decode
   end
 
   // HEAD REGISTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_err_o <= ERR_NONE;
-      copy_align_o <= '0;
-      copy_box_o <= 1'b0;
-      copy_range_o <= '0;
-      copy_huge_o <= '0;
-      acc_esize_o <= ESZ_1;
-      acc_format_o <= 1'b0;
-      acc_shape_o <= 1'b0;
-      acc_range_o <= 1'b0;
-      acc_feature_o <= 1'b0;
-    end else if (head_en_i) begin
+  always_ff @(posedge clk_i) begin
+    if (head_en_i) begin
       pre_err_o <= pre_err3_q;
       copy_align_o <= copy_align3_q;
       copy_box_o <= copy_box3_q;

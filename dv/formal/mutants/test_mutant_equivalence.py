@@ -19,26 +19,15 @@ INCLUDE = "rtl/include"
 SUFFIX = "_mutant"
 
 # The miter of the mutated module and its original asserts every register and every output
-# equal in both copies. A mutant that flips the reset value of a register loaded before
-# anything reads it names that register, which is compared only once the guard holds. An
-# output that its consumer reads only under a condition is compared only under that condition.
-#   id: (module, parameters, register, guard, ghost flags, outputs compared when)
+# equal in both copies.
+#   id: (module, parameters)
 MUTANTS = {
     # The clamp of the tile memory range gives 16'hFFFF for an end of 16'hFFFF either way.
-    1: ("ywm_tdma_walker", "", None, None, {}, {}),
+    1: ("ywm_tdma_walker", ""),
     # A segment of exactly narrow_beats beats keeps the same count.
-    8: ("ywm_tdma_cutter", "", None, None, {}, {}),
+    8: ("ywm_tdma_cutter", ""),
     # A segment of exactly 16 chunks gets the same cut from either branch.
-    15: ("ywm_tdma_cutter", "", None, None, {}, {}),
-    # Until stage 2 is first loaded, size12_q is zero and so is the product.
-    22: ("ywm_cmd_decode", "", "size3_stride_q", "loaded2_q", {"loaded2_q": "stage2_en_i"},
-         {}),
-    # The queue reads the head outputs only while its dispatch stage holds a command,
-    # which it does only after head_en_i has loaded them.
-    23: ("ywm_cmd_decode", "", "acc_format_o", "loaded_head_q", {"loaded_head_q": "head_en_i"},
-         {"acc_format_o": "loaded_head_q"}),
-    25: ("ywm_cmd_decode", "", "acc_feature_o", "loaded_head_q", {"loaded_head_q": "head_en_i"},
-         {"acc_feature_o": "loaded_head_q"}),
+    15: ("ywm_tdma_cutter", ""),
 }
 
 # Register correspondence (scorr) merges the unchanged logic of the two copies before PDR.
@@ -108,19 +97,18 @@ def design_facts(workdir, gold, top):
     for cell in module["cells"].values():
         if "dff" in cell["type"] or "dlatch" in cell["type"]:
             state_bits.update(b for b in cell["connections"]["Q"] if isinstance(b, int))
-    registers = {}
+    registers = set()
     for name, net in module["netnames"].items():
         bits = net["bits"]
         if net.get("hide_name") or not bits or not all(b in state_bits for b in bits):
             continue
-        path = net.get("attributes", {}).get("hdlname", name).replace(" ", ".")
-        registers[path] = set(bits)
-    return ports, registers
+        registers.add(net.get("attributes", {}).get("hdlname", name).replace(" ", "."))
+    return ports, sorted(registers)
 
 
 def miter(ports, registers, mutant, enums):
     """Two copies of the module on shared inputs, with every output and register compared."""
-    top, parameters, register, guard, flags, read_when = mutant
+    top, parameters = mutant
     lines = ["// Original and mutated module driven by the same inputs.",
              "module ywm_mutant_miter (", "    input logic clk_i,", "    input logic rst_ni,"]
     inputs = [(n, w) for n, d, w in ports if d == "input" and n not in ("clk_i", "rst_ni")]
@@ -139,26 +127,15 @@ def miter(ports, registers, mutant, enums):
         connections += [f"      .{n}({copy}_{n})" for n, _ in outputs]
         lines += [f"  {module} {parameters} {copy} (", ",\n".join(connections), "  );", ""]
 
-    # LOADED SINCE RESET
-    for flag, enable in flags.items():
-        lines += [f"  logic {flag};", "",
-                  "  always_ff @(posedge clk_i or negedge rst_ni) begin",
-                  f"    if (!rst_ni) {flag} <= 1'b0;", f"    else if ({enable}) {flag} <= 1'b1;",
-                  "  end", ""]
-
     # RESET IN THE FIRST CYCLE
     lines += ["  logic started_q = 1'b0;", "",
               "  always_ff @(posedge clk_i) started_q <= 1'b1;", "",
               "  always_comb begin", "    assume (started_q || !rst_ni);", ""]
 
     for n, _ in outputs:
-        condition = f"!({read_when[n]}) || " if n in read_when else ""
-        lines.append(f"    assert ({condition}gold_{n} == gate_{n});")
-    for path in sorted(registers):
-        if register is None or not registers[path] & registers[register]:
-            lines.append(f"    assert (gold.{path} == gate.{path});")
-    if register is not None:
-        lines.append(f"    assert (!({guard}) || gold.{register} == gate.{register});")
+        lines.append(f"    assert (gold_{n} == gate_{n});")
+    for path in registers:
+        lines.append(f"    assert (gold.{path} == gate.{path});")
     lines += ["  end", "", "endmodule", ""]
     return "\n".join(lines)
 
@@ -223,10 +200,10 @@ def test_mutant_equivalence(mutant_id):
             or "successful proof by k-induction" in log), log[-4000:]
 
 
-def test_miter_finds_head_reset_value():
-    """Compared in every cycle, the head output of mutant 23 differs, so the miter fails."""
-    row = table_row(23)
-    mutant = MUTANTS[23][:5] + ({},)
-    log, returncode = prove(row, mutant, "formal_mutant_23_every_cycle")
+def test_miter_finds_cutter_fault():
+    """The miter of row 8 with its comparison reversed, which changes the count, must fail."""
+    row = table_row(8)
+    row["new"] = row["old"].replace(" < ", " > ", 1)
+    log, returncode = prove(row, MUTANTS[8], "formal_mutant_8_reversed")
     assert returncode != 0, log[-4000:]
     assert "DONE (FAIL" in log, log[-4000:]

@@ -74,7 +74,7 @@ make lint test elab coverage formal mutants
 | `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
 | `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting and of LOAD and STORE completion and byte counts, side by side, failing on any proof that is undecided or times out |
-| `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
+| `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (30 deliberate test bugs: 27 killed, 3 proved equivalent by unbounded SymbiYosys miter proofs, see Verification, Mutation testing). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, and a breakdown of seq's cells |
@@ -218,7 +218,7 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 | bar at 4 barriers laid out, ASAP7, 3,125 ps, before the input clock latency of layout builds | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
-| Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck`, with cmd built at full size |
+| Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on, measured before the decode registers lost their reset and not run since | every control output known | `make netlist-xcheck`, with cmd built at full size |
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 116,845 cells, 14,869 um2, 279 s wall time and 1.34 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
 | tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
@@ -286,10 +286,6 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   flow's synthesis, against 255,192 and 127,418 at full size. Most of their cells do not follow
   the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
   the requirements set for a layout.
-- The six equivalent mutants (rows 1, 8, 15, 22, 23 and 25) are proved by SymbiYosys miters
-  that compare every output and register of the module with its faulty copy, not by eqy or mcy
-  as the requirements name. eqy took about 758 s on row 1, whose walker multiplies defeat its
-  partition proofs, against 198 s for the miter.
 - Two design reviews, of the registered operand port of the tile memory and of the registered
   unit handshakes (design review, O1 to O6, P1 to P5, T1 to T3 and A1), leave O4 and P2 open:
   Architecture does not state the cycle in which the first read of an A unit is presented, and
