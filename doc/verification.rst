@@ -155,7 +155,8 @@ the same file. The top-level test files get the shipped builds from
        map, routing, full queues and free
        counts, waits, pointers, watchdog, halt and HALT_CLEAR (also written
        while an aborted LOAD is still in its engine), every
-       validation rule (default and reduced builds), engine faults and
+       validation rule and every opcode under every ``qsel`` (default and
+       reduced builds), engine faults and
        abort, barrier errors, error log overflow, BARRIER_INIT order,
        same-cycle arrivals, arrival and retirement cycles, a failed arrival
        ahead of a ready one, a reused load slot's arrival bytes, interrupt

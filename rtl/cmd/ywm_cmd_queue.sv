@@ -63,6 +63,7 @@ module ywm_cmd_queue
   `include "ywm_assert.svh"
 
   localparam bit HasTable = Queue != Q_MMA;
+  localparam bit HasAcc = Queue == Q_STORE;
   localparam bit HasBytes = Queue == Q_LOAD;
   localparam int unsigned IndexWidth = $clog2(Depth);
   localparam int unsigned PtrWidth = IndexWidth + 1;
@@ -159,6 +160,7 @@ module ywm_cmd_queue
   logic acc_feature;
 
   ywm_cmd_decode #(
+      .Queue   (Queue),
       .EnSparse(EnSparse),
       .EnFp4   (EnFp4),
       .EnFp8Out(EnFp8Out)
@@ -229,7 +231,7 @@ module ywm_cmd_queue
 
   // LOAD, STORE and STORE_ACC keep the entry index in the same payload bits.
   assign head_tensor = table_q[copy_cmd.tensor];
-  assign head_amax = table_q[acc_cmd.amax_tensor];
+  assign head_amax = HasAcc ? table_q[acc_cmd.amax_tensor] : '0;
   assign head_extent_bad = extent_bad_q[copy_cmd.tensor];
 
   // DISPATCH STAGE
@@ -263,22 +265,18 @@ module ywm_cmd_queue
   always_comb begin
     head_err = pre_err;
     if (pre_err == ERR_NONE) begin
-      unique case (head_hdr.opcode)
-        OP_LOAD, OP_STORE: begin
-          if (head_tensor.esize == 2'd3) head_err = ERR_FORMAT;
-          else if (head_extent_bad || align_by_size[head_tensor.esize]) head_err = ERR_ALIGN;
-          else if (copy_box || huge_by_size[head_tensor.esize]) head_err = ERR_BOX;
-          else if (range_by_size[head_tensor.esize]) head_err = ERR_TMEM_RANGE;
-        end
-        OP_STORE_ACC: begin
-          if (acc_format || head_tensor.esize != acc_esize) head_err = ERR_FORMAT;
-          else if (acc_shape) head_err = ERR_SHAPE;
-          else if (acc_feature) head_err = ERR_FEATURE;
-          else if (acc_cmd.amax_en && head_amax.esize != ESZ_4) head_err = ERR_FORMAT;
-          else if (acc_range) head_err = ERR_TMEM_RANGE;
-        end
-        default: ;
-      endcase
+      if (HasTable && head_hdr.opcode inside {OP_LOAD, OP_STORE}) begin
+        if (head_tensor.esize == 2'd3) head_err = ERR_FORMAT;
+        else if (head_extent_bad || align_by_size[head_tensor.esize]) head_err = ERR_ALIGN;
+        else if (copy_box || huge_by_size[head_tensor.esize]) head_err = ERR_BOX;
+        else if (range_by_size[head_tensor.esize]) head_err = ERR_TMEM_RANGE;
+      end else if (HasAcc && head_hdr.opcode == OP_STORE_ACC) begin
+        if (acc_format || head_tensor.esize != acc_esize) head_err = ERR_FORMAT;
+        else if (acc_shape) head_err = ERR_SHAPE;
+        else if (acc_feature) head_err = ERR_FEATURE;
+        else if (acc_cmd.amax_en && head_amax.esize != ESZ_4) head_err = ERR_FORMAT;
+        else if (acc_range) head_err = ERR_TMEM_RANGE;
+      end
     end
   end
 

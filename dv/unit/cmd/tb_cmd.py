@@ -898,6 +898,47 @@ async def validation_rules(dut):
     assert required <= checked, f"rules not reached: {required - checked}"
 
 
+def kind_cases(qsel, rng):
+    """Every opcode under one qsel, legal and with a payload fault where the kind has one."""
+    cases = [
+        ("nop", nop_cmd(qsel)),
+        ("load", copy_cmd(LOAD, tensor=1, qsel=qsel)),
+        ("load_align", copy_cmd(LOAD, tensor=1, sizes=(36, 1, 1, 1), qsel=qsel)),
+        ("tensor", tensor_cmd(6, esize=2, extents=(16, 8, 1, 1), qsel=qsel)),
+        ("mma", mma_cmd(qsel=qsel)),
+        ("mma_shape", mma_cmd(k=40, qsel=qsel)),
+        ("mma_sparse", mma_cmd(k=64, sparse=1, qsel=qsel)),
+        ("mma_fp4", fp4_cmd(qsel=qsel)),
+        ("store", copy_cmd(STORE, tensor=1, sizes=(128, 2, 1, 1), qsel=qsel)),
+        ("store_range", copy_cmd(STORE, tensor=1, sizes=(64, 200, 1, 1), base=15000, stride=8,
+                                 qsel=qsel)),
+        ("store_acc", acc_cmd(tensor=4, out_fmt=OUT_FP32, qsel=qsel)),
+        ("store_acc_format", acc_cmd(tensor=1, out_fmt=OUT_FP32, qsel=qsel)),
+        ("store_acc_fp8", acc_cmd(tensor=1, out_fmt=OUT_E4M3, qsel=qsel)),
+        ("init", init_cmd(20 + qsel, arrivals=1, qsel=qsel)),
+        ("init_zero", init_cmd(24, arrivals=0, qsel=qsel)),
+    ]
+    # Reserved opcodes carry random payload bits, which must not matter.
+    for opcode in range(BARRIER_INIT + 1, 16):
+        cases.append((f"opcode_{opcode}", command(opcode, qsel=qsel) | rng.getrandbits(224) << 32))
+    return [(f"{name}_qsel{qsel}", beat) for name, beat in cases]
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="us")
+async def kinds_by_queue_select(dut):
+    """Every command kind under every qsel: the queue it enters and the error it retires with."""
+    env = Env(dut, 18)
+    await env.start(200000)
+    tables = await validation_setup(env)
+    rng = random.Random(19)
+    cases = [case for qsel in (Q_LOAD, Q_MMA, Q_STORE, Q_RSVD) for case in kind_cases(qsel, rng)]
+    checked = await check_validation(env, cases, tables)
+    required = {"OPCODE", "QUEUE", "ALIGN", "TMEM_RANGE", "FORMAT", "SHAPE", "BAR_INIT", "NONE"}
+    if not all(BUILD[k] for k in ("EnSparse", "EnFp4", "EnFp8Out")):
+        required.add("FEATURE")
+    assert required <= checked, f"rules not reached: {required - checked}"
+
+
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def engine_fault_cancel_abort(dut):
     """An AXI error halts the load queue only, cancels the rest and aborts its engine."""

@@ -22,7 +22,7 @@ def test_cmd():
     run(runner, "cmd", "ywm_cmd_tb", "tb_cmd", HERE, seed=1, plusargs=PLUSARGS)
 
 
-@pytest.mark.parametrize("testcase", ["validation_rules", "register_map"])
+@pytest.mark.parametrize("testcase", ["validation_rules", "kinds_by_queue_select", "register_map"])
 def test_cmd_reduced(testcase):
     params = {"EnSparse": 0, "EnFp4": 0, "EnFp8Out": 0}
     runner = build("cmd_reduced", "ywm_cmd_tb", FILELISTS, extra_sources=TB, parameters=params)

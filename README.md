@@ -102,7 +102,7 @@ parameter is laid out at the reduced size set in `syn/config.mk`.
 
 The size parameters of cmd and tdma change only the queue entries, the barrier flags and the tag
 tables, and the default build does not set them. At the layout size a wait on a barrier from 4 up
-is never released and ends only through the queue watchdog. The flow's synthesis gives 116,845
+is never released and ends only through the queue watchdog. The flow's synthesis gives 91,349
 cells for cmd and 110,347 for tdma at these sizes, so both remain past 40,000 cells (see Known
 issues).
 
@@ -220,7 +220,7 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
 | Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on, measured before the decode registers lost their reset and not run since | every control output known | `make netlist-xcheck`, with cmd built at full size |
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
-| cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 116,845 cells, 14,869 um2, 279 s wall time and 1.34 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
+| cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 91,349 cells, 12,262 um2, 106 s wall time and 1.02 GB on a shared machine. Before each queue's decode held only the checks of its own command kinds, 116,845 cells and 14,869 um2 | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
 | tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
 | Synthesized tdma (`make synth` netlist), from unknown state through reset | every control output known from the last cycle of reset on, 1.45 GiB to compile and 0.53 GiB to run in Icarus | every control output known | `make netlist-top` |
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 59 to 73 GiB to compile its 6,206,402 cells | both pass | `make netlist-top` |
@@ -282,8 +282,10 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   violations left (17,359 after the first iteration). The 2 x 2 array that the requirements name
   (four dot units, about 240,000 cells), tmem, acc, epi, opc and seq (cells under Measured
   results) have not been run, because each needs more memory than the machine has.
-- cmd and tdma stay past 40,000 cells at their layout sizes: 116,845 and 110,347 cells after the
-  flow's synthesis, against 255,192 and 127,418 at full size. Most of their cells do not follow
+- cmd and tdma stay past 40,000 cells at their layout sizes: 91,349 and 110,347 cells after the
+  flow's synthesis, against 255,192 and 127,418 at full size. The full-size cmd figure comes from
+  the last `make synth`, which ran before each queue's decode was cut down to its own command
+  kinds, and has not been measured since. Most of their cells do not follow
   the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
   the requirements set for a layout.
 - Two design reviews, of the registered operand port of the tile memory and of the registered
