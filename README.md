@@ -220,7 +220,7 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
 | Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on, measured before the decode registers lost their reset and not run since | every control output known | `make netlist-xcheck`, with cmd built at full size |
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
-| cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 91,349 cells, 12,262 um2, 106 s wall time and 1.02 GB on a shared machine. Before each queue's decode held only the checks of its own command kinds, 116,845 cells and 14,869 um2 | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
+| cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 91,349 cells, 12,262 um2, 106 s wall time and 1.02 GB on a shared machine. Before each queue's decode held only the checks of its own command kinds and lost the reset of its data registers, 116,845 cells and 14,869 um2 | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
 | tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
 | Synthesized tdma (`make synth` netlist), from unknown state through reset | every control output known from the last cycle of reset on, 1.45 GiB to compile and 0.53 GiB to run in Icarus | every control output known | `make netlist-top` |
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 59 to 73 GiB to compile its 6,206,402 cells | both pass | `make netlist-top` |
