@@ -1843,8 +1843,9 @@ rate cases, 49 s, 53 s and 46 s for the three seeds of
 two copies on six cores that other work shared (``make mutants
 MUTANT_JOBS=2`` under ``taskset -c 2-7``). It built its testbenches in
 the baseline, killed 27 rows and proved 6 equivalent (of the 33 rows the
-table then held) in 455 s of wall time and 1,009 s of CPU time. Rows 38 and 39, on the 8 x 8 dot array,
-took 47 s and 70 s, and every other row 6 to 22 s.
+table then held) in 455 s of wall time and 1,009 s of CPU time. Rows 38
+and 39, on the 8 x 8 dot array, took 47 s and 70 s, and every other row
+6 to 22 s.
 
 Known issues
 ------------
