@@ -329,6 +329,42 @@ def check_requests(env, queue, beats, tables_by_beat):
         assert request == expected, f"queue {queue} request\n got {request}\n exp {expected}"
 
 
+def apb_outputs(dut):
+    return (int(dut.apb_pready.value), int(dut.apb_pslverr.value), int(dut.apb_prdata.value))
+
+
+async def drive_apb(env, transfers):
+    """Drive (write, addr, data) transfers back to back from the next falling edge, holding each
+    access phase until PREADY, and return (cycle, phase, pready, pslverr, prdata) for every
+    cycle up to one idle cycle after the last."""
+    dut = env.dut
+    samples = []
+    for write, addr, data in transfers:
+        await FallingEdge(dut.clk_i)
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = write
+        dut.apb_paddr.value = addr
+        dut.apb_pwdata.value = data
+        await Timer(1, unit="ns")
+        samples.append((env.cycle, "setup", *apb_outputs(dut)))
+        while True:
+            await FallingEdge(dut.clk_i)
+            dut.apb_penable.value = 1
+            await Timer(1, unit="ns")
+            samples.append((env.cycle, "access", *apb_outputs(dut)))
+            if samples[-1][2]:
+                break
+    await FallingEdge(dut.clk_i)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    dut.apb_pwdata.value = 0
+    await Timer(1, unit="ns")
+    samples.append((env.cycle, "idle", *apb_outputs(dut)))
+    return samples
+
+
 # TESTS
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def reset_first_access(dut):
@@ -408,6 +444,36 @@ async def reset_first_access(dut):
         assert await env.read(IRQ_ENABLE) == 0, "write in reset took effect"
         for engine in env.engines.values():
             engine.clear()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def setup_phase_before_ready(dut):
+    """A write and a read whose setup phase falls in the first cycle after rst_ni rises wait for
+    PREADY and complete with their own address. PSLVERR and PRDATA are 0 outside the completing
+    cycle of a transfer."""
+    env = Env(dut, 23)
+    await env.start(20000)
+    limit = 0x0000_1234
+    for write, data in ((0, 0x0010_0000), (1, limit)):
+        dut.rst_ni.value = 0
+        await env.wait_cycles(3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        released = env.cycle
+        samples = await drive_apb(env, [(write, WDOG_LIMIT, limit if write else 0)])
+        assert samples[0][0] == released + 1, f"setup phase in cycle {samples[0][0] - released}"
+        assert [s[1:] for s in samples] == [
+            ("setup", 0, 0, 0), ("access", 0, 0, 0), ("access", 1, 0, 0 if write else data),
+            ("idle", 1, 0, 0)], f"write {write}: {samples}"
+    assert await env.read(WDOG_LIMIT) == limit, "write set up in reset was lost"
+
+    # an error ends with its access cycle, and PRDATA is 0 in every cycle but a read's last
+    samples = await drive_apb(env, [(0, 0xFFC, 0), (0, ID, 0), (1, 0x098, 5), (1, IRQ_ENABLE, 0),
+                                    (0, WDOG_LIMIT, 0)])
+    assert [s[1:] for s in samples] == [
+        ("setup", 1, 0, 0), ("access", 1, 1, 0), ("setup", 1, 0, 0), ("access", 1, 0, 0x5957_4D41),
+        ("setup", 1, 0, 0), ("access", 1, 1, 0), ("setup", 1, 0, 0), ("access", 1, 0, 0),
+        ("setup", 1, 0, 0), ("access", 1, 0, limit), ("idle", 1, 0, 0)], samples
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
@@ -589,6 +655,46 @@ async def command_held_at_port(dut):
     await Timer(1, unit="ns")
     assert env.free() == [32, 32, 32]
     assert await env.read(ERR_STATUS) == 0
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def held_command_watchdog(dut):
+    """The watchdog of a held command counts from the edge after which cmd_ready_o rises again,
+    and its fault shows at irq_o after the edge that ends its retire cycle."""
+    env = Env(dut, 24)
+    await env.start(30000)
+    limit = 100
+    await env.write(WDOG_LIMIT + 4 * Q_MMA, limit)
+    await env.write(IRQ_ENABLE, 1)
+    mma = env.engines[Q_MMA]
+    mma.hold = True
+    for _ in range(QUEUE_DEPTH):
+        await env.send(mma_cmd(), timeout=1)
+    await env.wait_until(lambda: len(mma.accepted) == QUEUE_DEPTH, what="every MMA started")
+    await env.send(mma_cmd(wait=(9, 0)), timeout=1)
+    await env.wait_cycles(10)
+    pointers = await env.read(POINTERS + 4 * Q_MMA)
+    assert (pointers >> 16) & 0x3F == QUEUE_DEPTH, f"occupancy {(pointers >> 16) & 0x3F} while held"
+    assert (await env.read(FREE) >> 8) & 0x3F == 0
+
+    mma.hold = False
+    while True:
+        await FallingEdge(dut.clk_i)
+        await Timer(1, unit="ns")
+        if int(dut.cmd_ready_o.value):
+            break
+        assert int(dut.irq_o.value) == 0
+    entered = env.cycle
+    while not int(dut.irq_o.value):
+        await FallingEdge(dut.clk_i)
+        await Timer(1, unit="ns")
+        assert env.cycle <= entered + limit + 50, "held command never faulted"
+    # irq_o rises after the edge that ends the retire cycle
+    assert env.cycle == entered + 5 + limit, \
+        f"irq_o rose {env.cycle - entered} edges after the held MMA entered"
+    assert await env.read(RETIRED + 4 * Q_MMA) == QUEUE_DEPTH + 1
+    assert await env.log_entries() == [(Q_MMA, QUEUE_DEPTH, MMA, ERR["WATCHDOG"], 9)]
+    assert len(mma.accepted) == QUEUE_DEPTH
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")
@@ -1223,6 +1329,51 @@ async def arrival_retire_timing(dut):
     await env.write(BAR_SELECT, 20)
     assert await env.read(BAR_STATUS) == (5 << 16) | 3
     assert await env.read(ERR_STATUS) == 0
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def barrier_status_after_select(dut):
+    """A BAR_STATUS read right after a BAR_SELECT write shows the new barrier with every arrival
+    applied up to the read's setup cycle, and not one applied in its access cycle."""
+    env = Env(dut, 25)
+    await env.start(60000)
+    load = env.engines[Q_LOAD]
+    load.latency = (1, 1)
+    delays = range(6)
+    await env.send(tensor_cmd(0, esize=0, extents=(64, 64, 1, 1)))
+    for delay in delays:
+        await env.send(init_cmd(1 + delay, arrivals=2, nbytes=512))
+    await env.wait_retired(Q_LOAD, 1 + len(delays))
+
+    async def release(delay):
+        for _ in range(delay):
+            await FallingEdge(dut.clk_i)
+        load.hold = False
+
+    positions = set()
+    for delay in delays:
+        bar = 1 + delay
+        await env.write(BAR_SELECT, 0)
+        load.hold = True
+        arrivals = len(env.arrivals)
+        await env.send(copy_cmd(LOAD, tensor=0, sizes=(64, 4, 1, 1), arrive=bar))
+        await env.wait_until(lambda: len(load.inflight) == 1, what="LOAD in its engine")
+        await FallingEdge(dut.clk_i)
+        cocotb.start_soon(release(delay))
+        await FallingEdge(dut.clk_i)
+        samples = await drive_apb(env, [(1, BAR_SELECT, bar), (0, BAR_STATUS, 0)])
+        await env.wait_retired(Q_LOAD, 2 + len(delays) + delay)
+        assert [a[1:] for a in env.arrivals[arrivals:]] == [(Q_LOAD, bar, 256, 0)]
+        arrival = env.arrivals[arrivals][0]
+        read_setup = samples[2][0]
+        assert [s[1] for s in samples] == ["setup", "access", "setup", "access", "idle"]
+        arrivals_left = 1 if arrival <= read_setup else 2
+        assert samples[3][2:] == (1, 0, (arrivals_left << 16) | 2), \
+            f"arrival {arrival - read_setup} cycles after the read's setup: {samples[3]}"
+        positions.add(arrival - read_setup)
+        assert await env.read(BAR_STATUS) == (1 << 16) | 2
+        assert await env.read(BAR_BYTES) == 256
+    assert {-1, 0, 1} <= positions, f"arrivals at {sorted(positions)} against the read's setup"
 
 
 @cocotb.test(timeout_time=3000, timeout_unit="us")
