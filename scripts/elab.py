@@ -28,9 +28,8 @@ BLACK_BOXES = ("ywm_opc", "ywm_dot_unit")
 
 # cmd drives the block's command and APB outputs. Its readies, free counts and interrupt depend
 # on no input, and its APB response on no input but the barrier status, which bar registers.
-# Depth and barrier count do not change the paths, so the proof runs at the layout size.
 PORT_PROOFS = {
-    "ywm_cmd": ({"Depth": 4, "Barriers": 4}, [
+    "ywm_cmd": ({}, [
         "select -assert-none w:cmd_ready_o w:cmd_free_o w:irq_o %u %u %cie* i:* %i",
         "select -assert-none w:apb_rsp_o %cie* w:apb_req_i w:cmd_valid_i w:cmd_data_i w:rst_ni "
         "%u %u %u %i",
@@ -56,15 +55,13 @@ def script(name, top, params, boxed, checks=None):
     if boxed:
         lines += ["select t:* t:$* %d", f"write_json -selected {OUT / name}_boxes.json",
                   "select -clear"]
-    elif checks:
-        lines += ["select -list i:* %coe* o:* %i"] + checks
     else:
         # The cone search stops at flip-flops and at any cell it cannot see through, so the
         # unit must hold no memory or unresolved instance. The outputs on an input's path
         # are listed ahead of the check that names the inputs.
         lines += ["select -assert-none t:* t:$* %d t:$mem* %u",
-                  "select -list i:* %coe* o:* %i",
-                  "select -assert-none o:* %cie* i:* %i"]
+                  "select -list i:* %coe* o:* %i"]
+        lines += checks or ["select -assert-none o:* %cie* i:* %i"]
     return "\n".join(lines + [
         # The frontend drives a net that nothing assigns with x, and it also leaves x on
         # multiplexer inputs as don't-care values. After unused logic is removed, an x
