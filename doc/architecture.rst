@@ -157,14 +157,15 @@ Pipelines
 Command
 ~~~~~~~
 
-A command is accepted into the queue that its opcode (or ``qsel``) names,
-and it is written into that queue at the accepting edge. ``cmd_ready_o`` is
-a register, so it cannot look at the command it is about to take. A command
+An accepted command enters the queue that its opcode (or ``qsel``) names
+and is written into it at the accepting edge. ``cmd_ready_o`` is a
+register, so it cannot look at the command it is about to take. A command
 for a full queue is therefore taken anyway and parked in a one-entry port
-register, and the ready register stays low until the command has moved into
-its queue. The free count of that queue reads 0 meanwhile. A producer that
-follows the free counts never meets this case, so the port keeps one
-command per cycle and adds no latency.
+register, and the ready register stays low until the command has entered
+its queue. The free count of that queue is forced to 0 meanwhile, while the
+queue's own occupancy does not count the parked command. A producer that
+follows the free counts never meets this case, and the port keeps one
+command per cycle with no added latency.
 
 At the dispatch pointer a command waits for its barrier, is validated with
 the tensor table read at that point, and is handed to its engine with its slot
@@ -530,8 +531,8 @@ output should therefore leave a register, directly or through a few gate
 levels, and each one that does not has its reason below.
 
 The table covers the connections between units in ``ywm_top``. The block's
-own ports are constrained by the block's timing constraints and are not
-listed. It was written from the RTL, not from a netlist, so a gate count is
+own ports are constrained by the block's timing constraints and are listed
+under Block ports below. The table was written from the RTL, not from a netlist, so a gate count is
 the RTL's and has not been checked against a synthesized path.
 
 .. list-table::
@@ -662,9 +663,10 @@ No block output depends combinationally on a block input. Every output is
 formed from registers, and ``rst_ni`` reaches the outputs only through the
 asynchronous clears of those registers. We wrote the table below from the
 RTL, tracing each output of ``ywm_top`` back through the units, because no
-synthesized netlist was at hand. For cmd's outputs the same result is
-proved by ``make elab``, which elaborates ``ywm_cmd`` alone and checks the
-input cones of its ports.
+synthesized netlist was at hand. For cmd's outputs the result is also
+checked by ``make elab``, which elaborates ``ywm_cmd`` alone at full size
+(32 entries per queue, 32 barriers) and checks the input cones of its
+ports.
 
 .. list-table::
    :header-rows: 1
@@ -685,13 +687,14 @@ input cones of its ports.
      - None
    * - ``prdata_o``
      - Yes
-     - Read multiplexer on the address registered in the setup phase, gated
-       by the registered read flag. Its data are cmd's registers, the queue
-       status (head waiting compares the dispatch head with bar's phase
-       register) and bar's registered status and phase vector
+     - Read multiplexer on the address register, gated by the registered
+       read flag. Its data are cmd's registers, the queue status (head
+       waiting compares the dispatch head with bar's phase register) and
+       bar's registered status and phase vector
    * - ``pslverr_o``
      - Yes
-     - Address decode of the registered address
+     - Address decode of the address register, gated by the registered flag
+       that a transfer is in its access phase
    * - ``irq_o``
      - Yes
      - AND of IRQ_STATUS with IRQ_ENABLE and an OR over the bits
@@ -714,10 +717,15 @@ input cones of its ports.
        context and the count of the beat buffer, so RVALID does not reach it
 
 PRDATA is the usual exception in APB targets, where the read data are
-formed from PADDR in the access phase. We register the address, direction
-and select in the setup phase instead. It costs 15 flops and no wait state,
-and a read still returns the register as it stands in the access cycle, so
-a read of BAR_STATUS right after a write to BAR_SELECT sees the new barrier.
+formed from PADDR in the access phase. We load the address, the read flag
+and the access flag instead at every edge where PSEL is high and the
+transfer does not complete. That is the setup phase in normal operation.
+After reset it can also be an access phase that waits for PREADY, and
+loading there lets a transfer set up while the internal reset still holds
+complete with its own address. The registers cost 15 flops and no wait
+state. A read still returns the register as it stands in the access cycle,
+so a read of BAR_STATUS right after a write to BAR_SELECT sees the new
+barrier.
 
 Build options
 -------------

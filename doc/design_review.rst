@@ -15,8 +15,9 @@ in ``dv/top/tb_gemm.py``, run by ``make test`` and alone by ``make test-gemm``. 
 box checker of the top-level environment on every AR, AW and W beat.
 
 Every test named below is run by ``make test``, except the barrier proof
-of R4, which ``make formal`` runs, and the synthesis runs of R8
-(``make synth`` and ``make -C syn synth-unit``), which are not part of CI.
+of R4, which ``make formal`` runs, the synthesis runs of R8
+(``make synth`` and ``make -C syn synth-unit``), which are not part of CI,
+and the elaboration run of C6, which ``make elab`` runs.
 
 Plan review
 -----------
@@ -526,3 +527,115 @@ beat buffer.
      - Both readies are low while reset is asserted and in the first cycle
        after it.
      - ``reset_holds_requests`` in the acc unit test
+
+Review of the registered command and APB readies
+------------------------------------------------
+
+``cmd_ready_o`` and ``pready_o`` were moved to registers. A command that
+meets a full queue is parked in a one-entry port register, and the APB
+address and direction are registered ahead of the completing cycle. A
+reviewer who had no part in the change worked cases through the changed
+documents, without the RTL and with nothing run. We checked every finding
+against the RTL and the tests. The RTL already behaved as the fixes below
+state, so they change the documents, the ``make elab`` check and the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A write to WDOG_LIMIT0 whose setup phase falls in the first cycle
+       after ``rst_ni`` rises, while the internal reset still holds, and
+       whose access phase waits for PREADY. Interface said the address is
+       taken in the setup phase, which the block does not see, so the
+       write worked only under a rule that Interface did not state.
+     - Lesser (documentation)
+     - Registers states that the address and direction are loaded at every
+       edge where ``psel_i`` is high and no transfer completes, and Block
+       ports in Architecture says the same.
+     - ``setup_phase_before_ready`` in the cmd unit test (the write and a
+       read)
+   * - C2
+     - The cycle after the held command's queue retires. The free-count
+       rule gave 1 and the hold rule 0, and after the held command enters
+       the count was said to drop while it stays at 0.
+     - Lesser (documentation)
+     - The free count is 32 minus the occupancy, and 0 while a command for
+       that queue is held.
+     - ``command_held_at_port`` in the cmd unit test
+   * - C3
+     - POINTERS occupancy with a command held at the port was not defined.
+     - Unspecified result
+     - A held command is not counted, so the occupancy reads 31 and FREE
+       reads 0 in the cycle after the retirement that makes room for it.
+     - ``held_command_watchdog`` reads the occupancy as 32 while a command
+       is held. No test reads POINTERS in the one cycle with 31.
+   * - C4
+     - "Accepted" meant both the handshake and the entry into the queue,
+       which differ for a held command, so its timing, watchdog,
+       cancellation and log sequence number could be counted from either
+       edge.
+     - Lesser (documentation)
+     - "Accepted" is kept for the handshake. Timing, Watchdog, Faults,
+       POINTERS and the Sequence field of the error log say "enters".
+     - ``held_command_watchdog`` (the log sequence number of the held
+       command, and its watchdog counted from entry)
+   * - C5
+     - The release of a held command could not be checked at the ports. No
+       edge was given for ``irq_o`` after a retirement, and Watchdog found
+       *t* from the free count falling, which a held command does not
+       show.
+     - Lesser (documentation)
+     - Interrupt states that an event sets its bit at the edge that ends
+       the retire cycle and ``irq_o`` rises after that edge. Watchdog takes
+       *t* of a held command from the edge after which ``cmd_ready_o``
+       rises again.
+     - ``held_command_watchdog`` (``irq_o`` rises after edge *t* + 5 +
+       WDOG_LIMIT) and ``command_held_at_port`` in the cmd unit test
+   * - C6
+     - Unit boundaries in Architecture said the block's own ports are not
+       listed, while Block ports lists them, and Block ports called its
+       table proved by ``make elab``, which checked ``ywm_cmd`` at 4
+       entries per queue and 4 barriers only.
+     - Lesser (documentation)
+     - Unit boundaries points to Block ports. The ``make elab`` run of
+       ``ywm_cmd`` now reads it at full size (about 6 s and 190 MB) and
+       also fails on a memory or unresolved instance, and Block ports says
+       that it checks cmd's outputs.
+     - ``make elab`` (the ``ports_ywm_cmd`` run)
+   * - C7
+     - The reset edges were given in Reset, Command port and Registers. A
+       producer was said never to see ``cmd_ready_o`` low after reset,
+       which is wrong before ready rises, and Verification said no ready is
+       high before the fourth edge, while ready is high in the cycle before
+       it.
+     - Lesser (documentation)
+     - The edge numbers are given in Reset only. The producer rule holds
+       once ready has risen after reset, and Verification says that no
+       ready is sampled high at an edge before the fourth.
+     - ``reset_first_access`` in the cmd unit test, ``reset_in_mid_traffic``
+       and the port monitors of the top-level environment
+   * - C8
+     - PSLVERR outside the completing cycle of a transfer, and PSLVERR and
+       PRDATA after reset before the first transfer, were not given.
+     - Unspecified result
+     - Both are 0 in every cycle but the completing cycle of a transfer,
+       which includes the cycles after reset before the first one.
+     - ``setup_phase_before_ready`` (every cycle of a transfer set up in
+       reset and of back-to-back transfers with errors) and
+       ``reset_first_access``
+   * - C9
+     - A BAR_SELECT write followed at once by a BAR_STATUS read, with an
+       arrival on the new barrier near the read. Which cycle's barrier
+       state the read returns was not given.
+     - Unspecified result
+     - Shared resources states that the read returns the state of its
+       access cycle, with every INIT and arrival applied up to and
+       including its setup cycle.
+     - ``barrier_status_after_select`` in the cmd unit test (the arrival in
+       the cycle before, in and after the read's setup cycle)

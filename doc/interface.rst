@@ -292,7 +292,8 @@ Reset
 ``prdata_o`` is 0, and the free-entry counts read 32, whatever the other
 inputs. The release is synchronized inside the block by a two-flop
 synchronizer, and the internal reset holds the same outputs until it ends.
-An APB access phase before then does not complete and changes nothing.
+An APB access phase does not complete while ``pready_o`` is low, and one
+withdrawn before ``pready_o`` rises changes nothing.
 ``cmd_ready_o`` and ``pready_o`` come from registers that are still low in
 the first cycle after the internal reset ends. The first command and the
 first APB access are therefore accepted at the fourth rising edge of
@@ -316,9 +317,9 @@ is asserted before that edge.
 
 Reset returns every queue, pointer, counter, barrier, tensor table entry,
 register and the error log to its reset value, and drops a command held at
-the command port. Tensor table entries reset to
-all zero. Tile memory and accumulator memory are not cleared, and a write
-that is in flight when reset is asserted may or may not land.
+the command port. Tensor table entries reset to all zero. Tile memory and
+accumulator memory are not cleared, and a write that is in flight when
+reset is asserted may or may not land.
 
 Because the block has a single reset domain, resetting it alone means
 asserting ``rst_ni``, and that is also ARESETn of the AXI interconnect and
@@ -335,37 +336,43 @@ A command is accepted on a rising edge where ``cmd_valid_i`` and
 ``cmd_ready_o`` are both high. Once the producer raises ``cmd_valid_i`` it
 holds it, with ``cmd_data_i`` stable, until the command is accepted.
 ``cmd_ready_o`` comes from a register and does not depend on
-``cmd_valid_i`` or ``cmd_data_i`` in the same cycle. It rises after the
-third edge that samples ``rst_ni`` high (see Reset), and from then on it is
-low only while a command is held at the port. The port takes one command
-per cycle.
+``cmd_valid_i`` or ``cmd_data_i`` in the same cycle. It rises after reset at
+the edge given under Reset, and from then on it is low only while a command
+is held at the port. The port takes one command per cycle.
 
-Each queue holds 32 commands. ``cmd_free_*_o`` gives the number of entries
-not holding an accepted, unretired command. It drops by one after the edge
-that accepts a command into that queue and rises by one after each
-retirement. The producer sends a command only to a queue whose free count
-is non-zero in the cycle it offers it. A producer that keeps to this rule
-never sees ``cmd_ready_o`` low after reset, and a full queue never blocks a
-command meant for another queue.
+An accepted command enters the queue that it names (see Queues) at the
+accepting edge, unless that queue is full. The rest of this note times a
+command in its queue from the edge at which it enters, and the same edge
+decides whether a halted queue cancels it and which sequence number the
+error log gives it.
 
-A command that meets a free entry in its queue enters the queue at the edge
-that accepts it. Because ready cannot depend on the command, a command for
-a queue whose free count is 0 is still accepted while ``cmd_ready_o`` is
-high. It is then held at the port, with these effects:
+Each queue holds 32 commands. Its occupancy is the number of commands that
+have entered it and not yet retired. ``cmd_free_*_o`` reads 32 minus the
+occupancy, except that it reads 0 while a command for that queue is held at
+the port. Outside a hold it therefore drops by one after the edge at which
+a command enters and rises by one after each retirement. The producer sends
+a command only to a queue whose free count is non-zero in the cycle it
+offers it. A producer that keeps to this rule finds ``cmd_ready_o`` high
+once it has risen after reset, and a full queue never blocks a command
+meant for another queue.
+
+Because ready cannot depend on the command, a command for a queue whose
+free count is 0 is still accepted while ``cmd_ready_o`` is high. It is then
+held at the port, with these effects:
 
 * ``cmd_ready_o`` is low from the cycle after the accepting edge, so the
   port takes nothing more, whichever queue the next command names.
-* The free count of its queue reads 0 while it is held.
+* The free count of its queue reads 0 while it is held. This includes the
+  cycle after the retirement that makes room for it, in which the occupancy
+  is 31.
 * It enters its queue at the end of the first cycle in which the queue has
   a free entry, which is the cycle after a retirement of that queue.
-  ``cmd_ready_o`` is high again from the cycle after it enters.
+  ``cmd_ready_o`` rises after the edge at which it enters.
+* From that edge on, the free count is 32 minus the occupancy again.
 
 A stream that ignores the free counts can therefore stall the port (a full
 MMA queue of waiting MMAs in front of the LOAD they wait for), and that
-stall then ends only through the watchdog. Elsewhere in this note, the edge
-that accepts a command means the edge at which it enters its queue, which
-differs only for a held command. That edge decides its dispatch
-timing and whether a halted queue cancels it.
+stall then ends only through the watchdog.
 
 Queues
 ~~~~~~
@@ -1339,7 +1346,7 @@ limits of the implementation that software and tests can rely on.
 
    * - Event
      - Timing
-   * - Command accepted at edge *t* handed to its engine
+   * - Command entering its queue at edge *t* handed to its engine
      - Cycle *t* + 5 at the earliest
    * - Barrier wait becoming met
      - Seen at the dispatch pointer one cycle later
@@ -1377,13 +1384,13 @@ Watchdog
 The head of a queue is the command at its dispatch pointer. A command
 becomes the head in the later of two cycles:
 
-* cycle *t* + 5, where *t* is the edge that accepted it;
+* cycle *t* + 5, where *t* is the edge at which it entered its queue;
 * the cycle after the command ahead of it started.
 
 A NOP, TENSOR or BARRIER_INIT without an arrival, all of whose older
 commands have retired, retires in the cycle after it starts. The command
-behind it therefore becomes the head in that retire cycle, unless it was
-accepted less than five cycles before.
+behind it therefore becomes the head in that retire cycle, unless it
+entered less than five cycles before.
 
 Each queue counts the cycles in which its head waits on its barrier, and
 the count starts afresh with every new head. A head whose wait stays unmet
@@ -1393,9 +1400,11 @@ became the head. It retires later only if an older command of the queue
 has not retired by then (see Execution and retirement). Only barrier waits
 are counted.
 
-At the ports, with ``cmd_free_*_o`` falling after the accepting edge and
-rising after each retirement, this gives the following for a head whose
-wait is never met.
+At the ports, *t* is the edge after which ``cmd_free_*_o`` falls for the
+command. A held command leaves the free count at 0, and for it *t* is the
+edge after which ``cmd_ready_o`` rises again. A retirement shows as the free
+count rising, or at ``irq_o`` (see Interrupt). This gives the following for
+a head whose wait is never met.
 
 .. list-table::
    :header-rows: 1
@@ -1403,7 +1412,7 @@ wait is never met.
 
    * - Case
      - Retire cycle of the head
-   * - Accepted at edge *t* into a queue with no command left to start
+   * - Entered at edge *t* into a queue with no command left to start
      - *t* + 5 + WDOG_LIMIT
    * - Behind a NOP without an arrival that retires in cycle *r*, with
        *r* ≥ *t* + 5
@@ -1716,8 +1725,8 @@ or a watchdog expiry. It stops only its own queue:
    commands send no arrival.
 #. The error log records the faulting command, and the error bit of
    IRQ_STATUS is set.
-#. While the queue is halted, its new commands are accepted and retired as
-   cancelled without effect. A cancelled TENSOR writes no table entry and
+#. While the queue is halted, commands that enter it retire as cancelled
+   without effect. A cancelled TENSOR writes no table entry and
    a cancelled BARRIER_INIT initializes nothing.
 #. The other queues carry on. A wait of theirs that depended on the halted
    queue ends through their own watchdog.
@@ -1727,8 +1736,8 @@ that write has been made and every started command of the queue has
 reported done. A write to the bit of a queue that is not halted has no
 effect. The halt ends at the end of the first cycle, no earlier than the
 HALT_CLEAR access, in which every started command of the queue has reported
-done. A command accepted in that cycle is cancelled, and commands accepted
-from the next cycle on run normally. To know which commands ran,
+done. A command that enters in that cycle is cancelled, and commands that
+enter from the next cycle on run normally. To know which commands ran,
 software stops sending to the queue, waits until it is empty, writes
 HALT_CLEAR and waits for the halted bit of QSTATUS to clear before sending
 again.
@@ -1813,7 +1822,7 @@ and after which no step writes anything. Each written step holds its
 normal result, with C as the steps before it left the block. Where the
 sequence is cut depends on timing. It can come before the first step, so
 that nothing is written, or after the last, so that every younger MMA
-completed its region. An MMA accepted after the halt is cancelled without
+completed its region. An MMA that enters after the halt is cancelled without
 effect, which is the same outcome with the cut ahead of its first step.
 
 Each block of a younger region thus holds its content before the MMA or
@@ -1833,6 +1842,12 @@ bit of IRQ_ENABLE. The bits of IRQ_STATUS are set as follows.
   as completed or faulted. A cancelled command does not set it.
 * Bit 4 + *q* is set when the occupancy of queue *q* falls to zero.
 
+Each event comes with a retirement, and it sets its bit at the edge that
+ends the retire cycle. ``irq_o`` rises after that edge if the bit is
+enabled. This is the edge after which ``cmd_free_*_o`` counts the
+retirement, or, for a queue with a command held at the port, the edge
+before the one at which the held command enters.
+
 Writing 1 to a bit of IRQ_STATUS clears it. An event in the same cycle as
 the clear wins, so no event is lost. A write to IRQ_ENABLE or IRQ_STATUS
 shows at ``irq_o`` from the cycle after the access.
@@ -1841,15 +1856,26 @@ shows at ``irq_o`` from the cycle after the access.
 Registers
 ---------
 
-``pready_o`` comes from a register. It rises after the third edge that
-samples ``rst_ni`` high (see Reset) and stays high, so every access phase
-after that completes in its first cycle. ``prdata_o`` and ``pslverr_o`` are
-formed from the register contents and from the address and direction
-registered in the cycle before the access completes (the setup phase), not
-from the APB inputs of the access cycle. A read or write of an address not
-in the map completes with ``pslverr_o`` high, returns 0 and changes nothing. A write to a
-read-only register is ignored without error, and a write-only register
-reads 0. ``pstrb_i`` and ``pprot_i`` are ignored.
+``pready_o`` comes from a register. It rises after reset at the edge given
+under Reset and stays high, so every access phase from then on completes in
+its first cycle, and one that began earlier waits until then.
+
+``prdata_o`` and ``pslverr_o`` are formed from the register contents and
+from a registered address and direction, not from the APB inputs of the
+access cycle. The address and direction are registered at every rising edge
+where ``psel_i`` is high and no transfer completes. A transfer therefore
+completes with the address and direction of the cycle before, whether that
+cycle was its setup phase or an access phase that waited. This holds also
+for a transfer whose setup phase falls while the internal reset still holds
+the block (see Reset).
+
+``pslverr_o`` is low and ``prdata_o`` is 0 in every cycle except the
+completing cycle of a transfer, which includes every cycle after reset
+before the first transfer completes. ``prdata_o`` is also 0 when a write
+completes. A read or write of an address not in the map completes with
+``pslverr_o`` high, returns 0 and changes nothing. A write to a read-only
+register is ignored without error, and a write-only register reads 0.
+``pstrb_i`` and ``pprot_i`` are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -2021,7 +2047,8 @@ The offsets 0x02C, 0x03C and 0x04C are not mapped. Unlisted bits read 0.
      - Retire pointer
    * - POINTERS\ *q*
      - 21:16
-     - Occupancy (0 to 32), commands accepted and not retired
+     - Occupancy (0 to 32), commands that have entered the queue and not
+       retired. A command held at the command port is not counted.
    * - IRQ_ENABLE, IRQ_STATUS
      - 0
      - Error recorded
@@ -2077,7 +2104,7 @@ that meets a pop on a full log is lost too.
    * - Queue
      - Queue the command entered (a command with ``qsel`` = 3 is in the load queue)
    * - Sequence
-     - Commands accepted into that queue since reset before this one (the first is 0), 32 bits
+     - Commands that entered that queue since reset before this one (the first is 0), 32 bits
    * - Opcode
      - The command's opcode field as received
    * - Code
@@ -2146,6 +2173,12 @@ follows.
      - One is applied per cycle, in queue order, load, MMA, store.
    * - APB read of a register that changes in the access cycle
      - Returns the value before that cycle's update.
+   * - Read of BAR_STATUS, BAR_BYTES, BAR_PHASES, BAR_RELOAD or
+       BAR_RELOAD_BYTES right after a write to BAR_SELECT
+     - The write is in effect for the read. The read returns the barrier
+       state of its access cycle, with every INIT and arrival applied up
+       to and including its setup cycle, and none applied in the access
+       cycle.
    * - Fault and ERR_POP in one cycle
      - Both take effect, except that on a full log the fault is lost and
        counted as overflow.
@@ -2252,7 +2285,7 @@ Aborted LOADs follow the same handshake. The rules are:
 
 The halt of the load queue ends only after every started LOAD has reported
 done (see Faults). A write of an aborted LOAD has therefore landed before
-any LOAD accepted after HALT_CLEAR writes tmem, and on a shared chunk the
+any LOAD that enters after HALT_CLEAR writes tmem, and on a shared chunk the
 later LOAD's data stands.
 
 Operand port and arbitration

@@ -152,18 +152,23 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/unit/cmd/test_cmd.py``
      - Reset and first access at the fourth edge (an APB access phase that
        waits through the third), an APB access phase in reset (no PREADY,
-       PSLVERR or read data, and a write that changes nothing), register
-       map, routing, full queues and free counts, a command for a full queue
-       held at the port (ready low, its count at 0, a command for another
-       queue blocked behind it, and ready rising in the cycle after the
-       retirement shows at ``irq_o``), ready unchanged by changes of
-       ``cmd_valid_i`` and ``cmd_data_i`` within a cycle, waits, pointers, watchdog, halt and HALT_CLEAR (also written
-       while an aborted LOAD is still in its engine), every
-       validation rule (default and reduced builds), engine faults and
-       abort, barrier errors, error log overflow, BARRIER_INIT order,
-       same-cycle arrivals, arrival and retirement cycles, a failed arrival
-       ahead of a ready one, a reused load slot's arrival bytes, interrupt
-       events, random traffic
+       PSLVERR or read data, and a write that changes nothing), a write to
+       WDOG_LIMIT0 and a read whose setup phase falls in the first cycle
+       after the release, PSLVERR and PRDATA in every cycle of back-to-back
+       transfers, register map, routing, full queues and free counts, a
+       command for a full queue held at the port (ready low, its count at 0
+       and its occupancy not counted, a command for another queue blocked
+       behind it, and ready rising in the cycle after the retirement shows
+       at ``irq_o``), ready unchanged by changes of ``cmd_valid_i`` and
+       ``cmd_data_i`` within a cycle, the watchdog of a held command, waits,
+       pointers, watchdog, halt and HALT_CLEAR (also written while an
+       aborted LOAD is still in its engine), every validation rule (default
+       and reduced builds), engine faults and abort, barrier errors, error
+       log overflow, BARRIER_INIT order, same-cycle arrivals, arrival and
+       retirement cycles, a BAR_STATUS read right after a BAR_SELECT write
+       with the arrival in the cycle before, in and after the read's setup
+       cycle, a failed arrival ahead of a ready one, a reused load slot's
+       arrival bytes, interrupt events, random traffic
    * - ``dv/unit/tmem/test_tmem.py``
      - Random traffic on all four ports against a model with the stall
        bounds of Interface checked, lanes of one port on one bank, a full
@@ -544,8 +549,10 @@ completion. Every test runs these checks:
   may land on an element of its own tile and is then written a second
   time. A write that meets an earlier write still awaiting its B response
   fails too;
-* no AXI valid, ``cmd_ready_o`` or ``pready_o`` high in reset or before the
-  fourth edge after its release;
+* no AXI valid sampled high at an edge in reset from the second on, and no
+  AXI valid, ``cmd_ready_o`` or ``pready_o`` sampled high at an edge before
+  the fourth after the release. The two readies in reset are checked by
+  assertions in cmd;
 * at the end of the stream, RETIRED, the error log, the halted bits,
   barrier state and memory compared with the model.
 
@@ -1351,15 +1358,16 @@ between them, the unit run fails and names both ports. That module must
 then come off the black-box list in ``scripts/elab.py``.
 
 cmd drives the command and APB outputs of the block, and a third kind of run
-checks its ports. ``ywm_cmd`` is read alone at its layout size (``Depth`` =
-4, ``Barriers`` = 4), because the queue depth and the barrier count do not
-change its paths. The input cone of ``cmd_ready_o``, ``cmd_free_o`` and
-``irq_o`` must hold no input port, and that of ``apb_rsp_o`` none of
-``apb_req_i``, ``cmd_valid_i``, ``cmd_data_i`` and ``rst_ni``. The APB
-response still depends on ``bar_status_i`` and ``bar_phase_i``, which bar
-drives from registers. The run takes about 5 s and 80 MB. On a copy of the
-tree with a ready formed from ``cmd_data_i`` and ``rst_ni`` it fails and
-names both inputs.
+checks its ports. ``ywm_cmd`` is read alone at full size (32 entries per
+queue, 32 barriers) and must hold no memory or unresolved instance, as in a
+unit run. The input cone of ``cmd_ready_o``, ``cmd_free_o`` and ``irq_o``
+must hold no input port, and that of ``apb_rsp_o`` none of ``apb_req_i``,
+``cmd_valid_i``, ``cmd_data_i`` and ``rst_ni``. The APB response still
+depends on ``bar_status_i`` and ``bar_phase_i``, which bar drives from
+registers. The run takes about 6 s and 190 MB. On a copy of the tree with
+a ready formed from ``cmd_data_i`` and ``rst_ni`` it fails and names both
+inputs, and with the read multiplexer on ``paddr`` instead of the address
+register it fails and names ``apb_req_i``.
 
 A second driver on a unit output is still found at the top level, because
 ``check`` knows the port directions of the black boxes. A black-box input

@@ -72,7 +72,7 @@ make lint test elab coverage formal mutants
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
 | `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
-| `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. cmd is also elaborated alone at its layout size, with a proof that its command ready, free counts and interrupt depend on no input and its APB response on no input but the barrier status. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
+| `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. cmd is also elaborated alone at full size, with a proof that its command ready, free counts and interrupt depend on no input and its APB response on no input but the barrier status. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
 | `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting and of LOAD and STORE completion and byte counts, side by side, failing on any proof that is undecided or times out |
 | `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (33 deliberate test bugs: 27 killed, 6 proved equivalent). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
