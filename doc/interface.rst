@@ -1870,8 +1870,8 @@ for a transfer whose setup phase falls while the internal reset still holds
 the block (see Reset).
 
 ``pslverr_o`` is low and ``prdata_o`` is 0 in every cycle except the
-completing cycle of a transfer, which includes every cycle after reset
-before the first transfer completes. ``prdata_o`` is also 0 when a write
+completing cycle of a transfer. After reset they keep these values until
+the first transfer completes, and ``prdata_o`` is also 0 when a write
 completes. A read or write of an address not in the map completes with
 ``pslverr_o`` high, returns 0 and changes nothing. A write to a read-only
 register is ignored without error, and a write-only register reads 0.
