@@ -18,8 +18,9 @@ module ywm_tdma_xcheck_tb;
   logic store_req_valid;
   store_req_t store_req;
   logic store_abort;
-  logic [DmaLanes-1:0] tmem_wr_gnt;
-  logic [DmaLanes-1:0] tmem_rd_gnt;
+  logic [DmaLanes-1:0] tmem_wr_rdy;
+  logic [DmaLanes-1:0] tmem_wr_done;
+  logic [DmaLanes-1:0] tmem_rd_rdy;
   tmem_rd_rsp_t tmem_rd_rsp;
   logic epi_req_ready;
   logic epi_beat_valid;
@@ -52,9 +53,10 @@ module ywm_tdma_xcheck_tb;
       .store_done_o     (store_done),
       .store_abort_i    (store_abort),
       .tmem_wr_req_o    (tmem_wr_req),
-      .tmem_wr_gnt_i    (tmem_wr_gnt),
+      .tmem_wr_rdy_i    (tmem_wr_rdy),
+      .tmem_wr_done_i   (tmem_wr_done),
       .tmem_rd_req_o    (tmem_rd_req),
-      .tmem_rd_gnt_i    (tmem_rd_gnt),
+      .tmem_rd_rdy_i    (tmem_rd_rdy),
       .tmem_rd_rsp_i    (tmem_rd_rsp),
       .epi_req_valid_o  (epi_req_valid),
       .epi_req_ready_i  (epi_req_ready),
@@ -107,7 +109,7 @@ module ywm_tdma_xcheck_tb;
 
   task automatic expect_known(string name, logic [DmaLanes-1:0] value, string when);
     if ($isunknown(value)) begin
-      $display("netlist-top: %s is %b %s", name, value, when);
+      $display("netlist-xcheck: %s is %b %s", name, value, when);
       failures++;
     end
   endtask
@@ -136,8 +138,9 @@ module ywm_tdma_xcheck_tb;
     store_req_valid = 1'bx;
     store_req = 'x;
     store_abort = 1'bx;
-    tmem_wr_gnt = 'x;
-    tmem_rd_gnt = 'x;
+    tmem_wr_rdy = 'x;
+    tmem_wr_done = 'x;
+    tmem_rd_rdy = 'x;
     tmem_rd_rsp = 'x;
     epi_req_ready = 1'bx;
     epi_beat_valid = 1'bx;
@@ -145,7 +148,7 @@ module ywm_tdma_xcheck_tb;
     axi_rsp = 'x;
     repeat (2) @(negedge clk);
     if (!$isunknown(control)) begin
-      $display("netlist-top: every tdma control output is known before reset, so the flops did not start unknown");
+      $display("netlist-xcheck: every tdma control output is known before reset, so the flops did not start unknown");
       failures++;
     end
 
@@ -159,8 +162,9 @@ module ywm_tdma_xcheck_tb;
     store_req_valid = 1'b0;
     store_req = '0;
     store_abort = 1'b0;
-    tmem_wr_gnt = '0;
-    tmem_rd_gnt = '0;
+    tmem_wr_rdy = '0;
+    tmem_wr_done = '0;
+    tmem_rd_rdy = '0;
     tmem_rd_rsp = '0;
     epi_req_ready = 1'b0;
     epi_beat_valid = 1'b0;
@@ -172,8 +176,8 @@ module ywm_tdma_xcheck_tb;
       check($sformatf("%0d cycles after reset", cycle));
     end
 
-    if (failures > 0) $fatal(1, "netlist-top: ywm_tdma FAIL, %0d unknown outputs", failures);
-    $display("netlist-top: ywm_tdma pass");
+    if (failures > 0) $fatal(1, "netlist-xcheck: ywm_tdma FAIL, %0d unknown outputs", failures);
+    $display("netlist-xcheck: ywm_tdma pass");
     $finish;
   end
 
