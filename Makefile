@@ -100,37 +100,28 @@ pnr:
 pnr-%:
 	$(MAKE) -C syn $@
 
-# The synthesized netlist of each layout build below is simulated in Icarus
-# with the platform's cell models, from unknown state through reset.
-NETLIST_UNITS ?= bar cmd
-ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+# NETLIST SIMULATION
+# netlist-xcheck runs each unit netlist of make synth alone in Icarus from
+# unknown state, and netlist-top runs one top-level case in Verilator with one
+# unit at a time as its netlist (the 64 dot units together). NETLIST_VARIANT=pnr
+# takes the layout builds of bar, cmd and tdma instead, which it synthesizes
+# first, and NETLIST_WHOLE=1 runs the case once with every unit as netlist.
+NETLIST_RESULTS ?= syn/work/results/asap7
+NETLIST_VARIANT ?= base
+NETLIST_LAYOUT_UNITS := bar cmd tdma
+NETLISTS ?= $(if $(filter pnr,$(NETLIST_VARIANT)),$(NETLIST_LAYOUT_UNITS),cmd bar tdma tmem seq opc dot_unit acc epi)
 NETLIST_BUILD := $(YWM_BUILD)/netlist
+NETLIST_SIM = $(PYTHON) dv/netlist/netlist_sim.py
 
 netlist-xcheck:
-	@test -d "$(ASAP7_CELLS)" || { echo "netlist-xcheck: no ASAP7 cell models, FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(NETLIST_BUILD)
-	@status=0; \
-	for unit in $(NETLIST_UNITS); do \
-	  log=$(NETLIST_BUILD)/$$unit.log; \
-	  $(MAKE) --no-print-directory -C syn pnr-netlist-$$unit && \
-	  iverilog -g2012 -o $(NETLIST_BUILD)/$$unit.vvp -I rtl/include rtl/pkg/ywm_pkg.sv \
-	    dv/netlist/ywm_$${unit}_xcheck_tb.sv syn/work/results/asap7/ywm_$$unit/pnr/1_2_yosys.v \
-	    $(ASAP7_CELLS)/*RVT*.v $(ASAP7_CELLS)/empty.v > $$log 2>&1 && \
-	  vvp -n $(NETLIST_BUILD)/$$unit.vvp >> $$log 2>&1; \
-	  grep "^netlist-xcheck:" $$log; \
-	  grep -q "^netlist-xcheck: ywm_$$unit pass" $$log || { tail -5 $$log; status=1; }; \
-	done; \
-	exit $$status
-
-# The netlists of make synth, assembled into the whole block. Where Icarus would
-# take more memory than NETLIST_MEMORY_GIB for it, the largest parts that fit are
-# run instead and the target fails.
-NETLIST_RESULTS ?= syn/work/results/asap7
-NETLIST_MEMORY_GIB ?= 3
+	@$(if $(filter pnr,$(NETLIST_VARIANT)),for unit in $(NETLISTS); do \
+	  $(MAKE) --no-print-directory -C syn pnr-netlist-$$unit || exit 1; done)
+	$(NETLIST_SIM) xcheck --results $(NETLIST_RESULTS) --variant $(NETLIST_VARIANT) \
+	  --units "$(NETLISTS)" --build $(NETLIST_BUILD)/xcheck-$(NETLIST_VARIANT)
 
 netlist-top:
-	$(PYTHON) dv/netlist/netlist_top.py --results $(NETLIST_RESULTS) --build $(NETLIST_BUILD)/top \
-	  --memory-gib $(NETLIST_MEMORY_GIB)
+	$(NETLIST_SIM) top --results $(NETLIST_RESULTS) --units "$(NETLISTS)" \
+	  $(if $(filter 1,$(NETLIST_WHOLE)),--whole) --dot-test --build $(NETLIST_BUILD)/top
 
 # The baseline runs with the coverage counters of make test, so that it finds
 # its builds ready and the copies find their objects in the compiler cache.
