@@ -108,6 +108,7 @@ pnr-%:
 # first, and NETLIST_WHOLE=1 runs the case once with every unit as netlist.
 NETLIST_RESULTS ?= syn/work/results/asap7
 NETLIST_VARIANT ?= base
+NETLIST_MEMORY_GIB ?= 3
 NETLIST_LAYOUT_UNITS := bar cmd tdma
 NETLISTS ?= $(if $(filter pnr,$(NETLIST_VARIANT)),$(NETLIST_LAYOUT_UNITS),cmd bar tdma tmem seq opc dot_unit acc epi)
 NETLIST_BUILD := $(YWM_BUILD)/netlist
@@ -117,7 +118,7 @@ netlist-xcheck:
 	@$(if $(filter pnr,$(NETLIST_VARIANT)),for unit in $(NETLISTS); do \
 	  $(MAKE) --no-print-directory -C syn pnr-netlist-$$unit || exit 1; done)
 	$(NETLIST_SIM) xcheck --results $(NETLIST_RESULTS) --variant $(NETLIST_VARIANT) \
-	  --units "$(NETLISTS)" --build $(NETLIST_BUILD)/xcheck-$(NETLIST_VARIANT)
+	  --units "$(NETLISTS)" --memory-gib $(NETLIST_MEMORY_GIB) --build $(NETLIST_BUILD)/xcheck-$(NETLIST_VARIANT)
 
 netlist-top:
 	$(NETLIST_SIM) top --results $(NETLIST_RESULTS) --units "$(NETLISTS)" \

@@ -110,11 +110,11 @@ def netlist_path(results, module, variant):
 
 
 # UNKNOWN STATE IN ICARUS
-def xcheck(module, netlist, build, models):
-    """Compile and run the unit's testbench on its netlist, True when it printed its pass line."""
+def xcheck(module, netlists, build, models):
+    """Compile and run the testbench of module on its netlists, True when it printed its pass line."""
     bench = HERE / f"{module}_xcheck_tb.sv"
-    _, macros = count(netlist)
-    sources = [*PACKAGES, bench, netlist, *(MACRO_MODELS if macros else []), *models]
+    macros = sum(count(netlist)[1] for netlist in netlists)
+    sources = [*PACKAGES, bench, *netlists, *(MACRO_MODELS if macros else []), *models]
     binary = build / f"{module}.vvp"
     log = build / f"{module}.log"
     log.write_text("")
@@ -161,19 +161,33 @@ def run_xcheck(args):
             rows.append((module, "missing", "", "", "FAIL"))
             continue
         cells, macros = count(netlist)
-        passed, compile_peak, run_peak = xcheck(module, netlist, build, models)
+        passed, compile_peak, run_peak = xcheck(module, [netlist], build, models)
         rows.append((module, f"{cells:,}" + (f" and {macros} RAM macros" if macros else ""),
                      f"{compile_peak:.2f} GiB", f"{run_peak:.2f} GiB", "pass" if passed else "FAIL"))
 
-    # The whole block is only sized here, and Known issues in the README lists it.
+    # The whole block runs only where it fits in memory_gib. Known issues in the
+    # README lists it as not run.
     if args.variant == "base":
         cells = whole_block_estimate(args.results)
         if cells is None:
             say("whole block not sized, a unit netlist is missing")
         else:
             compile_gib = gib(cells * COMPILE_KIB_PER_CELL)
-            say(f"whole block not run, {cells:,} cells would need about {compile_gib:.0f} GiB to "
-                f"compile and {gib(cells * RUN_KIB_PER_CELL):.0f} GiB to run in Icarus")
+            estimate = (f"{cells:,} cells need about {compile_gib:.0f} GiB to compile and "
+                        f"{gib(cells * RUN_KIB_PER_CELL):.0f} GiB to run in Icarus")
+            if compile_gib > args.memory_gib:
+                say(f"whole block not run, {estimate}, against {args.memory_gib:g} GiB")
+            else:
+                block = args.results / "ywm_top" / "hier" / "ywm_top_block.v"
+                dot = netlist_path(args.results, "ywm_dot_unit", "base")
+                if block.exists():
+                    passed, compile_peak, run_peak = xcheck("ywm_top", [block, dot], build, models)
+                    result = "pass" if passed else "FAIL"
+                else:
+                    say(f"whole block FAIL, {block} is missing")
+                    compile_peak = run_peak = float("nan")
+                    result = "FAIL"
+                rows.append(("ywm_top", f"{cells:,}", f"{compile_peak:.2f} GiB", f"{run_peak:.2f} GiB", result))
 
     say(f"{'unit':14} {'cells':34} {'compile':10} {'run':10} result")
     for row in rows:
@@ -184,25 +198,11 @@ def run_xcheck(args):
 
 
 # TOP-LEVEL TEST IN VERILATOR
-def with_parameters(module, source, target):
-    """Copy a unit netlist with the parameters that ywm_top sets declared, unused."""
-    text = source.read_text()
-    header = f"module {module}("
-    if text.count(header) != 1 or len(re.findall(r"^module ", text, re.MULTILINE)) != 1:
-        sys.exit(f"netlist: FAIL, {source} does not hold exactly one module, {module}")
-    parameters = UNITS[module]
-    if parameters:
-        declared = ",\n".join(f"  parameter {name} = {value}" for name, value in parameters.items())
-        check = " || ".join(f"{name} != {value}" for name, value in parameters.items())
-        text = text.replace(header, f"module {module} #(\n{declared}\n) (", 1)
-        end = text.index("endmodule")
-        text = (text[:end] + f'  initial if ({check}) $fatal(1, "netlist: the {module} netlist '
-                f'has only its default build");\n' + text[end:])
-    # an unchanged copy keeps its time stamp, so the Verilator build stays up to date
-    if not target.exists() or target.read_text() != text:
-        target.write_text(text)
-
-
+# Each unit netlist is verilated and compiled alone into a library (Verilator's
+# --lib-create), and the top level instances its generated wrapper. The same
+# netlist as a hierarchical block does not fit, because Verilator's top-level
+# pass still links every cell of every instance before it replaces the block
+# (it passed 2.4 GB at 16 dot units).
 def verilator_models(models, netlists):
     """The platform's cell models with its flip-flops replaced by ours.
 
@@ -220,68 +220,128 @@ def verilator_models(models, netlists):
     return [path for path in models if path not in sequential] + [VERILATOR_FLOPS]
 
 
-def top_sources(results, modules, build):
-    """Sources of ywm_tb_top with the given units as netlists and the rest as RTL.
+def write_if_changed(path, text):
+    # an unchanged file keeps its time stamp, so the Verilator build stays up to date
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
 
-    Each netlist unit is a hierarchical block, so the 64 dot units are one build.
+
+def library(module, source, build):
+    """Build the netlist of module into a Verilator library of module_gates.
+
+    Returns the wrapper that the library generates, its archive and the module with
+    the unit's parameters that instances it, or None when a step failed.
     """
-    sys.path[0:0] = [str(REPO / "dv")]
+    name = f"{module}_gates"
+    folder = build / "lib" / module
+    folder.mkdir(parents=True, exist_ok=True)
+    text = source.read_text()
+    header = re.search(rf"^module {module}\((.*?)\);", text, re.MULTILINE | re.DOTALL)
+    if header is None or len(re.findall(r"^module ", text, re.MULTILINE)) != 1:
+        sys.exit(f"netlist: FAIL, {source} does not hold exactly one module, {module}")
+    netlist = folder / f"{name}.v"
+    write_if_changed(netlist, text[:header.start()] + f"module {name}(" + text[header.start() + len(f"module {module}("):])
+
+    # Unit with the parameters that ywm_top sets, unused, around the library
+    ports = [port.strip() for port in header.group(1).split(",")]
+    body = text[header.end():]
+    declarations = re.findall(r"^\s*((?:input|output)\s+(?:\[[^\]]+\]\s+)?[\w$]+)\s*;", body, re.MULTILINE)
+    if len(declarations) != len(ports):
+        sys.exit(f"netlist: FAIL, the ports of {source} are not all declared on one line each")
+    parameters = UNITS[module]
+    lines = [f"module {module}"]
+    if parameters:
+        lines.append("#(\n" + ",\n".join(f"    parameter {key} = {value}" for key, value in parameters.items()) + "\n)")
+    lines.append(f"({', '.join(ports)});")
+    lines += [f"  {declaration};" for declaration in declarations]
+    lines.append(f"  {name} u_gates (" + ", ".join(f".{port}({port})" for port in ports) + ");")
+    if parameters:
+        check = " || ".join(f"{key} != {value}" for key, value in parameters.items())
+        lines.append(f'  initial if ({check}) $fatal(1, "netlist: the {module} netlist has only its '
+                     'default build");')
+    lines.append("endmodule")
+    unit = folder / f"{module}_netlist.v"
+    write_if_changed(unit, "\n".join(lines) + "\n")
+
+    log = build / f"lib_{module}.log"
+    log.write_text("")
+    _, macros = count(netlist)
+    models = verilator_models(cell_models(), [netlist]) + (MACRO_MODELS if macros else [])
+    from common.ywm_build import build_jobs
+    made, verilate_peak, verilate_wall = timed(
+        ["verilator", "--cc", "--lib-create", name, "--top-module", name, "-Mdir", folder,
+         "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+         "--output-split", "20000", "--output-split-cfuncs", "2000", netlist, *models], log)
+    if made:
+        made, compile_peak, compile_wall = timed(
+            ["make", "-C", folder, "-f", f"V{name}.mk", f"-j{build_jobs()}", f"lib{name}.a",
+             "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"], log)
+    else:
+        compile_peak, compile_wall = float("nan"), "?"
+    say(f"block {module}: verilated at {verilate_peak:.2f} GiB in {verilate_wall}, compiled at "
+        f"{compile_peak:.2f} GiB in {compile_wall}{'' if made else ', FAILED, see ' + str(log)}")
+    if not made:
+        return None
+    return folder / f"{name}.sv", folder / f"lib{name}.a", unit
+
+
+def library_files(module, build):
+    folder = build / "lib" / module
+    return [folder / f"{module}_netlist.v", folder / f"{module}_gates.sv", folder / f"lib{module}_gates.a"]
+
+
+def top_build(modules, build, log=None):
+    from common.ywm_build import TOP_TOPLEVEL, build as verilate
     from common.ywm_build import read_filelist
 
     rtl, _ = read_filelist("rtl/ywm_top.f")
     rtl = [path for path in rtl if path.stem not in modules]
-    netlists = []
-    for module in modules:
-        target = build / f"{module}.v"
-        with_parameters(module, netlist_path(results, module, "base"), target)
-        netlists.append(target)
-    config = build / "netlist_blocks.vlt"
-    text = "`verilator_config\n" + "".join(f'hier_block -module "{m}"\n' for m in modules)
-    if not config.exists() or config.read_text() != text:
-        config.write_text(text)
-    macros = MACRO_MODELS if {"ywm_tmem", "ywm_acc"} & set(modules) else []
-    models = verilator_models(cell_models(), netlists)
-    return [config, *rtl, REPO / "dv" / "tb" / "ywm_tb_top.sv", *netlists, *macros, *models]
-
-
-def top_build(results, modules, build, log=None):
-    from common.ywm_build import TOP_TOPLEVEL, build as verilate
-
-    tag = "all" if len(modules) == len(UNITS) else "_".join(m.removeprefix("ywm_") for m in modules)
-    sources = top_sources(results, modules, build)
-    runner = verilate(f"netlist_top_{tag}", TOP_TOPLEVEL, [], extra_sources=sources,
-                      extra_args=[f"-I{REPO / 'rtl' / 'include'}"], ports_only=True,
-                      coverage=False, log_file=log)
+    files = [library_files(module, build) for module in modules]
+    tag = run_tag(modules)
+    # The runner takes no archive as a source, so each goes to Verilator as an argument.
+    runner = verilate(f"netlist_top_{tag}", TOP_TOPLEVEL, [],
+                      extra_sources=[*rtl, REPO / "dv" / "tb" / "ywm_tb_top.sv",
+                                     *(path for unit in files for path in unit[:2])],
+                      extra_args=[f"-I{REPO / 'rtl' / 'include'}", *(str(unit[2]) for unit in files)],
+                      ports_only=True, coverage=False, log_file=log)
     return runner, f"netlist_top_{tag}"
 
 
+def run_tag(modules):
+    return "all" if len(modules) == len(UNITS) else "_".join(m.removeprefix("ywm_") for m in modules)
+
+
 def top_run(results, modules, build):
-    """Build the top level with modules as netlists under /usr/bin/time, then run the case."""
-    tag = "all" if len(modules) == len(UNITS) else "_".join(m.removeprefix("ywm_") for m in modules)
+    """Build each netlist library, then the top level around them, then run the case."""
+    tag = run_tag(modules)
     missing = [m for m in modules if not netlist_path(results, m, "base").exists()]
     if missing:
         say(f"top-level test with {tag} FAIL, no netlist of {', '.join(missing)}")
-        return False, float("nan"), ""
+        return False
+    for module in modules:
+        if library(module, netlist_path(results, module, "base"), build) is None:
+            return False
+
     log = build / f"top_{tag}_build.log"
     log.write_text("")
-    built, peak, wall = timed([sys.executable, __file__, "top-build", "--results", results,
-                               "--build", build, "--units", " ".join(modules)], log)
-    say(f"top-level build with {tag} as netlist: {peak:.2f} GiB peak, {wall} "
-        f"({'built' if built else 'FAILED, see ' + str(log)})")
+    built, peak, wall = timed([sys.executable, __file__, "top-build", "--build", build,
+                               "--units", " ".join(modules)], log)
+    say(f"top level with {tag} as netlist: built at {peak:.2f} GiB in {wall}"
+        f"{'' if built else ', FAILED, see ' + str(log)}")
     if not built:
-        return False, peak, wall
+        return False
 
     from cocotb_tools.runner import get_results
     from common.ywm_build import TOP_TOPLEVEL, run
 
-    runner, name = top_build(results, modules, build, log=build / f"top_{tag}_check.log")
+    runner, name = top_build(modules, build, log=build / f"top_{tag}_check.log")
     directory = run(runner, name, TOP_TOPLEVEL, TOP_MODULE, REPO / "dv" / "top",
                     testcase=TOP_CASE, seed=1)
     results_xml = directory / "results.xml"
     tests, failed = get_results(results_xml) if results_xml.exists() else (0, 0)
     passed = tests > 0 and failed == 0
     say(f"top-level test {TOP_CASE} with {tag} as netlist: {'pass' if passed else 'FAIL'}")
-    return passed, peak, wall
+    return passed
 
 
 def dot_test(results, build):
@@ -294,18 +354,16 @@ def dot_test(results, build):
     if not source.exists():
         say(f"dot unit test FAIL, {source} is missing")
         return False
-    # Not named after the module, so that this build stays flat. The single
-    # instance needs no hierarchical block.
-    dot = build / "ywm_dot_unit_netlist.v"
-    with_parameters("ywm_dot_unit", source, dot)
-    models = verilator_models(cell_models(), [dot])
+    if library("ywm_dot_unit", source, build) is None:
+        return False
     sys.path.insert(0, str(REPO / "dv" / "unit" / "dot"))
+    unit, wrapper, archive = library_files("ywm_dot_unit", build)
     sources = [REPO / "rtl" / "dot" / "ywm_dot_array.sv", REPO / "dv" / "unit" / "dot" / "ywm_dot_tb.sv",
-               dot, *models]
+               unit, wrapper]
     runner = verilate("dot_netlist", "ywm_dot_tb", ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f",
                                                    "rtl/opc/ywm_opc.f"],
-                      extra_sources=sources, parameters={"Rows": 1, "Cols": 1}, ports_only=True,
-                      coverage=False, log_file=build / "dot_netlist_build.log")
+                      extra_sources=sources, extra_args=[str(archive)], parameters={"Rows": 1, "Cols": 1},
+                      ports_only=True, coverage=False, log_file=build / "dot_netlist_build.log")
     passed = True
     for module, testcase in DOT_CASES:
         directory = run(runner, "dot_netlist", "ywm_dot_tb", module, REPO / "dv" / "unit" / "dot",
@@ -320,23 +378,22 @@ def dot_test(results, build):
 def run_top(args):
     build = args.build.resolve()
     build.mkdir(parents=True, exist_ok=True)
-    sys.path[0:0] = [str(REPO / "dv")]
     if args.whole:
         runs = [list(UNITS)]
     else:
         runs = [[f"ywm_{unit}" if f"ywm_{unit}" in UNITS else unit] for unit in args.units.split()]
     rows = []
     for modules in runs:
-        passed, peak, wall = top_run(args.results, modules, build)
-        label = "every unit" if args.whole else modules[0]
-        rows.append((label, f"{peak:.2f} GiB", wall, "pass" if passed else "FAIL"))
+        if any(module not in UNITS for module in modules):
+            sys.exit(f"netlist: FAIL, {' '.join(modules)} is not a unit")
+        passed = top_run(args.results, modules, build)
+        rows.append(("every unit" if args.whole else modules[0], passed))
     if args.dot_test:
-        rows.append(("dot unit test", "", "", "pass" if dot_test(args.results, build) else "FAIL"))
+        rows.append(("dot unit test", dot_test(args.results, build)))
 
-    say(f"{'netlist':14} {'build peak':12} {'build time':12} result")
-    for row in rows:
-        say(f"{row[0]:14} {row[1]:12} {row[2]:12} {row[3]}")
-    failed = [row for row in rows if row[3] != "pass"]
+    for label, passed in rows:
+        say(f"{label:14} {'pass' if passed else 'FAIL'}")
+    failed = [label for label, passed in rows if not passed]
     say(f"{len(rows) - len(failed)} passed, {len(failed)} failed")
     return not failed
 
@@ -349,18 +406,19 @@ def main():
     parser.add_argument("--units", default=" ".join(UNITS))
     parser.add_argument("--variant", choices=("base", "pnr"), default="base",
                         help="netlists of make synth (base) or of the layout builds (pnr)")
+    parser.add_argument("--memory-gib", type=float, default=3.0,
+                        help="memory that Icarus may take for the whole block")
     parser.add_argument("--whole", action="store_true", help="one top-level run with every unit as netlist")
     parser.add_argument("--dot-test", action="store_true", help="also the dot unit test on its netlist")
     args = parser.parse_args()
     args.results = args.results.resolve()
+    sys.path[0:0] = [str(REPO / "dv")]
 
     if args.step == "xcheck":
         sys.exit(0 if run_xcheck(args) else 1)
     if args.step == "top":
         sys.exit(0 if run_top(args) else 1)
-    sys.path[0:0] = [str(REPO / "dv")]
-    modules = args.units.split()
-    top_build(args.results, modules, args.build.resolve())
+    top_build(args.units.split(), args.build.resolve())
 
 
 if __name__ == "__main__":

@@ -135,7 +135,7 @@ module ywm_top_xcheck_tb;
 
   task automatic expect_known(string name, logic [ApbDataWidth-1:0] value, string when);
     if ($isunknown(value)) begin
-      $display("netlist-top: %s is %0b %s", name, value, when);
+      $display("netlist-xcheck: %s is %0b %s", name, value, when);
       failures++;
     end
   endtask
@@ -143,7 +143,7 @@ module ywm_top_xcheck_tb;
   task automatic expect_value(string name, logic [ApbDataWidth-1:0] value,
                               logic [ApbDataWidth-1:0] expected, string when);
     if (value !== expected) begin
-      $display("netlist-top: %s is %0h, not %0h, %s", name, value, expected, when);
+      $display("netlist-xcheck: %s is %0h, not %0h, %s", name, value, expected, when);
       failures++;
     end
   endtask
@@ -202,7 +202,7 @@ module ywm_top_xcheck_tb;
     rvalid = 1'bx;
     repeat (2) @(negedge clk);
     if (!$isunknown(free_load)) begin
-      $display("netlist-top: cmd_free_load_o is known before reset, so the flops did not start unknown");
+      $display("netlist-xcheck: cmd_free_load_o is known before reset, so the flops did not start unknown");
       failures++;
     end
 
@@ -239,8 +239,8 @@ module ywm_top_xcheck_tb;
       if (cycle == 1) check_reset_values("1 cycle after reset");
     end
 
-    if (failures > 0) $fatal(1, "netlist-top: ywm_top FAIL, %0d unknown or wrong outputs", failures);
-    $display("netlist-top: ywm_top pass");
+    if (failures > 0) $fatal(1, "netlist-xcheck: ywm_top FAIL, %0d unknown or wrong outputs", failures);
+    $display("netlist-xcheck: ywm_top pass");
     $finish;
   end
 
