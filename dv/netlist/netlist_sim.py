@@ -335,6 +335,7 @@ def top_run(results, modules, build):
     from common.ywm_build import TOP_TOPLEVEL, run
 
     runner, name = top_build(modules, build, log=build / f"top_{tag}_check.log")
+    fresh_results(name, TOP_MODULE, TOP_CASE)
     directory = run(runner, name, TOP_TOPLEVEL, TOP_MODULE, REPO / "dv" / "top",
                     testcase=TOP_CASE, seed=1)
     results_xml = directory / "results.xml"
@@ -342,6 +343,13 @@ def top_run(results, modules, build):
     passed = tests > 0 and failed == 0
     say(f"top-level test {TOP_CASE} with {tag} as netlist: {'pass' if passed else 'FAIL'}")
     return passed
+
+
+def fresh_results(name, module, testcase):
+    # A simulator that dies before it writes its results must not leave the last run's file.
+    from common.ywm_build import run_directory
+
+    (run_directory(name, module, testcase) / "results.xml").unlink(missing_ok=True)
 
 
 def dot_test(results, build):
@@ -366,9 +374,11 @@ def dot_test(results, build):
                       ports_only=True, coverage=False, log_file=build / "dot_netlist_build.log")
     passed = True
     for module, testcase in DOT_CASES:
+        fresh_results("dot_netlist", module, testcase)
         directory = run(runner, "dot_netlist", "ywm_dot_tb", module, REPO / "dv" / "unit" / "dot",
                         testcase=testcase, seed=1)
-        tests, failed = get_results(directory / "results.xml")
+        results_xml = directory / "results.xml"
+        tests, failed = get_results(results_xml) if results_xml.exists() else (0, 0)
         result = "pass" if tests > 0 and failed == 0 else "FAIL"
         passed = passed and result == "pass"
         say(f"dot unit test on the dot unit netlist, {testcase}: {result}")

@@ -80,8 +80,8 @@ make lint test elab coverage formal mutants
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, and a breakdown of seq's cells |
 | `make -C syn seq-breakdown` | the generic-gate part of seq's breakdown alone, without the flow (about 4 minutes and 1.2 GB) |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of every unit in turn, or of one (`make pnr-bar`), with the stock OpenROAD flow (outside CI, see Layout) |
-| `make netlist-xcheck` | the synthesized netlist of a layout build in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output (bar and cmd at their layout sizes) |
-| `make netlist-top` | the netlists of `make synth` assembled into the whole block and sized for Icarus. The whole block does not fit on our machines, so it runs tdma alone from unknown state and cases of the dot unit test on one dot unit netlist, and fails (see Netlist simulation) |
+| `make netlist-xcheck` | every unit netlist of `make synth` alone in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output or a missing netlist (`NETLIST_VARIANT=pnr` takes the layout builds of bar, cmd and tdma) |
+| `make netlist-top` | one top-level case in Verilator against the model with each unit in turn as its `make synth` netlist (the 64 dot units together), and ten cases of the dot unit test on the dot unit netlist, failing on any failed run or missing netlist (`NETLIST_WHOLE=1` runs the top-level case once with every unit as netlist) |
 
 ## Layout
 
@@ -138,53 +138,78 @@ comparable gate for gate.
 
 ## Netlist simulation
 
-`make netlist-xcheck` simulates the synthesized netlists of the layout builds of bar and cmd in
-Icarus with the platform's RVT cell models. The flip-flops start unknown, the inputs stay unknown
-while reset is asserted and go idle when it is released, and every control output must be known
-from the last cycle of reset through the eighth cycle after it. For bar these are all its outputs.
-For cmd they are the command ready and free counts, APB ready and slave error, the three engine
-request valids, the aborts, the barrier init and arrival valids and the interrupt. The check also
-fails if bar's status or cmd's free counts are already known before reset, because the netlist
-would then not have started from unknown state.
+`make netlist-xcheck` runs every unit netlist of `make synth` alone in Icarus 13 with the
+platform's RVT cell models (`NETLIST_RESULTS` names another set of netlists, and `NETLISTS` a
+list of units). The flip-flops start unknown, the inputs stay unknown while reset is asserted and
+go idle when it is released, and every control output must be known from the last cycle of reset
+through the eighth cycle after it. The check also fails if the control outputs are already known
+before reset, because the netlist would then not have started from unknown state. A missing
+netlist fails its unit.
 
-`make netlist-top` takes the netlists of `make synth` (`NETLIST_RESULTS` names another set). It
-adds the dot unit netlist to the block netlist and simulation models of the two RAM macros
-(`dv/netlist/fakeram_256x128.v` and `fakeregfile_128x64.v`, written from the platform's Liberty
-pin lists), counts the cells, and estimates the memory that Icarus would need from the figures
-below. When the estimate is within `NETLIST_MEMORY_GIB` (3 by default), `ywm_top` is simulated
-from unknown state with the checks of `netlist-xcheck` on the command ready, the free counts, APB
-ready and slave error, every AXI valid and ready and the interrupt, and on the reset values that
-Interface (Reset) gives.
+| Unit | Control outputs |
+|---|---|
+| cmd | command ready and free counts, APB ready and slave error, the three engine request valids, the aborts, the barrier init and arrival valids, the interrupt |
+| bar | every output |
+| tdma | LOAD and STORE request readys and done valids, tile memory lane enables, epilogue request valid and beat ready, every AXI valid and ready |
+| tmem | reserved banks, operand response valid, DMA write readys and done flags, DMA and epilogue read readys and response valids |
+| acc | MMA and epilogue read readys and response valids |
+| epi | request ready, accumulator read valid, tile memory lane enables, beat valid |
+| opc | step valid |
+| seq | MMA request ready and done valid, operand request valid, step and C valids, accumulator read and write valids |
+| dot unit | `d_o` from the sixth cycle after reset |
 
-The whole block is about 6.2 million cells, and Icarus would need about 59 to 73 GiB to compile it
-and 21 to 28 GiB to run it, so it has not been simulated. The target runs the largest parts that
-fit instead, and then fails, because neither requirement is met by a part:
+Data outputs and the fields that travel with a valid are not checked, because reset clears
+neither the RAMs nor the operand registers. opc's error flag is one of these fields. The dot unit
+has no control output and no flop with reset, because the array carries the step valid in its
+own pipeline. Its check is that idle operands clear every unknown from `d_o` within the unit's
+latency of six cycles.
 
-- tdma alone from unknown state, for the AXI valids and readys at its own ports. cmd (command
-  ready, APB ready, interrupt) and bar are checked by `make netlist-xcheck`.
-- Ten cases of the dot unit test, checked against the model, on a 1 x 1 dot array whose unit is
-  the synthesized dot unit netlist, behind the RTL opc. The dot unit is instanced 64 times, so its
-  netlist is 3.65 million of the 6.2 million cells. The accuracy cases are left out, because each
-  takes about 10 minutes on the netlist, and so are `c_zero_flag` and `fp4_block_masking`, which
-  read unit (1,1) and fail on a 1 x 1 array with an index error of the testbench. It runs in
-  Verilator, because Icarus 13 stops on the RTL of cmd, epi, opc and the dot unit. Verilator
-  5.052 updates the platform's UDP flip-flops with blocking assignments, which let data pass two
-  flops on one edge, so the flip-flop cell is replaced by a nonblocking model
-  (`dv/netlist/asap7_dff_verilator.v`) and the combinational cells stay the platform's.
+`NETLIST_VARIANT=pnr` runs the layout builds of bar, cmd and tdma instead, which it synthesizes
+first with `make -C syn pnr-netlist-UNIT`. The tile memory and accumulator netlists instance the
+RAM macros directly, so they run with our models of the two macros (`dv/netlist/fakeram_256x128.v`
+and `fakeregfile_128x64.v`, written from the platform's Liberty pin lists). The target also sizes
+the whole block from the unit netlists and runs `ywm_top_xcheck_tb` on the block netlist only
+when Icarus would need less than `NETLIST_MEMORY_GIB` (3 by default). It then also checks the
+values that Interface (Reset) gives.
 
-No top-level test runs on a netlist. The top level with all 64 dot units as netlists and the other
-units as RTL passed 10 GB in Verilator's hierarchical build and was stopped.
+`make netlist-top` runs one top-level case of `dv/top/tb_top.py`, `store_acc_n8_unaligned_start`,
+in Verilator with one unit at a time as its netlist and the others as RTL. The 64 dot units are
+replaced together. The case loads A and B, runs an FP16 MMA at N = 8 and K = 32 and two raw
+STORE_ACCs, and the scoreboard compares memory and the error log with the model. The target
+then runs ten cases of the dot unit test on a 1 x 1 dot array whose unit is the netlist. The
+accuracy cases are left out, because each takes about 10 minutes on the netlist, and so are
+`c_zero_flag` and `fp4_block_masking`, which read unit (1,1). `NETLIST_WHOLE=1` runs the top-level
+case once with every unit as its netlist. The top level itself (`ywm_top`, the reset synchronizer
+and the step pipeline of the dot array, 258 cells after synthesis) stays RTL in every run.
 
-We measured the figures below under `/usr/bin/time -v`. The tdma row is printed by `make netlist-top`.
-The bar and tmem rows come from a clock-and-reset testbench run by hand, which no target repeats.
+Each unit netlist is verilated and compiled alone into a library (Verilator's `--lib-create`), and
+the top level instances the wrapper that Verilator generates for it, inside a module that takes
+the unit's parameters and stops the run if any differs from the synthesized default. We do not
+use hierarchical blocks for the netlists, because Verilator's top-level pass links every cell of
+every instance before it replaces the block. The dot unit netlist as a hierarchical block passed
+2.4 GB at 16 instances, against 0.7 GB at one. A library is the same mechanism that a
+hierarchical block uses underneath, and each one is built and measured on its own.
 
-| Netlist in Icarus 13, ASAP7 RVT cell models | Cells | Compile peak | Run peak |
-|---|---|---|---|
-| bar | 41,473 | 0.49 GiB | 0.18 GiB |
-| tdma | 127,418 | 1.45 GiB | 0.53 GiB |
-| tmem with the 64 RAM macro models | 186,411 | 1.79 GiB | 0.62 GiB |
-| whole block, extrapolated at 10.0 to 12.3 KiB and 3.5 to 4.7 KiB per cell | 6,206,402 | 59 to 73 GiB | 21 to 28 GiB |
-| block without the dot units, extrapolated | 2,552,194 | 24 to 30 GiB | 8.5 to 11 GiB |
+Verilator 5.052 updates the platform's UDP flip-flops with blocking assignments, which lets data
+pass two flops on one edge. The two flip-flop cells that the netlists use (`DFFHQx4_ASAP7_75t_R`
+and `DFFASRHQNx1_ASAP7_75t_R`) are therefore replaced by nonblocking models in
+`dv/netlist/asap7_dff_verilator.v`, and the combinational cells stay the platform's. The script
+fails if a netlist holds any other sequential cell. Verilator has no unknown values, so these
+runs start from random flop values and say nothing about X.
+
+We measured the figures below under `/usr/bin/time -v`, which gives the peak of the largest
+process. Both targets print them. The Icarus figures are per cell nearly the same for every unit
+(10 to 12.3 KiB to compile and 3.5 to 4.7 KiB to run), and a Verilator library takes 20 to
+21.5 KiB per cell to verilate.
+
+| Netlist | Cells | Icarus compile | Icarus run | Verilator library | Top-level build |
+|---|---|---|---|---|---|
+| bar | 41,473 | 0.49 GiB | 0.18 GiB | 0.78 GiB | 0.43 GiB |
+| dot unit | 57,097 | 0.61 GiB | 0.22 GiB | 1.17 GiB | 0.44 GiB |
+| acc with the 128 RAM macro models | 154,460 | 1.63 GiB | 0.61 GiB | about 3.2 GiB, not built | |
+| tmem with the 64 RAM macro models | 192,829 | 1.86 GiB | 0.64 GiB | about 3.9 GiB, not built | |
+| tdma, earlier `make synth` run | 127,418 | 1.45 GiB | 0.53 GiB | about 2.6 GiB, not built | |
+| whole block, extrapolated from the last `make synth` | 6,206,402 | 59 to 73 GiB | 21 to 28 GiB | seq alone about 20 GiB | |
 
 ## Measured results
 
@@ -217,14 +242,16 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 | seq in generic gates, an estimate before technology mapping | 444,348 gates, 95,495 of them flops, 78,418 of those in the operand buffer. The run took 253 s and 1.2 GB | | `make -C syn seq-breakdown` |
 | bar at 4 barriers laid out, ASAP7, 3,125 ps, before the input clock latency of layout builds | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
-| Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
-| Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck`, with cmd built at full size |
-| Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
+| Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
+| Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck` |
+| Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 116,845 cells, 14,869 um2, 279 s wall time and 1.34 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
 | tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
-| Synthesized tdma (`make synth` netlist), from unknown state through reset | every control output known from the last cycle of reset on, 1.45 GiB to compile and 0.53 GiB to run in Icarus | every control output known | `make netlist-top` |
-| Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 59 to 73 GiB to compile its 6,206,402 cells | both pass | `make netlist-top` |
-| Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass (the whole target took 3 min 55 s with the Verilator build, at 1.45 GiB peak) | every result equal to the model | `make netlist-top` |
+| Synthesized tdma (netlist of an earlier `make synth`, before the tile memory lane readys), from unknown state through reset | every control output known from the last cycle of reset on, 1.45 GiB to compile and 0.53 GiB to run in Icarus | every control output known | `make netlist-xcheck` |
+| Synthesized bar, dot unit, acc and tmem (`make synth` netlists of the current RTL), each alone from unknown state through reset | every control output known from the last cycle of reset on, and the dot unit's `d_o` from the sixth cycle after it | every control output known | `make netlist-xcheck` |
+| Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 59 to 73 GiB to compile its 6,206,402 cells | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
+| Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
+| Top-level case `store_acc_n8_unaligned_start` with bar as its netlist, and with the 64 dot units as theirs, Verilator | both pass, each checked against the model | every result equal to the model | `make netlist-top NETLISTS="bar dot_unit"` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
 | CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
 | Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
@@ -302,13 +329,17 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   unit-by-unit layouts of `make pnr` do not time that path whole: seq's accumulator read request
   into acc. `make synth` times it in the assembled block, without wires. The architecture notes
   (Unit boundaries) give the reason and the cost of registering it.
-- The synthesized whole block has not been simulated, neither from unknown state nor in a
-  top-level test, because Icarus would need about 59 to 73 GiB to compile it (Netlist simulation).
-  `make netlist-xcheck` and `make netlist-top` check cmd, bar and tdma alone from unknown state,
-  so the top level's own reset synchronizer and wiring, and the other units, are not checked
-  from unknown state. No top-level test has run on a netlist. The dot unit netlist alone passes
-  cases of the dot unit test in Verilator, which has no unknown values and needs its own
-  flip-flop model (Netlist simulation).
+- The synthesized whole block has not been simulated, neither from unknown state nor in the
+  top-level case (Netlist simulation). Icarus would need about 59 to 73 GiB to compile it, and in
+  Verilator the library of seq alone needs about 20 GiB by the per-cell figure of the dot unit, so
+  `make netlist-top NETLIST_WHOLE=1` has not been run. The top level's own reset synchronizer
+  and wiring are therefore not checked from unknown state.
+- Of the unit runs, bar, the dot unit, acc and tmem pass `make netlist-xcheck` on netlists of the
+  current RTL, and bar and the dot units pass the top-level case of `make netlist-top`. cmd, tdma,
+  seq, opc and epi have no netlist of the current RTL until the next `make synth`, so their
+  testbenches have only been elaborated against the RTL (slang), because Icarus 13 reads the RTL
+  of no unit. The top-level case has not run with acc or tmem as netlist, whose libraries need
+  about 3.2 and 3.9 GiB to verilate. Both targets fail until every unit has run.
 - `make coverage` over the runs of `make test` gives 98.3% of lines (774 of 787) and 98.6% of
   branches (1,014 of 1,028) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
