@@ -101,11 +101,8 @@ pnr-%:
 	$(MAKE) -C syn $@
 
 # NETLIST SIMULATION
-# netlist-xcheck runs each unit netlist of make synth alone in Icarus from
-# unknown state, and netlist-top runs one top-level case in Verilator with one
-# unit at a time as its netlist (the 64 dot units together). NETLIST_VARIANT=pnr
-# takes the layout builds of bar, cmd and tdma instead, which it synthesizes
-# first, and NETLIST_WHOLE=1 runs the case once with every unit as netlist.
+# NETLIST_VARIANT=pnr takes the layout builds of bar, cmd and tdma, which are
+# synthesized first.
 NETLIST_RESULTS ?= syn/work/results/asap7
 NETLIST_VARIANT ?= base
 NETLIST_MEMORY_GIB ?= 3

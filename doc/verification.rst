@@ -1368,11 +1368,27 @@ Netlist simulation
 
 The requirements ask that the synthesized netlist pass one top-level test
 and leave reset with every control output known when started from unknown
-values in Icarus. ``make netlist-xcheck`` does the second for the layout
-builds of bar and cmd. ``make netlist-top`` assembles the whole block from
-the netlists of ``make synth``: the block netlist, the dot unit netlist
-for its 64 instances, our models of the two RAM macros and the platform's
-RVT cell models.
+values in Icarus. ``make netlist-xcheck`` does the second for each unit
+netlist of ``make synth`` alone, and ``make netlist-top`` the first with one
+unit at a time as its netlist. Both run the driver
+``dv/netlist/netlist_sim.py``, and the README (Netlist simulation) lists the
+control outputs of each unit, the results and the memory figures.
+
+Each unit has its own X-start testbench (``ywm_UNIT_xcheck_tb`` in
+``dv/netlist``). It holds every input unknown for two cycles and checks
+that some control output is unknown, which shows that the flops started
+unknown. It then asserts reset for four cycles with the inputs still
+unknown, so that reset alone must clear the state, drives the inputs idle
+and releases reset. A control output that is unknown in the last cycle of
+reset or in any of the next eight cycles fails the run. The dot unit has no
+control output and no flop with reset, so its testbench checks ``d_o``
+from the sixth cycle after reset, the unit latency, through the sixteenth.
+The testbenches of cmd, tdma, seq, opc and epi have been elaborated by slang
+against the RTL ports but not yet run on a netlist of the current RTL.
+Icarus 13 cannot check them on the RTL, because it stops on the RTL of
+every unit (parse errors in epi, unsupported ``inside`` expressions in cmd,
+unsupported variable lifetimes in tmem and tdma, and variable indices in
+constant expressions in acc, seq, opc, bar and the dot unit).
 
 The RAM macro models are written from the port lists and timing arcs of the
 platform's Liberty files. The platform's own Verilog models cannot be used,
@@ -1384,105 +1400,46 @@ read is enabled, which the Liberty files leave open. The register file
 writes only the bits whose mask bit is 1 (the netlist ties the mask high).
 An unknown enable, address or mask bit makes every bit that it might have
 written unknown, and an unknown read makes the output unknown, so an X that
-reaches a RAM is kept. The models were checked by hand for these cases in a
-short testbench that is not kept. Apart from the sizing run of tmem below,
-``make netlist-top`` compiles them only in its whole-block branch, which has
-not run on our machines.
+reaches a RAM is kept. The tmem and acc checks run on them.
 
-The script counts the cells of the assembled netlist and sizes the Icarus
-run from the figures below. Both grow linearly with the cell count. The
-figures were taken under ``/usr/bin/time -v`` with Icarus 13, on the
-netlists of an earlier ``make synth`` run. The tdma figures are those of
-``make netlist-top``, which prints them. The bar and tmem figures come from
-a testbench of our own that only drives the clock and reset for about 200
-cycles, run by hand and not kept, so no target repeats them.
+The whole block is sized from the unit netlists at the per-cell figures of
+the README and runs in Icarus only when it fits in ``NETLIST_MEMORY_GIB``.
+``ywm_top_xcheck_tb`` then checks the outputs of every unit that reach the
+block ports, and also the values that Interface (Reset) gives while reset
+is held and in the first cycle after it. That branch has not run, because
+the block needs about 59 to 73 GiB.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
+The top-level case is ``store_acc_n8_unaligned_start`` of the top-level
+test, on the unchanged environment of ``dv/top``. Each unit netlist is
+verilated alone into a library (``--lib-create``) with the platform's
+combinational cell models and our flip-flop models, and the top level
+instances the generated wrapper inside a module that declares the unit's
+parameters and stops the run if an instance sets another value. The rest of
+the block is the RTL build of ``make test``, including the dot unit as a
+hierarchical block where it stays RTL. We tried hierarchical blocks for the
+netlists first. Verilator's top-level pass links every cell of every
+instance of a block before it replaces the block, so the dot unit netlist
+took 0.7 GB at one instance and passed 2.4 GB at 16 before it was stopped.
 
-   * - Netlist
-     - Cells
-     - Compile peak
-     - Run peak
-     - Per cell (compile, run)
-   * - bar
-     - 41,473
-     - 0.49 GiB
-     - 0.18 GiB
-     - 12.3 KiB, 4.7 KiB
-   * - tdma
-     - 127,418
-     - 1.45 GiB
-     - 0.53 GiB
-     - 11.9 KiB, 4.4 KiB
-   * - tmem with 64 RAM macro models
-     - 186,411
-     - 1.79 GiB
-     - 0.62 GiB
-     - 10.0 KiB, 3.5 KiB
-   * - Whole block, extrapolated
-     - 6,206,402
-     - 59 to 73 GiB
-     - 21 to 28 GiB
-     -
-   * - Block without the dot units, extrapolated
-     - 2,552,194
-     - 24 to 30 GiB
-     - 8.5 to 11 GiB
-     -
+Verilator 5.052 updates the platform's sequential UDPs with blocking
+assignments in its generated code, so a flop can take the new value of the
+flop before it on the same edge. With the platform's flop, one dot unit
+netlist behind the RTL opc failed the dot unit test's ``random_fp16_bf16``
+on 207 of 300 results, each a mix of two consecutive steps.
+``dv/netlist/asap7_dff_verilator.v`` holds nonblocking models of
+``DFFHQx4_ASAP7_75t_R`` and of the asynchronous set and reset flop
+``DFFASRHQNx1_ASAP7_75t_R`` (set wins when both are low, as in the
+platform's UDP), and the driver fails if a netlist holds any other
+sequential cell. A planted fault in a copy of the dot unit netlist (bit 3
+of ``d_o`` left undriven) failed the top-level case with 720 bytes of the
+stored result different from the model. A copy of the acc netlist whose
+ready buffer took an unknown input failed its X-start check.
 
-The whole block is out of reach of our 24 GB machines, and so is the block
-with the dot units left out. Verilator, run on the bar netlist for
-comparison, took 0.93 GiB and 82 s to lint it, more per cell than Icarus.
-A mixed run with some units as RTL does not work in Icarus 13, because it
-stops on the RTL of cmd and epi (parse errors), opc and the dot unit
-(elaboration errors on variable indices in constant expressions).
-
-When the estimate exceeds ``NETLIST_MEMORY_GIB`` (3 by default), the
-target runs instead:
-
-* ``ywm_tdma_xcheck_tb``, the X-start check of the tdma netlist in Icarus.
-  Its control outputs are the queue readys and done valids, the tile memory
-  lane enables, the epilogue request valid and beat ready and every AXI
-  valid and ready. With ``make netlist-xcheck``, each unit that the block
-  diagram shows at the command, APB and AXI ports is then checked alone.
-* Ten cases of the dot unit test (``DOT_CASES`` in
-  ``dv/netlist/netlist_top.py``) on ``ywm_dot_tb`` with a 1 × 1 array,
-  whose unit is the synthesized dot unit netlist, behind the RTL opc, in
-  Verilator. The checks are those of the dot unit test, against the model.
-  The accuracy cases are left out, because each takes about 10 minutes on
-  the netlist. ``c_zero_flag`` and ``fp4_block_masking`` are left out too,
-  because they read unit (1,1) and stop with an index error of the
-  testbench on a 1 × 1 array. The dot unit netlist is given ``EnSparse``
-  and ``EnFp4`` as unused parameters, so that the array can instantiate
-  it, and stops the run if either differs from the default build that was
-  synthesized.
-
-We also tried the top level with all 64 dot units as netlists and the
-other units as RTL, so that a top-level test (a LOAD, an MMA and a
-STORE_ACC) could run on them. Verilator's hierarchical build of it passed
-10 GB and was stopped, so no top-level test runs on a netlist.
-
-The combinational cells in the Verilator run are the platform's models,
-but the flip-flop is not. Verilator 5.052 updates the platform's
-sequential UDPs with blocking assignments in its generated code, so a flop
-can take the new value of the flop before it on the same edge. With the
-platform's flop, one dot unit netlist behind the RTL opc failed the dot
-unit test's ``random_fp16_bf16`` on 207 of 300 results, each a mix of two
-consecutive steps, while isolated steps and steps with equal A and B were
-right. With ``dv/netlist/asap7_dff_verilator.v``, a nonblocking model of
-``DFFHQx4_ASAP7_75t_R``, the same run passed. The script fails if the
-netlist holds any other sequential cell.
-
-When the estimate fits, the target runs ``ywm_top_xcheck_tb`` on the whole
-block instead of the tdma check. It checks the same outputs as above at the
-top level, and also the values that Interface (Reset) gives while reset is
-held and in the first cycle after it. On our machines this branch has only
-been compiled against the top-level netlist with empty units, where it
-fails on every output as it must. No top-level test is built for the whole
-netlist. The target fails in either branch, because the requirement is the
-whole netlist.
+``make netlist-top`` also runs ten cases of the dot unit test on a 1 × 1 dot
+array whose unit is the dot unit library, behind the RTL opc (``DOT_CASES``
+in the driver). The accuracy cases are left out, because each takes about
+10 minutes on the netlist, and ``c_zero_flag`` and ``fp4_block_masking``
+read unit (1,1), which a 1 × 1 array does not have.
 
 Mutation testing
 ~~~~~~~~~~~~~~~~
@@ -1698,14 +1655,15 @@ Make targets
        ASAP7, each at the size in ``syn/config.mk``, and the table of
        ``syn/pnr_report.py`` for each run. It is not part of CI.
    * - ``make netlist-xcheck``
-     - The synthesized netlist of each unit in ``NETLIST_UNITS`` (bar and
-       cmd by default) in Icarus with the ASAP7 cell models, from unknown state
-       through reset, failing on an output that is unknown after reset
+     - Every unit netlist of ``make synth`` alone in Icarus with the ASAP7
+       cell models, from unknown state through reset, failing on an unknown
+       control output or a missing netlist (see Netlist simulation). It is
+       not part of CI.
    * - ``make netlist-top``
-     - The netlists of ``make synth`` assembled into the whole block and
-       sized for Icarus, then the parts that fit in ``NETLIST_MEMORY_GIB``
-       (see Netlist simulation). It fails while the whole block is not
-       simulated. It is not part of CI.
+     - The top-level case ``store_acc_n8_unaligned_start`` in Verilator
+       with each unit in turn as its netlist, and ten cases of the dot unit
+       test on the dot unit netlist, failing on any failed run or missing
+       netlist. It is not part of CI.
 
 CI runs ``make lint test elab coverage formal mutants``.
 

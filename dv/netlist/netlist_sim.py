@@ -24,12 +24,10 @@ UNITS = {
     "ywm_epi": {"EnFp8Out": 1},
 }
 DOT_INSTANCES = 64
-# units with a size parameter that their layout build reduces
-LAYOUT_UNITS = ("ywm_bar", "ywm_cmd", "ywm_tdma")
 
 # Icarus Verilog 13 with the ASAP7 RVT cell models, per cell of a synthesized netlist,
-# measured on bar (41,473 cells), tdma (127,418) and tmem (186,411): compile 10.0 to
-# 12.3 KiB and run 3.5 to 4.7 KiB. The larger figures are used.
+# measured on bar, the dot unit, acc, tdma and tmem: compile 10.0 to 12.3 KiB and run
+# 3.5 to 4.7 KiB. The larger figures are used.
 COMPILE_KIB_PER_CELL = 12.3
 RUN_KIB_PER_CELL = 4.7
 
