@@ -202,7 +202,7 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 (10 to 12.3 KiB to compile and 3.5 to 4.7 KiB to run), and a Verilator library takes 20 to
 21.5 KiB per cell to verilate.
 
-| Netlist | Cells | Icarus compile | Icarus run | Verilator library | Top-level build |
+| Netlist | Cells | Icarus compile | Icarus run | Verilator library | Top level around it |
 |---|---|---|---|---|---|
 | bar | 41,473 | 0.49 GiB | 0.18 GiB | 0.78 GiB | 0.43 GiB |
 | dot unit | 57,097 | 0.61 GiB | 0.22 GiB | 1.17 GiB | 0.44 GiB |
