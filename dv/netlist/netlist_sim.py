@@ -192,7 +192,7 @@ def run_xcheck(args):
         say(f"{row[0]:14} {row[1]:34} {row[2]:10} {row[3]:10} {row[4]}")
     failed = [row[0] for row in rows if row[4] != "pass"]
     say(f"{len(rows) - len(failed)} passed, {len(failed)} failed")
-    return not failed
+    return bool(rows) and not failed
 
 
 # TOP-LEVEL TEST IN VERILATOR
@@ -403,7 +403,7 @@ def run_top(args):
         say(f"{label:14} {'pass' if passed else 'FAIL'}")
     failed = [label for label, passed in rows if not passed]
     say(f"{len(rows) - len(failed)} passed, {len(failed)} failed")
-    return not failed
+    return bool(rows) and not failed
 
 
 def main():
