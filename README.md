@@ -338,8 +338,9 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
   current RTL, and bar and the dot units pass the top-level case of `make netlist-top`. cmd, tdma,
   seq, opc and epi have no netlist of the current RTL until the next `make synth`, so their
   testbenches have only been elaborated against the RTL (slang), because Icarus 13 reads the RTL
-  of no unit. The top-level case has not run with acc or tmem as netlist, whose libraries need
-  about 3.2 and 3.9 GiB to verilate. Both targets fail until every unit has run.
+  of no unit. The top-level case has not run with acc or tmem as netlist, whose libraries would
+  need about 3.2 and 3.9 GiB to verilate by the same per-cell figure. Both targets fail until
+  `make synth` has given a netlist of every unit.
 - `make coverage` over the runs of `make test` gives 98.3% of lines (774 of 787) and 98.6% of
   branches (1,014 of 1,028) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
