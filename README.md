@@ -175,8 +175,8 @@ values that Interface (Reset) gives.
 `make netlist-top` runs one top-level case of `dv/top/tb_top.py`, `store_acc_n8_unaligned_start`,
 in Verilator with one unit at a time as its netlist and the others as RTL. The 64 dot units are
 replaced together. The case loads A and B, runs an FP16 MMA at N = 8 and K = 32 and two raw
-STORE_ACCs, and the scoreboard compares memory, the error log and the barriers with the model. The target
-then runs ten cases of the dot unit test on a 1 x 1 dot array whose unit is the netlist. The
+STORE_ACCs, and the scoreboard compares memory, the error log and the barriers with the model. The
+target then runs ten cases of the dot unit test on a 1 x 1 dot array whose unit is the netlist. The
 accuracy cases are left out, because each takes about 10 minutes on the netlist, and so are
 `c_zero_flag` and `fp4_block_masking`, which read unit (1,1). `NETLIST_WHOLE=1` runs the top-level
 case once with every unit as its netlist. The top level itself (`ywm_top`, the reset synchronizer
