@@ -188,7 +188,9 @@ the unit's parameters and stops the run if any differs from the synthesized defa
 use hierarchical blocks for the netlists, because Verilator's top-level pass links every cell of
 every instance before it replaces the block. The dot unit netlist as a hierarchical block passed
 2.4 GB at 16 instances, against 0.7 GB at one. A library is the same mechanism that a
-hierarchical block uses underneath, and each one is built and measured on its own.
+hierarchical block uses underneath, and each one is built and measured on its own. The libraries
+are kept in the build folder, so a run with `NETLIST_WHOLE=1` after the unit runs builds only the
+top level around them.
 
 Verilator 5.052 updates the platform's UDP flip-flops with blocking assignments, which lets data
 pass two flops on one edge. The two flip-flop cells that the netlists use (`DFFHQx4_ASAP7_75t_R`
@@ -209,7 +211,8 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 | acc with the 128 RAM macro models | 154,460 | 1.63 GiB | 0.61 GiB | about 3.2 GiB, not built | |
 | tmem with the 64 RAM macro models | 192,829 | 1.86 GiB | 0.64 GiB | about 3.9 GiB, not built | |
 | tdma, earlier `make synth` run | 127,418 | 1.45 GiB | 0.53 GiB | about 2.6 GiB, not built | |
-| whole block, extrapolated from the last `make synth` | 6,206,402 | 59 to 73 GiB | 21 to 28 GiB | seq alone about 20 GiB | |
+| cmd, epi, opc and seq, cells of the last `make synth` | 255,192, 457,619, 354,283 and 972,895 | | | about 5.2, 9.4, 7.3 and 20 GiB, not built | |
+| whole block, extrapolated from the last `make synth` | 6,206,402 | 59 to 73 GiB | 21 to 28 GiB | one library at a time, seq the largest | |
 
 ## Measured results
 
