@@ -8,11 +8,36 @@ module ywm_dot_array
     parameter bit          EnSparse = 1'b1,
     parameter bit          EnFp4    = 1'b1
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  opc_out_t opc_i,
-    input  step_c_t  c_i,
-    output step_d_t  d_o
+    input logic clk_i,
+    input logic rst_ni,
+
+    // STEP
+    input logic                              step_valid_i,
+    input logic                              step_err_i,
+    input logic       [   RowBlockWidth-1:0] step_err_row_i,
+    input logic       [SparseGroupWidth-1:0] step_err_group_i,
+    input prod_mode_e                        mode_i,
+    input step_tag_t                         tag_i,
+
+    // OPERANDS
+    input unit_operand_t  [Rows-1:0] a_i,
+    input unit_select_t   [Rows-1:0] select_i,
+    input operand_scale_t [Rows-1:0] a_scale_i,
+    input unit_choice_t   [Cols-1:0] b_i,
+    input operand_scale_t [Cols-1:0] b_scale_i,
+
+    // ACCUMULATOR IN
+    input logic                                   c_valid_i,
+    input logic                                   c_zero_i,
+    input logic [Rows*Cols-1:0][AccWordWidth-1:0] c_i,        // row * Cols + col
+
+    // RESULT
+    output logic                                               d_valid_o,
+    output logic                                               d_err_o,
+    output logic      [   RowBlockWidth-1:0]                   d_err_row_o,
+    output logic      [SparseGroupWidth-1:0]                   d_err_group_o,
+    output step_tag_t                                          d_tag_o,
+    output logic      [       Rows*Cols-1:0][AccWordWidth-1:0] d_o             // row * Cols + col
 );
 
   `include "ywm_assert.svh"
@@ -21,30 +46,24 @@ module ywm_dot_array
   `YWM_STATIC_ASSERT(cols_in_block, Cols >= 1 && Cols <= BlockCols)
 
   // UNITS
-  logic [BlockWords-1:0][AccWordWidth-1:0] unit_d;
-
-  for (genvar r = 0; r < BlockRows; r++) begin : g_row
-    for (genvar c = 0; c < BlockCols; c++) begin : g_col
-      if (r < Rows && c < Cols) begin : g_unit
-        ywm_dot_unit #(
-            .EnSparse(EnSparse),
-            .EnFp4   (EnFp4)
-        ) u_unit (
-            .clk_i    (clk_i),
-            .rst_ni   (rst_ni),
-            .mode_i   (opc_i.mode),
-            .a_i      (opc_i.a[r]),
-            .b_i      (opc_i.b[c]),
-            .select_i (opc_i.select[r]),
-            .a_scale_i(opc_i.a_scale[r]),
-            .b_scale_i(opc_i.b_scale[c]),
-            .c_i      (c_i.data[r*BlockCols+c]),
-            .c_zero_i (c_i.zero),
-            .d_o      (unit_d[r*BlockCols+c])
-        );
-      end else begin : g_absent
-        assign unit_d[r*BlockCols+c] = '0;
-      end
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    for (genvar c = 0; c < Cols; c++) begin : g_col
+      ywm_dot_unit #(
+          .EnSparse(EnSparse),
+          .EnFp4   (EnFp4)
+      ) u_unit (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .mode_i   (mode_i),
+          .a_i      (a_i[r]),
+          .b_i      (b_i[c]),
+          .select_i (select_i[r]),
+          .a_scale_i(a_scale_i[r]),
+          .b_scale_i(b_scale_i[c]),
+          .c_i      (c_i[r*Cols+c]),
+          .c_zero_i (c_zero_i),
+          .d_o      (d_o[r*Cols+c])
+      );
     end
   end
 
@@ -59,32 +78,25 @@ module ywm_dot_array
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[DotStages-2:0], opc_i.valid};
+      valid_q <= {valid_q[DotStages-2:0], step_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    err_q <= {err_q[DotStages-2:0], opc_i.err};
-    err_row_q <= {err_row_q[DotStages-2:0], opc_i.err_row};
-    err_group_q <= {err_group_q[DotStages-2:0], opc_i.err_group};
-    tag_q <= {tag_q[DotStages-2:0], opc_i.tag};
+    err_q <= {err_q[DotStages-2:0], step_err_i};
+    err_row_q <= {err_row_q[DotStages-2:0], step_err_row_i};
+    err_group_q <= {err_group_q[DotStages-2:0], step_err_group_i};
+    tag_q <= {tag_q[DotStages-2:0], tag_i};
   end
 
-  assign d_o.valid     = valid_q[DotStages-1];
-  assign d_o.err       = err_q[DotStages-1];
-  assign d_o.err_row   = err_row_q[DotStages-1];
-  assign d_o.err_group = err_group_q[DotStages-1];
-  assign d_o.tag       = tag_q[DotStages-1];
-  assign d_o.data      = unit_d;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // C words of absent units in a reduced array are not read.
-  logic unused_c;
-  assign unused_c = ^c_i;
-  // verilator lint_on UNUSEDSIGNAL
+  assign d_valid_o     = valid_q[DotStages-1];
+  assign d_err_o       = err_q[DotStages-1];
+  assign d_err_row_o   = err_row_q[DotStages-1];
+  assign d_err_group_o = err_group_q[DotStages-1];
+  assign d_tag_o       = tag_q[DotStages-1];
 
   // ASSERTIONS
-  `YWM_ASSERT_KNOWN(valid_known, d_o.valid)
-  `YWM_ASSERT(c_meets_step, !valid_q[CLatency-OpcLatency-1] || c_i.valid)
+  `YWM_ASSERT_KNOWN(valid_known, d_valid_o)
+  `YWM_ASSERT(c_meets_step, !valid_q[CLatency-OpcLatency-1] || c_valid_i)
 
 endmodule

@@ -299,11 +299,28 @@ module ywm_top
       .EnSparse(EnSparse),
       .EnFp4   (EnFp4)
   ) u_dot_array (
-      .clk_i (clk_i),
-      .rst_ni(rst_n),
-      .opc_i (opc_out),
-      .c_i   (step_c),
-      .d_o   (step_d)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .step_valid_i    (opc_out.valid),
+      .step_err_i      (opc_out.err),
+      .step_err_row_i  (opc_out.err_row),
+      .step_err_group_i(opc_out.err_group),
+      .mode_i          (opc_out.mode),
+      .tag_i           (opc_out.tag),
+      .a_i             (opc_out.a),
+      .select_i        (opc_out.select),
+      .a_scale_i       (opc_out.a_scale),
+      .b_i             (opc_out.b),
+      .b_scale_i       (opc_out.b_scale),
+      .c_valid_i       (step_c.valid),
+      .c_zero_i        (step_c.zero),
+      .c_i             (step_c.data),
+      .d_valid_o       (step_d.valid),
+      .d_err_o         (step_d.err),
+      .d_err_row_o     (step_d.err_row),
+      .d_err_group_o   (step_d.err_group),
+      .d_tag_o         (step_d.tag),
+      .d_o             (step_d.data)
   );
 
   ywm_acc u_acc (

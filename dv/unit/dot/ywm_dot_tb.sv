@@ -46,6 +46,8 @@ module ywm_dot_tb
   step_c_t step_c;
   step_d_t step_d;
   ywm_num_pkg::opc_out_t opc_out;
+  logic [Rows*Cols-1:0][AccWordWidth-1:0] array_c;
+  logic [Rows*Cols-1:0][AccWordWidth-1:0] array_d;
 
   // STEP STRUCT
   assign step.valid   = step_valid_i;
@@ -78,12 +80,43 @@ module ywm_dot_tb
       .Cols    (Cols),
       .EnSparse(EnSparse)
   ) u_dot_array (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .opc_i (opc_out),
-      .c_i   (step_c),
-      .d_o   (step_d)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .step_valid_i    (opc_out.valid),
+      .step_err_i      (opc_out.err),
+      .step_err_row_i  (opc_out.err_row),
+      .step_err_group_i(opc_out.err_group),
+      .mode_i          (opc_out.mode),
+      .tag_i           (opc_out.tag),
+      .a_i             (opc_out.a[Rows-1:0]),
+      .select_i        (opc_out.select[Rows-1:0]),
+      .a_scale_i       (opc_out.a_scale[Rows-1:0]),
+      .b_i             (opc_out.b[Cols-1:0]),
+      .b_scale_i       (opc_out.b_scale[Cols-1:0]),
+      .c_valid_i       (step_c.valid),
+      .c_zero_i        (step_c.zero),
+      .c_i             (array_c),
+      .d_valid_o       (step_d.valid),
+      .d_err_o         (step_d.err),
+      .d_err_row_o     (step_d.err_row),
+      .d_err_group_o   (step_d.err_group),
+      .d_tag_o         (step_d.tag),
+      .d_o             (array_d)
   );
+
+  // BLOCK WORD ORDER
+  // The ports keep the words of an 8 x 8 block (row * BlockCols + col), and
+  // the words of absent units read as zero.
+  for (genvar r = 0; r < BlockRows; r++) begin : g_row
+    for (genvar c = 0; c < BlockCols; c++) begin : g_col
+      if (r < Rows && c < Cols) begin : g_unit
+        assign array_c[r*Cols+c] = step_c.data[r*BlockCols+c];
+        assign step_d.data[r*BlockCols+c] = array_d[r*Cols+c];
+      end else begin : g_absent
+        assign step_d.data[r*BlockCols+c] = '0;
+      end
+    end
+  end
 
   // RESULT PORTS
   assign d_valid_o      = step_d.valid;
