@@ -10,7 +10,7 @@ endif
 
 NUM_CORES ?= 3
 PYTHON ?= python3
-WORK := $(CURDIR)/work
+WORK ?= $(CURDIR)/work
 RESULTS := $(WORK)/results/asap7
 LOGS := $(WORK)/logs
 REPORTS := $(WORK)/reports
@@ -58,7 +58,7 @@ STA = /usr/bin/time -f "timer peak memory %M KiB, run time %e s" \
 # One unit alone, for quick turnaround on its own timing
 UNIT ?= ywm_dot_unit
 
-.PHONY: synth netlists timing synth-unit seq-breakdown pnr clean FORCE
+.PHONY: synth netlists timing synth-unit seq-breakdown pnr pnr-abstract clean FORCE
 .PRECIOUS: $(RESULTS)/%/base/1_2_yosys.v
 
 synth:
@@ -172,12 +172,15 @@ seq-breakdown: $(SEQ_JSON)
 		> $(BREAKDOWN)/breakdown.rpt; status=$$?; cat $(BREAKDOWN)/breakdown.rpt; exit $$status
 
 # LAYOUT
-# Units in layout order, each at its size in config.mk. The dot array is
-# laid out as one dot unit alone, because the ports of ywm_dot_array carry
-# the whole 8 x 8 operand bundle at any size (43,112 pins at 1 x 1), which
-# no die of its area can place.
-PNR_UNITS := dot cmd bar tdma tmem acc epi opc seq
-pnr_design = ywm_$(if $(filter dot,$(1)),dot_unit,$(1))
+# make pnr lays out the dot unit alone and writes its abstract, then the
+# 2 x 2 dot array with that abstract placed four times as a macro, then bar.
+# The other units stay past what routes on our machines at any size that
+# keeps their logic, so make synth times them, and pnr-UNIT still takes
+# any of them alone.
+PNR_UNITS := dot array bar
+pnr_design = ywm_$(or $(PNR_DESIGN_$(1)),$(1))
+PNR_DESIGN_dot := dot_unit
+PNR_DESIGN_array := dot_array
 PNR_CORES ?= 2
 
 # The layout builds map as make synth does, except that bar at its reduced
@@ -188,18 +191,52 @@ PNR_FLOW = $(FLOW) DESIGN_NAME=$(call pnr_design,$(1)) FLOW_VARIANT=pnr NUM_CORE
 	ABC_AREA=$(call pnr_abc_area,$(call pnr_design,$(1))) \
 	SYNTH_ARGS="$(call synth_args,$(call pnr_design,$(1)))"
 
-# Every unit is run even when an earlier one fails.
+# Expected macros of each layout, which the report checks
+PNR_MACROS_array := 4
+PNR_MACROS_tmem := 64
+PNR_MACROS_acc := 128
+pnr_report = $(PYTHON) pnr_report.py --work $(WORK) \
+	$(foreach unit,$(1),--run $(call pnr_design,$(unit)) $(LOGS)/pnr_$(unit).time $(or $(PNR_MACROS_$(unit)),0))
+
+# Every unit is run even when an earlier one fails, and the tables of all
+# of them are printed again at the end.
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(call pnr_report,$(PNR_UNITS)) || status=1; \
 	exit $$status
+
+# The array reads the dot unit abstract and fails at once without it.
+DOT_RESULTS := $(RESULTS)/ywm_dot_unit/pnr
+DOT_ABSTRACT := $(addprefix $(DOT_RESULTS)/ywm_dot_unit,.lef _WC.lib _BC.lib)
+
+pnr-array: | $(DOT_ABSTRACT)
+
+$(DOT_ABSTRACT):
+	@echo "missing $@, run make pnr-dot or make pnr-abstract first"
+	@exit 1
 
 pnr-%:
 	@mkdir -p $(LOGS)
 	@echo "laying out $(call pnr_design,$*)"
 	@/usr/bin/time -v -o $(LOGS)/pnr_$*.time $(call PNR_FLOW,$*) finish > $(LOGS)/pnr_$*.log 2>&1 || \
 		{ tail -20 $(LOGS)/pnr_$*.log; exit 1; }
-	@$(PYTHON) pnr_report.py --design $(call pnr_design,$*) --work $(WORK) --time $(LOGS)/pnr_$*.time
+	@$(if $(filter dot,$*),$(MAKE) --no-print-directory pnr-abstract,true)
+	@$(call pnr_report,$*)
+
+# The abstract of the dot unit (LEF, and Liberty per corner) from its routed
+# layout in WORK, without running the layout again. ABSTRACT_SOURCE names
+# an earlier stage of the flow instead, for a trial of the array only.
+ABSTRACT_STAGE := $(or $(ABSTRACT_SOURCE),6_final)
+
+pnr-abstract:
+	@mkdir -p $(LOGS)
+	@test -f $(DOT_RESULTS)/$(ABSTRACT_STAGE).odb || { echo "missing $(DOT_RESULTS)/$(ABSTRACT_STAGE).odb"; exit 1; }
+	@echo "writing the abstract of ywm_dot_unit from $(ABSTRACT_STAGE)"
+	@rm -f $(DOT_ABSTRACT)
+	@$(call PNR_FLOW,dot) do-generate_abstract > $(LOGS)/pnr_abstract.log 2>&1 || \
+		{ tail -20 $(LOGS)/pnr_abstract.log; exit 1; }
+	@for view in $(DOT_ABSTRACT); do test -s $$view || { echo "missing $$view"; exit 1; }; done
 
 # Synthesis alone of a layout build, for the netlist check
 pnr-netlist-%:

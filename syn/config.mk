@@ -33,6 +33,7 @@ export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
 PNR_PARAMS_ywm_bar := Barriers 4
 PNR_PARAMS_ywm_cmd := Depth 4 Barriers 4
 PNR_PARAMS_ywm_tdma := ReadTags 4 WriteTags 4
+PNR_PARAMS_ywm_dot_array := Rows 2 Cols 2
 
 ifeq ($(FLOW_VARIANT),pnr)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS_$(DESIGN_NAME))
@@ -76,3 +77,20 @@ export HOLD_SLACK_MARGIN ?= 20
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/pnr_corners.tcl
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# DOT ARRAY LAYOUT
+# The layout build of the array places the abstract of the dot unit layout
+# as a macro for each unit, so synthesis keeps the unit as a black box.
+ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),ywm_dot_array-pnr)
+DOT_UNIT_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/ywm_dot_unit/pnr
+export SYNTH_BLACKBOXES = ywm_dot_unit
+export SYNTH_CANONICALIZE_TCL = $(REPO_ROOT)/syn/macro_params.tcl
+export ADDITIONAL_LEFS += $(DOT_UNIT_RESULTS)/ywm_dot_unit.lef
+export ADDITIONAL_GDS += $(DOT_UNIT_RESULTS)/6_final.gds
+export WC_LIB_FILES += $(DOT_UNIT_RESULTS)/ywm_dot_unit_WC.lib
+export BC_LIB_FILES += $(DOT_UNIT_RESULTS)/ywm_dot_unit_BC.lib
+export PDN_TCL = $(REPO_ROOT)/syn/pdn_array.tcl
+# The macros keep 80 um between them, because every unit pin that faces
+# another unit must leave in the channel on the way to the array edge.
+export MACRO_PLACE_HALO = 40 40
+endif

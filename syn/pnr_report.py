@@ -83,29 +83,23 @@ def run_figures(path):
     return seconds, int(peak[1]) / 1024 / 1024
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--design", required=True)
-    parser.add_argument("--work", required=True, type=Path)
-    parser.add_argument("--variant", default="pnr")
-    parser.add_argument("--time", type=Path, help="output of /usr/bin/time -v")
-    args = parser.parse_args()
-
-    reports = args.work / "reports/asap7" / args.design / args.variant
-    logs = args.work / "logs/asap7" / args.design / args.variant
+def table(work, variant, design, time_file, macros):
+    """Print the table of one layout run and return whether it passed."""
+    reports = work / "reports/asap7" / design / variant
+    logs = work / "logs/asap7" / design / variant
     try:
         figures = corner_figures(reports / "6_corners.rpt")
         drc = drc_violations(reports / "5_route_drc.rpt")
         router = router_violations(logs / "5_2_route.log")
-        run = run_figures(args.time) if args.time else None
+        run = run_figures(time_file)
     except ReportError as error:
-        print(f"{args.design}: {error}")
-        return 1
+        print(f"{design} ({variant}): FAIL, {error}")
+        return False
 
     # figure, value, pass
     rows = [
         ("cells", f"{figures['cells']}", True),
-        ("macros", f"{figures['macros']}", True),
+        ("macros", f"{figures['macros']}", figures["macros"] == macros),
         ("area (um2)", f"{figures['area']:.1f}", True),
     ]
     for corner in CORNERS:
@@ -116,17 +110,31 @@ def main():
             rows.append((f"{corner} {check} total negative slack (ps)", f"{total:.1f}", total >= 0))
     rows.append(("unrouted nets", str(figures["unrouted_nets"]), figures["unrouted_nets"] == 0))
     rows.append(("router DRC violations", str(max(drc, router)), drc == 0 and router == 0))
-    if run:
-        rows.append(("wall time (s)", f"{run[0]:.0f}", True))
-        rows.append(("peak memory (GB)", f"{run[1]:.2f}", True))
+    rows.append(("wall time (s)", f"{run[0]:.0f}", True))
+    rows.append(("peak memory (GB)", f"{run[1]:.2f}", True))
 
-    print(f"{args.design} ({args.variant})")
+    print(f"{design} ({variant})")
     print(f"  {'figure':<34} {'value':>10}  result")
     for name, value, passed in rows:
         print(f"  {name:<34} {value:>10}  {'ok' if passed else 'FAIL'}")
     failed = [name for name, _, passed in rows if not passed]
     print(f"  {'FAIL' if failed else 'pass'}")
-    return 1 if failed else 0
+    return not failed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, type=Path)
+    parser.add_argument("--variant", default="pnr")
+    parser.add_argument("--run", action="append", nargs=3, required=True,
+                        metavar=("DESIGN", "TIME", "MACROS"),
+                        help="a layout run, the output of /usr/bin/time -v for it and its macro count")
+    args = parser.parse_args()
+
+    passed = True
+    for design, time_file, macros in args.run:
+        passed = table(args.work, args.variant, design, Path(time_file), int(macros)) and passed
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
