@@ -394,6 +394,81 @@ dot array delays them with the tag to ``step_d``. Without ``EnSparse`` the candi
 selects, the duplicate check and the select stages are not built, and each unit takes
 candidate 0.
 
+Dot array ports
+~~~~~~~~~~~~~~~
+
+The ports of ``ywm_dot_array`` follow its own size. ``Rows`` and ``Cols``
+(1 to 8 each) give it one set of A ports per row, one set of B ports per
+column and one C and D word per unit, so a reduced array carries only the
+pins of its units (5,018 at 1 × 1 and 10,076 at 2 × 2). Each A row is
+broadcast to the units of its row and each B column to the units of its
+column. In ``ywm_top`` the array is 8 × 8, and the ports take opc's output,
+seq's C and the result in block order unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 22 44
+
+   * - Port
+     - Dir
+     - Width
+     - Content
+   * - ``step_valid_i``
+     - in
+     - 1
+     - Step at the array input, cycle 1
+   * - ``step_err_i``, ``step_err_row_i``, ``step_err_group_i``
+     - in
+     - 1, 3, 5
+     - Duplicate 2:4 index of the step from opc, with its lowest row and group
+   * - ``mode_i``
+     - in
+     - 2
+     - Multiplier slot configuration (``prod_mode_e``)
+   * - ``tag_i``
+     - in
+     - 31
+     - Step tag (``step_tag_t``)
+   * - ``a_i``
+     - in
+     - Rows × 896
+     - Unpacked A row, 16 slots (``unit_operand_t``)
+   * - ``select_i``
+     - in
+     - Rows × 320
+     - One-hot 2:4 selects of the A row (``unit_select_t``)
+   * - ``a_scale_i``
+     - in
+     - Rows × 33
+     - E8M0 scales of the A row (``operand_scale_t``)
+   * - ``b_i``
+     - in
+     - Cols × 3,584
+     - Four B candidates per slot, dense B in candidate 0 (``unit_choice_t``)
+   * - ``b_scale_i``
+     - in
+     - Cols × 33
+     - E8M0 scales of the B column
+   * - ``c_valid_i``, ``c_zero_i``
+     - in
+     - 1, 1
+     - C of the step present, and C taken as zero, cycle 2
+   * - ``c_i``
+     - in
+     - Rows·Cols × 32
+     - C word of unit (r, c) at word r·Cols + c, cycle 2
+   * - ``d_valid_o``, ``d_err_o``, ``d_err_row_o``, ``d_err_group_o``, ``d_tag_o``
+     - out
+     - 1, 1, 3, 5, 31
+     - Step control delayed by ``DotStages``, cycle 7
+   * - ``d_o``
+     - out
+     - Rows·Cols × 32
+     - Result word of unit (r, c) at word r·Cols + c, cycle 7
+
+Cycles are counted as in the step table above. The array asserts that
+``c_valid_i`` is high in the cycle that C is due.
+
 Epilogue
 ~~~~~~~~
 
@@ -656,8 +731,8 @@ reduced build are shipped, linted and tested. ``Rows`` and ``Cols`` size the
 dot array. The top supports 8 × 8 only, while ``ywm_dot_array`` itself also
 builds smaller arrays, and the dot unit test runs a 2 × 2 array without
 sparsity. ``make synth`` synthesizes and times the full size. ``make pnr``
-lays the units out one at a time, the dot array as a single dot unit, so
-the 2 × 2 array has not been placed or routed.
+lays out one dot unit, and then a 2 × 2 array that places the unit's
+abstract four times as a macro (README, Layout).
 
 Budgets
 -------

@@ -93,4 +93,10 @@ export PDN_TCL = $(REPO_ROOT)/syn/pdn_array.tcl
 # The macros keep 80 um between them, because every unit pin that faces
 # another unit must leave in the channel on the way to the array edge.
 export MACRO_PLACE_HALO = 40 40
+# The array's own cells are a few hundred flops and buffers. Timing-driven
+# global placement buffered its 10,000 port nets again in every pass (about
+# 29,000 buffers) and passed 1.8 GB in 10 minutes, so it is placed by
+# wirelength and repair_design buffers the nets once afterwards.
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
 endif

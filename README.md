@@ -79,32 +79,61 @@ make lint test elab coverage formal mutants
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, and a breakdown of seq's cells |
 | `make -C syn seq-breakdown` | the generic-gate part of seq's breakdown alone, without the flow (about 4 minutes and 1.2 GB) |
-| `make pnr`, `make pnr-UNIT` | ASAP7 layout of every unit in turn, or of one (`make pnr-bar`), with the stock OpenROAD flow (outside CI, see Layout) |
+| `make pnr`, `make pnr-UNIT` | ASAP7 layout of the dot unit, of the 2 x 2 dot array from the unit's abstract and of bar, or of one unit (`make pnr-bar`), with the stock OpenROAD flow (outside CI, see Layout) |
 | `make netlist-xcheck` | the synthesized netlist of a layout build in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output (bar and cmd at their layout sizes) |
 | `make netlist-top` | the netlists of `make synth` assembled into the whole block and sized for Icarus. The whole block does not fit on our machines, so it runs tdma alone from unknown state and cases of the dot unit test on one dot unit netlist, and fails (see Netlist simulation) |
 
 ## Layout
 
-`make pnr` takes the units through the stock OpenROAD flow scripts (`FLOW_HOME`, platform asap7)
-one at a time, from the one configuration in `syn/config.mk` and the one constraint file
-`syn/constraint.sdc`. The block is far past the 40,000 cells at which the requirements allow
-reduced sizes, so it is laid out unit by unit, in this order: one dot unit, cmd, bar, tdma, tmem and acc with their RAM macros, epi, opc and seq. A unit with a size
-parameter is laid out at the reduced size set in `syn/config.mk`.
+`make pnr` runs three layouts through the stock OpenROAD flow scripts (`FLOW_HOME`, platform
+asap7), from the one configuration in `syn/config.mk` and the one constraint file
+`syn/constraint.sdc`: one dot unit, the 2 x 2 dot array built from it, and bar at 4 barriers (of
+32). `make pnr-dot`, `make pnr-array` and `make pnr-bar` run one of them, and `make pnr-UNIT`
+takes any other unit alone at the size in `syn/config.mk`. The block is far past the 40,000
+cells at which the requirements allow reduced sizes, so it is laid out unit by unit.
 
-| Unit | Layout build |
-|---|---|
-| dot | `ywm_dot_unit` alone, because the ports of `ywm_dot_array` carry the whole 8 x 8 operand bundle at any array size (43,112 pins at 1 x 1, against about 5,700 places on the edge of its die) |
-| cmd | `Depth` = 4 (of 32 entries per queue), `Barriers` = 4 (of 32) |
-| bar | `Barriers` = 4 (of 32) |
-| tdma | `ReadTags` = 4 (of 32), `WriteTags` = 4 (of 16) |
-| tmem, acc | full size, with the RAMs as platform macros through `ywm_ram_1p` and `ywm_ram_1r1w` |
-| epi, opc, seq | full size |
+The dot array is laid out hierarchically, with the unit laid out once:
 
-The size parameters of cmd and tdma change only the queue entries, the barrier flags and the tag
-tables, and the default build does not set them. At the layout size a wait on a barrier from 4 up
-is never released and ends only through the queue watchdog. The flow's synthesis gives 116,845
-cells for cmd and 110,347 for tdma at these sizes, so both remain past 40,000 cells (see Known
-issues).
+- `make pnr-dot` lays out `ywm_dot_unit` alone to a routed layout and then writes its abstract
+  with the flow's `generate_abstract` step: `ywm_dot_unit.lef` and a timing model per corner
+  (`ywm_dot_unit_WC.lib`, `ywm_dot_unit_BC.lib`) beside its results.
+- `make pnr-array` lays out `ywm_dot_array` at `Rows` = `Cols` = 2. Synthesis keeps the unit as
+  a black box, and its LEF is placed four times as a macro. The array's own logic is the step
+  control pipeline and the buffers that carry each A row and each B column to two units. The
+  unit pins are timed against the abstract's timing model, so the array run adds the broadcast
+  and the array's clock tree to what the unit run has timed.
+- A macro has no parameters, so `syn/macro_params.tcl` removes those of the unit instances after
+  elaboration. It stops the run if `EnSparse` or `EnFp4` is cleared, because the unit is laid out
+  with both.
+- `make -C syn pnr-abstract` writes the abstract again from the routed unit in the work folder,
+  without redoing the layout (`WORK=` names another work folder). `make pnr-array` fails at once
+  when the abstract is missing.
+
+The ports of `ywm_dot_array` follow `Rows` and `Cols` (Architecture, Dot array ports), so the
+2 x 2 array has 10,076 pins. The dot unit has 4,955, and its die is sized for 30% utilization
+instead of 40%, so that they fit on the edge. The array die is sized for 40% with the macros,
+and the macro placer keeps a halo of 40 um around each unit. The 80 um channels between units
+carry the wires of every unit pin that faces another unit out to the array edge.
+
+The other units leave the list of `make pnr`, because each stays past what routes on our machines
+at any size that keeps its logic. The detailed route of the dot unit (60,087 cells) already takes
+about 20 GB of the 24 GB. `make synth` synthesizes and times them at full size.
+
+| Unit | Cells | Measured by |
+|---|---|---|
+| cmd at `Depth` = 4 (of 32 entries per queue), `Barriers` = 4 | 116,845 | `make -C syn pnr-netlist-cmd` |
+| tdma at `ReadTags` = 4 (of 32), `WriteTags` = 4 (of 16) | 110,347 | `make -C syn pnr-netlist-tdma` |
+| tmem, full size, 64 RAM macros | 186,411 | `make synth` |
+| acc, full size, 128 RAM macros | 156,645 | `make synth` |
+| epi, full size | 457,619 | `make synth` |
+| opc, full size | 354,283 | `make synth` |
+| seq, full size | 972,895 | `make synth` |
+
+The `make synth` figures predate the registered operand port (Known issues). The size parameters
+of cmd and tdma change only the queue entries, the barrier flags and the tag tables, and the
+default build does not set them. Most of their cells do not follow these parameters, which is why
+both stay past 110,000 cells. At the layout size of bar, a wait on a barrier from 4 up is never
+released and ends only through the queue watchdog.
 
 Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a minimum of 20 ps,
 and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port meets a register of
@@ -112,17 +141,16 @@ a neighbouring unit. The register that drives an input sits behind the same cloc
 unit's own, so the input delays of a layout build add 250 ps of clock latency, about the middle of
 the dot unit's insertion delay after clock tree synthesis (178 ps to 343 ps at the slow corner).
 Against an ideal launch, the hold repair of the dot unit ran out of buffers with 1,216 input
-paths short by up to 248 ps. The dot unit's die is sized for 30% utilization instead of 40%, so
-that its 4,955 ports fit on the edge. The architecture notes (Unit boundaries) list the one unit output that
-does not. A unit's reset is timed like any input, with recovery and removal checks.
-The only exception is the false path from the block's own `rst_ni`, which enters the reset
-synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
+paths short by up to 248 ps. A unit's reset is timed like any input, with recovery and removal
+checks. The only exception is the false path from the block's own `rst_ni`, which enters the
+reset synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
 
-After the flow, `syn/pnr_report.py` prints a table of the run: cells, area, worst setup and hold
-slack and total negative slack at the WC and BC corners, unrouted nets, router DRC violations,
-wall time and peak memory. A run passes when every net is routed, the router reports no DRC
-violation and no slack is negative at either corner. A missing report, a missing figure or a line
-that the script cannot read fails the run.
+After each run, `syn/pnr_report.py` prints a table of it: cells, macros, area, worst setup and
+hold slack and total negative slack at the WC and BC corners, unrouted nets, router DRC
+violations, wall time and peak memory. `make pnr` prints the tables of all three runs again at
+the end. A run passes when every net is routed, the router reports no DRC violation, no slack is
+negative at either corner and the layout holds its expected macros (four in the array). A missing
+report, a missing figure or a line that the script cannot read fails the run.
 
 Because every unit port is budgeted as if a register of the neighbouring unit drove or captured
 it, a path from logic in one unit into logic of another is timed in no layout. `make synth` lists
@@ -279,9 +307,14 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   slack of 127.5 ps at the slow corner, no hold path within the 20 ps margin and no routing
   overflow. Detailed routing then needs about 20 GB. One run was ended by the kernel for lack of
   memory beside other jobs, and the next was stopped in its second iteration with 5,738 routing
-  violations left (17,359 after the first iteration). The 2 x 2 array that the requirements name
-  (four dot units, about 240,000 cells), tmem, acc, epi, opc and seq (cells under Measured
-  results) have not been run, because each needs more memory than the machine has.
+  violations left (17,359 after the first iteration). The 2 x 2 dot array (`make pnr-array`) places
+  the abstract of the routed dot unit, so it has no result either.
+- The power grid of the 2 x 2 dot array layout does not reach the dot units. Their VDD and VSS
+  pins are the unit's own M6 straps, and the unit routes signals up to M7, which its abstract
+  blocks over the whole unit, so no strap or via of the array can meet them. The array's grid
+  therefore has no macro grid (`syn/pdn_array.tcl`), and the report of `make pnr` does not check
+  power. A unit layout that leaves its top routing layers to the array, with its power pins on
+  a layer the array can reach, would close this.
 - cmd and tdma stay past 40,000 cells at their layout sizes: 116,845 and 110,347 cells after the
   flow's synthesis, against 255,192 and 127,418 at full size. Most of their cells do not follow
   the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
