@@ -90,9 +90,7 @@ export ADDITIONAL_GDS += $(DOT_UNIT_RESULTS)/6_final.gds
 export WC_LIB_FILES += $(DOT_UNIT_RESULTS)/ywm_dot_unit_WC.lib
 export BC_LIB_FILES += $(DOT_UNIT_RESULTS)/ywm_dot_unit_BC.lib
 export PDN_TCL = $(REPO_ROOT)/syn/pdn_array.tcl
-# The macros keep 80 um between them, because every unit pin that faces
-# another unit must leave in the channel on the way to the array edge.
-export MACRO_PLACE_HALO = 40 40
+export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/array_macros.tcl
 # The array's own cells are a few hundred flops and buffers. Timing-driven
 # global placement buffered its 10,000 port nets again in every pass (about
 # 29,000 buffers) and passed 1.8 GB in 10 minutes, so it is placed by

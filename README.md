@@ -112,8 +112,9 @@ The dot array is laid out hierarchically, with the unit laid out once:
 The ports of `ywm_dot_array` follow `Rows` and `Cols` (Architecture, Dot array ports), so the
 2 x 2 array has 10,076 pins. The dot unit has 4,955, and its die is sized for 30% utilization
 instead of 40%, so that they fit on the edge. The array die is sized for 40% with the macros,
-and the macro placer keeps a halo of 40 um around each unit. The 80 um channels between units
-carry the wires of every unit pin that faces another unit out to the array edge.
+and `syn/array_macros.tcl` places the units on a grid in its centre with 80 um channels between
+them. The channels carry the wires of every unit pin that faces another unit out to the array
+edge, and the buffers on them. A macro halo of that size would also keep those buffers out.
 
 The other units leave the list of `make pnr`, because each stays past what routes on our machines
 at any size that keeps its logic. The detailed route of the dot unit (60,087 cells) already takes
