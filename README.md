@@ -133,7 +133,7 @@ about 20 GB of the 24 GB. `make synth` synthesizes and times them at full size.
 The `make synth` figures predate the registered operand port (Known issues). The size parameters
 of cmd and tdma change only the queue entries, the barrier flags and the tag tables, and the
 default build does not set them. Most of their cells do not follow these parameters, which is why
-both stay past 110,000 cells. At the layout size of bar, a wait on a barrier from 4 up is never
+both stay past 90,000 cells. At the layout size of bar, a wait on a barrier from 4 up is never
 released and ends only through the queue watchdog.
 
 Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a minimum of 20 ps,
