@@ -92,8 +92,8 @@ elab:
 synth:
 	$(MAKE) -C syn synth
 
-# Layout of every unit in the order of syn/Makefile, or of one unit
-# (make pnr-bar). Outside CI.
+# Layout of the dot unit, the 2 x 2 dot array and bar in the order of
+# syn/Makefile, or of one of them (make pnr-bar). Outside CI.
 pnr:
 	$(MAKE) -C syn pnr
 

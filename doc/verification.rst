@@ -1164,7 +1164,7 @@ the stage it passes, which the invariants below rule out.
 The harness computes the box bytes and the in-bounds bytes from each
 request on its own, and the RTL assertions compute them the same way
 without the size limits. The RTL checks run in every Verilator test that
-includes the engines. All 31 cases of the tdma unit test pass with them
+includes the engines. The cases of the tdma unit test pass with them
 and with the ID range checks. The top-level tests have not been run again
 since the tag count became a parameter. The checks keep their own copies of the request order, the
 box bytes and the accepted chunks, which exist only for the checks and are
@@ -1685,7 +1685,8 @@ Make targets
        submodule, the flops by register and the other gates by the RTL
        section (capitalized comment) they come from
    * - ``make pnr``, ``make pnr-UNIT``
-     - Layout of every unit, or of one, in the stock OpenROAD flow on
+     - Layout of the dot unit, of the 2 x 2 dot array from the unit's
+       abstract and of bar, or of one of them, in the stock OpenROAD flow on
        ASAP7, each at the size in ``syn/config.mk``, and the table of
        ``syn/pnr_report.py`` for each run. It is not part of CI.
    * - ``make netlist-xcheck``
@@ -1907,10 +1908,13 @@ Not covered yet
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
   of one unit. Only bar has been laid out (``make pnr-bar``, at 4
-  barriers), and it passed.
+  barriers), and it passed. The dot unit reaches detailed routing and has
+  no routed result, so the 2 x 2 dot array has none either.
   The synthesized whole block has not been simulated (Netlist
-  simulation). Only bar, cmd and tdma have been simulated from unknown
-  state, and each passes alone. No top-level test has run on a netlist.
-  The dot unit netlist passes ten cases of the dot unit test, in
-  Verilator with our flip-flop model, and its accuracy cases have not
-  been run on it.
+  simulation). bar, the dot unit, acc and tmem pass from unknown state
+  on netlists of the current RTL, each alone. cmd and tdma passed on
+  netlists of earlier RTL, and seq, opc and epi have no netlist yet. One
+  top-level case passes with bar and with the 64 dot units as netlists,
+  each in its own run. The dot unit netlist also passes ten cases of the
+  dot unit test, in Verilator with our flip-flop model, and its accuracy
+  cases have not been run on it.
