@@ -446,6 +446,7 @@ class SeqBench:
         self.granted = {}
         self.deny_at = set()  # cycles whose operand request is refused
         self.port_log = []  # (cycle, banks named, granted) of every operand request
+        self.port_owner = {}  # MMA whose chunk the operand request of a cycle reads
 
     def check(self, cond, message):
         assert cond, f"cycle {self.cycle}: {message}"
@@ -512,6 +513,9 @@ class SeqBench:
         self.gnt = valid and rng.random() >= self.grant_deny and cycle not in self.deny_at
         if valid:
             self.port_log.append((cycle, bin(en).count("1"), self.gnt))
+            bank = (en & -en).bit_length() - 1
+            line = (OP_REQ.get(op_req, "row") >> (8 * bank)) & 0xFF
+            self.port_owner[cycle] = self.tmem.owner.get((bank, line))
         if not valid:
             reserved = 0
         elif self.gnt:
@@ -1581,17 +1585,27 @@ def replay(mma, index):
     return again
 
 
+async def timed_chain(bench, mmas, deny=()):
+    """Runs MMAs from an idle unit and returns the port log, the owner of every request and
+    the cycles of each MMA's steps, all counted from the start."""
+    start = bench.cycle
+    bench.port_log = []
+    bench.port_owner = {}
+    bench.deny_at = {start + cycle for cycle in deny}
+    await bench.run(mmas)
+    bench.deny_at = set()
+    assert all(bench.done[mma.index] == ERR_NONE for mma in mmas)
+    log = [(cycle - start, banks, granted) for cycle, banks, granted in bench.port_log]
+    owners = {cycle - start: owner for cycle, owner in bench.port_owner.items()}
+    fired = [[cycle - start for cycle in bench.fired[mma.index]] for mma in mmas]
+    return log, owners, fired
+
+
 async def timed_run(bench, mma, deny=()):
     """Runs one MMA from an idle unit and returns its port log, with cycles counted from the
     start, and the cycles of its steps."""
-    start = bench.cycle
-    bench.port_log = []
-    bench.deny_at = {start + cycle for cycle in deny}
-    await bench.run([mma])
-    bench.deny_at = set()
-    assert bench.done[mma.index] == ERR_NONE
-    log = [(cycle - start, banks, granted) for cycle, banks, granted in bench.port_log]
-    return log, [cycle - start for cycle in bench.fired[mma.index]]
+    log, _, fired = await timed_chain(bench, [mma], deny)
+    return log, fired[0]
 
 
 @cocotb.test()
@@ -1651,6 +1665,14 @@ async def single_denial_sweep(dut):
         mma = sparse_mma(bench, rng, len(mmas), fmt, 8, 8, c_zero=True, case2_prob=0.0)
         log, fired = await timed_run(bench, mma)
         mmas.append(mma)
+
+        # With the array idle, pass 0 is loaded in the cycle its scale chunk returns, or in the
+        # cycle after its last chunk returns, and the unit of pass 1 starts in that cycle.
+        units = a_unit_starts(log)
+        loaded = units[0][0] + units[0][1] - 1 + TMEM_LATENCY + (0 if fmt == FMT_FP4 else 1)
+        assert units[1][0] == loaded + 2, f"{FMT_NAMES[fmt]}: A unit of pass 1 presented in " \
+            f"cycle {units[1][0]}, pass 0 loaded in cycle {loaded}"
+
         first_fire = fired[0] - STEP_DELAY
         last_fire = fired[-1] - STEP_DELAY
         cycles = [cycle for cycle, _, _ in log if first_fire - 8 <= cycle <= last_fire]
@@ -1667,3 +1689,77 @@ async def single_denial_sweep(dut):
     dut._log.info("single denials of sparse MMAs at N = 8, 8 passes: %s", "; ".join(report))
     await check_tiles(bench, init, mmas)
     assert not failing, f"{len(failing)} denials cost array cycles: {'; '.join(failing)}"
+
+
+@cocotb.test()
+async def single_denial_after_two_pass_chain(dut):
+    """One operand read denied once, in turn every read of four two-pass sparse FP4 MMAs at
+    N = 8 and an 8-pass one chained behind them, costs no array cycle."""
+    if not EN_FP4:
+        dut._log.info("FP4 is left out of this build")
+        return
+    bench, rng, init = await setup(dut, 41, 200000)
+    chain = [sparse_mma(bench, rng, index, FMT_FP4, 2, 8, tile=1, col_block=12, case2_prob=0.0,
+                        c_zero=index == 0) for index in range(4)]
+    chain.append(sparse_mma(bench, rng, len(chain), FMT_FP4, 8, 8, tile=1, col_block=12,
+                            case2_prob=0.0, c_zero=False))
+    log, owners, fired = await timed_chain(bench, chain)
+    mmas = list(chain)
+    assert idle_cycles(bench, chain) == 0, "idle array cycles without a denial"
+    assert all(banks in (A_READ_BANKS, B_READ_BANKS) and granted for _, banks, granted in log)
+
+    units = a_unit_starts([entry for entry in log if owners[entry[0]] == chain[-1].index])
+    assert len(units) == chain[-1].passes, f"{len(units)} A units for 8 passes"
+    failing = []
+    long_reads = 0
+    for cycle, banks, _ in log:
+        again = [replay(mma, len(mmas) + position) for position, mma in enumerate(chain)]
+        replayed, _, _ = await timed_chain(bench, again, deny=[cycle])
+        mmas += again
+        denied = [entry[0] for entry in replayed if not entry[2]]
+        assert denied == [cycle], f"denials {denied}"
+        long_reads += owners[cycle] == chain[-1].index
+        idle = idle_cycles(bench, again)
+        if idle:
+            kind = "A" if banks == A_READ_BANKS else "B"
+            failing.append(f"{kind} read of MMA {owners[cycle]} in cycle {cycle}: {idle} idle")
+    last_chain_step = fired[-2][-1] - STEP_DELAY
+    dut._log.info("%d reads denied in turn, %d of them of the 8-pass MMA (its first three A "
+                  "units presented from cycles %s, the last step of the chain in cycle %d): "
+                  "%d cost a cycle", len(log), long_reads, [first for first, _ in units[:3]],
+                  last_chain_step, len(failing))
+    await check_tiles(bench, init, mmas)
+    assert not failing, f"{len(failing)} denials cost array cycles: {'; '.join(failing)}"
+
+
+@cocotb.test()
+async def two_denials_at_a_unit(dut):
+    """The B read just before a four-read A unit and that unit's scale read, each denied once
+    five cycles apart, cost an MMA at N = 8 no array cycle."""
+    if not EN_FP4:
+        dut._log.info("FP4 is left out of this build")
+        return
+    bench, rng, init = await setup(dut, 42, 4000)
+    mma = sparse_mma(bench, rng, 0, FMT_FP4, 8, 8, c_zero=True, case2_prob=0.0)
+    log, fired = await timed_run(bench, mma)
+    units = a_unit_starts(log)
+    assert len(units) == mma.passes, f"{len(units)} A units for {mma.passes} passes"
+    first, length = units[4]
+    assert length == 4, f"A unit of pass 4 has {length} reads"
+    requests = {cycle: banks for cycle, banks, _ in log}
+    assert requests.get(first - 1) == B_READ_BANKS, "no B read in the cycle before the A unit"
+
+    # The first denial moves the unit a cycle later, so its scale read is then presented in
+    # cycle first + 4.
+    deny = [first - 1, first + length]
+    again = replay(mma, 1)
+    replayed, steps = await timed_run(bench, again, deny=deny)
+    denied = [(cycle, banks) for cycle, banks, granted in replayed if not granted]
+    assert denied == [(first - 1, B_READ_BANKS), (first + length, A_READ_BANKS)], \
+        f"denials {denied}"
+    idle = idle_cycles(bench, [again])
+    text = f"reads of cycles {deny[0]} and {deny[1]} denied: {steps[-1] - steps[0] + 1} " \
+        f"cycles for {again.steps} steps, {idle} idle"
+    dut._log.info("two denials at the A unit of pass 4: %s", text)
+    await check_tiles(bench, init, [mma, again])
+    assert idle == 0, text

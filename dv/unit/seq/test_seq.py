@@ -20,7 +20,7 @@ TESTS = ["single_mma", "chained_k16_n8", "chained_two_tiles", "random_backpressu
          "int8_words_opaque", "random_formats_backpressure", "sparse_formats",
          "sparse_chained", "sparse_duplicate_index", "sparse_operand_rate", "sparse_full_rate",
          "sparse_fp4_one_pass_chain", "sparse_random_backpressure", "b_denied_before_a_unit",
-         "single_denial_sweep"]
+         "single_denial_sweep", "single_denial_after_two_pass_chain", "two_denials_at_a_unit"]
 # The build without FP4 drops the scale registers, so its own tests check the
 # other formats and the refusal of FP4.
 NO_FP4_TESTS = ["unsupported_formats", "k_walk_formats", "full_rate_formats",
@@ -34,8 +34,12 @@ JOINED_TOP = "ywm_seq_acc_tb"
 KNOWN_ISSUES = {
     "sparse_fp4_one_pass_chain": "a one-pass sparse FP4 MMA at N = 8 needs 9 operand-port "
                                  "accesses (A slice 2, metadata 1, A scales 1, B block 4, B "
-                                 "scales 1) for its 8 steps, so a chain of them loses about "
+                                 "scales 1) for its 8 steps, so a long chain of them loses "
                                  "one array cycle per MMA",
+    "two_denials_at_a_unit": "denying the B read just before a four-read A unit at N = 8 and "
+                             "then that unit's scale read, five cycles apart, delays the scale "
+                             "chunk past the load of its pass, so the MMA loses one array "
+                             "cycle (65 cycles for 64 steps)",
 }
 JOINED_FILELISTS = ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f", "rtl/seq/ywm_seq.f",
                     "rtl/acc/ywm_acc.f"]
