@@ -272,7 +272,8 @@ FP4_LOAD_BYTES = LOAD_ROWS * LOAD_ROW_BYTES
 
 
 def place_b_apart(staging, rows):
-    """B rows at stride 16 with SWZ_16, so they take banks 0-7, 16-23, 32-39 and 48-55."""
+    """B rows at stride 16 with SWZ_16. In lines 0 to 7 of any 16 they take banks 0-7, 16-23,
+    32-39 and 48-55."""
     rows = np.ascontiguousarray(rows, dtype=np.uint8)
     count, row_bytes = rows.shape
     assert row_bytes <= 8 * CHUNK
@@ -295,9 +296,9 @@ async def fp4_rate_under_load(dut, seed, same_banks):
     heads meet them in both cases and can age while they run.
 
     With same_banks, B sits at stride 8 with SWZ_8 (every bank) and the LOAD writes
-    512-byte rows into banks 0 to 31. Otherwise B sits at stride 16 with SWZ_16 and its
-    scales in banks 0 to 7, and the LOAD writes 128-byte rows at stride 16 into banks
-    8-15, 24-31, 40-47 and 56-63, which no B or B scale read names.
+    512-byte rows into banks 0 to 31. Otherwise B sits in lines 0 and 1 at stride 16 with
+    SWZ_16 and its scales in banks 0 to 7, and the LOAD writes 128-byte rows at stride 16
+    into banks 8-15, 24-31, 40-47 and 56-63, which no B or B scale read names.
 
     Timing and checks are those of rate_under_load. The limit is the operand bound of
     Interface (Tile memory arbitration) in both cases, one denial in any 5 cycles. Full
@@ -308,15 +309,19 @@ async def fp4_rate_under_load(dut, seed, same_banks):
     count = ChannelCount(dut)
     builder = st.Builder()
     staging = Staging(env.initial, 0x2000_0000)
-    a_sparse = random_sparse(rng, "fp4", FP4_K).stage(staging)
+    a_sparse = random_sparse(rng, "fp4", FP4_K)
     b_sparse = random_operand(rng, "fp4", RATE_N, FP4_K)
     if same_banks:
+        a_sparse.stage(staging)
         b_sparse.stage(staging)
         assert b_sparse.desc.stride == 8 and b_sparse.desc.swizzle == cm.SWZ_8
     else:
+        # B goes first, into lines 0 and 1. SWZ_16 XORs bit 3 of the bank with bit 3 of
+        # the line, so B rows in lines 8 to 15 of any 16 would take the LOAD's banks.
         b_sparse.desc = place_b_apart(staging, operands.operand_bytes("fp4", b_sparse.codes))
         b_sparse.scale_desc = staging.scales(b_sparse.scales)
         assert b_sparse.scale_desc.base % LINE_CHUNKS == 0 and b_sparse.scale_desc.stride == 1
+        a_sparse.stage(staging)
     assert staging.chunk <= LOAD_FIRST_LINE * LINE_CHUNKS
     loaded = staging.finish(builder)
     gates = {length: builder.barrier(1, qsel=cm.Q_STORE) for length in RATE_CHAINS}
@@ -331,6 +336,15 @@ async def fp4_rate_under_load(dut, seed, same_banks):
         row_bytes = 8 * CHUNK
         load_desc = cm.TmemDesc(LOAD_FIRST_LINE * LINE_CHUNKS + 8, 16, cm.SWZ_NONE)
     rows = FP4_LOAD_BYTES // row_bytes
+    if not same_banks:
+        def banks(desc, count, chunks):
+            return {engine.swizzle_bank(desc.base + row * desc.stride + chunk, desc.swizzle)
+                    for row in range(count) for chunk in range(chunks)}
+        b_banks = (banks(b_sparse.desc, RATE_N, FP4_K * 4 // 8 // CHUNK)
+                   | banks(b_sparse.scale_desc, RATE_N, 1))
+        load_banks = banks(load_desc, rows, row_bytes // CHUNK)
+        shared = sorted(b_banks & load_banks)
+        assert not shared, f"B and the LOAD share banks {shared}"
     extent = [row_bytes, rows, 1, 1]
     stride = [row_bytes, row_bytes * rows, row_bytes * rows]
     sources = {}
