@@ -237,29 +237,65 @@ made of these reads:
 The operand port takes one read per cycle. Two sequencers, one for A units
 and one for B units, share it. The A buffer is double (the operand register
 and one next slice) and the B buffer triple (the operand register and two
-next blocks), so B units can run two blocks ahead. B units take the cycles
-that A leaves. A read is picked by a sequencer in cycle *c*, its bank lines
+next blocks). A read is picked by a sequencer in cycle *c*, its bank lines
 are worked out in *c* + 1, and it is presented to tmem in *c* + 2, where it
-is held until granted.
+is held until granted. The read behind a held read waits in the stage
+before it, so a denial delays the reads that follow by a cycle. Data
+returns two cycles after the grant.
+Chunk columns and metadata go into the next buffer and can be loaded from
+the cycle after they return. A scale chunk is read last in its unit.
 
-An A unit starts into a free next buffer, or in the cycle in which that
-buffer is loaded into the operand register, and then keeps the port until
-its last read. The load happens in the cycle of the last step of a pass.
-seq tells from registers alone whether the load can happen in a cycle (the
-next slice is complete, the step at the issue position ends its pass and
-its B block is there), and picks the A sequencer in such a cycle. The unit
-starts only if the load then happens, so the acc ready behind the step
-reaches the fetch stage as an enable and never through its row addresses.
-When the load does not happen, the cycle is lost to B, which costs nothing
-because the array is waiting.
+An A unit keeps the port from its first read to its last. It starts in a
+cycle in which the next A buffer is free, or in the cycle in which that
+buffer is loaded into the operand register. The load happens in the cycle of
+the last step of a pass, and with no slice in the operand register (the
+first pass of an MMA started with the array idle) in the first cycle in
+which the next slice is complete. seq tells from registers alone whether the
+load can happen in a cycle, and gives the port to the A sequencer in every
+cycle in which all of these hold:
 
-The first read of an A unit is therefore presented two cycles after the
-cycle in which its buffer is loaded, and its other reads follow in
-consecutive cycles. Data returns two cycles after the grant, and the scale
-chunk is read last and goes into the operand register in the cycle it
-returns. At N = 8 the next load comes eight cycles after the last, so a unit
-of three or four reads has one cycle to spare. One denied read, whether
-ahead of the unit or one of its own, then costs no array cycle.
+* the next slice is complete, or its scale chunk returns in that cycle;
+* no flush is under way;
+* the operand register holds no slice, or the step at the issue position is
+  the last step of its pass and that step's B block is in the B operand
+  register.
+
+The unit then starts only if the load happens. The load is enabled by the
+whole issue decision of the step (its operands, the hazard hold, the flush
+and acc's ready), which reaches the fetch stage as an enable and never
+through its row addresses. When the load does not happen, the port is
+unused in that cycle, which happens only while the array waits. The
+condition names only the B block that the step at the issue position
+already holds, never the first block of the next pass, so it cannot keep
+the B sequencer from a block that the array is waiting for.
+
+A unit that starts in the load cycle *L* presents its first read in *L* + 2
+and its other reads in consecutive cycles. When the read presented in *L*
+is denied with another read waiting behind it, no read can be picked in
+*L*, so the unit starts in *L* + 1 into the buffer that is now free and
+presents its first read in *L* + 3. A unit
+that starts into a free buffer at any other time, for example behind an MMA
+that was handed over late, presents its first read two cycles after it
+starts.
+
+At N = 8 the next load comes in *L* + 8. The last data of a three-read unit
+returns in *L* + 6, and the scale chunk of a four-read unit in *L* + 7,
+where the load takes it from the returning data (see the scales below), so
+each has one cycle to spare. A single denial of the read presented in *L*
+or *L* + 1, or of one of the unit's own reads, delays the unit by a cycle,
+and the unit still completes in time. A denial in *L* − 1 or earlier delays
+only B. Two denials from *L* to the unit's last read delay it by two
+cycles and cost the MMA one array cycle.
+
+B units take the cycles that A leaves, and an A unit takes the port between
+two reads of a B unit. A B unit starts when one of the two next B slots is
+free and owns the slot from its first read, so B runs up to two blocks
+ahead of the operand register. A slot is free again from the cycle after its
+block is loaded into the B operand register. The load happens in the cycle
+of the last of the 8 steps of the block before. The chunk columns of the
+block must have returned by the cycle before the load, and its scale chunk
+may return in the load cycle, in which it goes straight into the operand
+register.
 
 .. list-table::
    :header-rows: 1
@@ -282,10 +318,12 @@ ahead of the unit or one of its own, then costs no array cycle.
      - 4, and 1 every fourth pass
 
 A pass at N = 8 lasts 8 cycles, so every case fits except a sparse FP4 MMA
-of one pass, which needs nine reads for its eight steps. Chains of those
-lose about one cycle per MMA (Verification, Known issues). A chain of
-two-pass sparse FP4 MMAs needs 16 reads in 16 cycles, so it has no cycle to
-spare for a denial.
+of one pass, which needs nine reads for its eight steps. A long chain of
+those loses one array cycle per MMA (Verification, Known issues). A chain
+of two-pass sparse FP4 MMAs needs 16 reads in 16 cycles, so the port has no
+idle cycle in which to make up a read that a denial delays. One denial
+costs no array cycle there, but repeated denials beside a LOAD that streams
+into the banks of B do.
 
 A read names one line in each of its banks. Every bank works out its own
 line from the descriptor, which cmd has checked against the conflict-free
@@ -301,19 +339,28 @@ The A slice sits in bank order with the bank of each row beside it, and
 row multiplexers pick the eight rows of a step. The metadata chunk of the
 pass is kept whole, because a sparse FP4 pass uses all 128 bits of it. A
 scale chunk serves eight dense or four sparse passes, so one copy of it is
-kept, and the two or four bytes of a pass are picked from it into the
-operand register when the pass's A slice is loaded. The row multiplexers of
-the A scales then select 32 bits of a bank instead of a chunk. The chunk of
-the next group can replace the kept one, because its A unit starts no
-earlier than the cycle in which the last pass of the current group is
-loaded, and its scale chunk returns at least four cycles later.
+kept in a scale register. The chunk goes into that register when it
+returns, and the two or four bytes of a pass are picked from it into the
+operand register when the pass's A slice is loaded. A load in the cycle in
+which the chunk returns takes its pass's bytes from the returning data. The
+row multiplexers of the A scales then select 32 bits of a bank instead of a
+chunk. The chunk of the next group can replace the kept one, because its A
+unit starts no earlier than the load of the last pass of the current group,
+which picks that pass's bytes. The chunk is the third read of a dense unit
+and the fourth of a sparse one, so it returns six or seven cycles after that
+load at the earliest.
 
 A B block is put in row order as it returns, through one row multiplexer
 that its chunk columns and its scale chunk share. Its scale chunk is kept
 whole, since at N = 8 it also serves several passes, and the issue stage
-picks the bytes of the pass. A build without sparsity leaves out the
-metadata registers and the upper two chunk columns of the B buffers, and a
-build without FP4 the scale registers.
+picks the bytes of the pass. Three copies are kept: one beside each of the
+two next blocks, written when the chunk returns, and one in the operand
+register. The copy in the operand register is replaced only when a block
+that carried a scale chunk is loaded, which at N = 8 is the first block of
+a group and at N > 8 every block. A chunk of the next group that returns
+while the current group still issues waits beside its block. A build
+without sparsity leaves out the metadata registers and the upper two chunk
+columns of the B buffers, and a build without FP4 the scale registers.
 
 The step carries the operands as ywm_pkg::step_t gives them. A sparse step
 has 64 bytes of each B row in b[c] and the metadata bits of the pass in

@@ -1069,15 +1069,22 @@ K = 64 and N = 8.
 The one exception is a sparse FP4 MMA of a single pass (K = 128) at N = 8.
 Its eight steps need nine operand reads (two A chunk columns, the metadata,
 the A scales, four B chunk columns and the B scales), and the operand port
-takes one read per cycle, so a chain of such MMAs loses about one array
-cycle per MMA. Sparse FP4 MMAs of two or more passes share each scale chunk
-between up to four passes and run without a bubble.
+takes one read per cycle, so in a long chain of such MMAs each one takes
+nine cycles. The operands fetched before the first step cover the first
+MMAs of a chain, so a short chain loses fewer cycles. Sparse FP4 MMAs of two
+or more passes share each scale chunk between up to four passes and run
+without a bubble.
 
-An MMA at N = 8 of eight or more passes also issues its steps in
-consecutive cycles when one of its operand reads is denied once, sparse FP4
-included, and so does a B read denied just before an A unit of four reads.
-A chain of two-pass sparse FP4 MMAs needs every cycle of the port, so a
-denial there can cost an array cycle.
+An MMA at N = 8 of eight or more passes, started with the MMA engine idle or
+chained behind two-pass sparse FP4 MMAs at N = 8, also issues its steps in
+consecutive cycles when a single one of its operand reads is denied once,
+sparse FP4 included. Such a chain of two-pass MMAs loses no array cycle to a
+single denial either. Two denials can cost an array cycle even where Tile
+memory arbitration allows them. When the B read presented just before an A
+unit of four reads and then that unit's scale read are each denied, five
+cycles apart, the MMA loses one array cycle. Repeated denials beside a LOAD
+that streams into the banks of B also cost a chain of two-pass sparse FP4
+MMAs array cycles (Verification, Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -1113,8 +1120,16 @@ denial there can cost an array cycle.
      - 0 in both runs, 96 cycles for 96 steps
    * - ``single_denial_sweep``: sparse FP4 and sparse FP16, N = 8, 8 passes,
        one run for every read from eight cycles before the first step to the
-       last, that read denied once
+       last step, that read denied once
      - 0 in every run (54 runs of each)
+   * - ``single_denial_after_two_pass_chain``: four two-pass sparse FP4 MMAs
+       at N = 8 and an 8-pass one chained behind them, one run for every
+       read of the chain, that read denied once
+     - 0 in every run (124 runs)
+   * - ``two_denials_at_a_unit``: sparse FP4, N = 8, 8 passes, the B read
+       presented just before the four-read A unit of pass 4 and then that
+       unit's scale read denied once each
+     - 1, 65 cycles for 64 steps (known issue)
 
 The operand port delivers up to 1,024 bytes per cycle. The sequencer unit
 test ``sparse_operand_rate`` counts the chunks granted to one sparse MMA of
