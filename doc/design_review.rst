@@ -432,8 +432,8 @@ bound of 26, the rule of one denial in any 5 cycles, a LOAD's arrival after
 its last write, the order of MMA and STORE_ACC reads on one acc tile and the
 two-beat buffer under AXI W back-pressure. It found nothing in the epilogue
 beat buffer. The fix of O4 and P2, which changes when seq starts an A
-unit, came after both reviews and has not been reviewed by outside
-reviewers.
+unit, came after both reviews and was reviewed on its own afterwards (Review
+of the A unit start below).
 
 .. list-table::
    :header-rows: 1
@@ -465,16 +465,14 @@ reviewers.
      - Settled with the start of O4, which gives an A unit of three or
        four reads at N = 8 a cycle to spare. The denied B read is granted
        in the next cycle and the unit still completes in time. With the
-       earlier start a single denied read cost a cycle for 28 of the 54
-       reads of a sparse FP4 MMA of 8 passes and for 18 of 54 in sparse
-       FP16. Interface now promises full rate for one denied read at N = 8
-       in MMAs of eight or more passes. The operand-port rules of Interface
-       are unchanged.
-     - ``b_denied_before_a_unit`` (97 cycles for 96 steps under the earlier
-       start) and ``single_denial_sweep`` in the seq unit test, and
-       ``mma_rate_fp4_beat_same_banks`` at the top level, which moves one
-       LOAD beat into the banks of B over 32 cycles of a sparse FP4 MMA of
-       8 passes. Whether a denial happens there is not seen at the ports
+       start a cycle after the buffer frees, a single denied read cost a
+       cycle for 28 of the 54 reads of a sparse FP4 MMA of 8 passes and for
+       18 of 54 in sparse FP16. Interface now promises full rate for a
+       single denied read at N = 8 in MMAs of eight or more passes (F-R1
+       and F-R2 below). The operand-port rules of Interface are unchanged.
+     - ``b_denied_before_a_unit`` (97 cycles for 96 steps under the start
+       a cycle after the buffer frees) and ``single_denial_sweep`` in the
+       seq unit test
    * - P3
      - Interface said a head waits only where it meets the operand port or
        an older head, while a head of equal age that comes later in the
@@ -486,13 +484,15 @@ reviewers.
      - Architecture said a sparse B read goes ahead beside a streaming
        LOAD. The A chunk column, metadata and scale reads name every bank,
        so an aged head on any bank delays them. A chain of two-pass sparse
-       FP4 MMAs at N = 8 needs 16 reads in 16 cycles and loses array cycles
-       whenever the LOAD's heads age.
+       FP4 MMAs at N = 8, which leaves the port no idle cycle (Architecture,
+       MMA step), loses array cycles whenever the LOAD's heads age.
      - Lesser (rate, documentation)
      - Architecture and Interface now say which reads an aged head delays.
        Interface promises one step per cycle only while every read is
-       granted at once, so the loss breaks no rule.
-     - ``mma_rate_fp4_load_other_banks`` (16.54 cycles per 16-step MMA)
+       granted at once, so the loss breaks no rule. The loss once measured
+       with the LOAD apart from B came from that case placing half of B in
+       the LOAD's banks (F-R7 below).
+     - ``mma_rate_fp4_load_other_banks`` (16.00 cycles per 16-step MMA)
        and ``mma_rate_fp4_load_same_banks`` (16.71) at the top level,
        checked against the operand bound of 20
    * - P5
@@ -540,3 +540,138 @@ reviewers.
      - Both readies are low while reset is asserted and in the first cycle
        after it.
      - ``reset_holds_requests`` in the acc unit test
+
+Review of the A unit start
+--------------------------
+
+The start of an A unit in the cycle its buffer is loaded (O4 and P2) was
+reviewed after it was built. A reviewer who had no part in it was given the
+requirements and the changed documents (Architecture on the MMA step and
+tile memory, Interface on MMA issue, tile memory arbitration, timing and
+younger MMAs, and O1 to O6 and P1 to P5 above), but not the RTL, and worked
+cases through them with nothing run. The review confirmed that one denial
+of the B read presented in the load cycle *L* or in *L* + 1, or of one of
+the unit's own reads, costs no array cycle, that a denial in *L* − 1 or
+earlier delays only B, that the kept A scale chunk is safe, and that a held
+step or a flush in *L* cancels the start with no read landing in a buffer
+still in use. It also took a queue abort in *L* to cancel the start. In the
+RTL the step and the start go ahead in that cycle, and the flush that
+follows from *L* + 1 drops the unit's reads before they are presented.
+
+Each finding was then checked against the RTL and in the seq unit test.
+F-R3 to F-R6 describe hardware that would corrupt data or hang if it were
+built as the documents read, and in each case the RTL does what is safe.
+None of the findings needed an RTL change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F-R1
+     - Interface promised full rate under one denied read to every MMA at
+       N = 8 of eight or more passes. Worked by the documents, which did
+       not give the B rules, an 8-pass sparse FP4 MMA chained behind
+       two-pass ones has no slack for its pass 1, and its B read denied in
+       the cycle before the chain's last step costs a cycle.
+     - Lesser (rate)
+     - None needed in the RTL. B runs up to two blocks ahead, so the B
+       reads of that pass are made in the four cycles up to the cycle
+       after the chain's last step, ahead of its A unit, and no single
+       denial costs a cycle. Architecture now gives the B rules, and
+       Interface limits the promise to a single denied read in an MMA
+       started with the engine idle or chained behind two-pass sparse FP4
+       MMAs.
+     - ``single_denial_after_two_pass_chain`` in the seq unit test, which
+       denies each of the 124 reads of four two-pass MMAs and the 8-pass
+       MMA behind them once (0 cycles lost in every run)
+   * - F-R2
+     - Two denials that the rule of one denial in any 5 cycles allows, the
+       B read presented in *L* + 1 and the scale read of the four-read A
+       unit then presented in *L* + 6, bring the scale chunk back in
+       *L* + 9, a cycle after the load is due.
+     - Lesser (rate, documentation)
+     - Confirmed in the RTL and not fixed. A second cycle to spare would
+       need the unit to start before it is known that the load happens, and
+       a step held in the load cycle would then let returning data land in
+       the buffer still in use, unless a third A buffer were added.
+       Interface now promises full rate for a single denied read only and
+       says that two can cost a cycle. Listed as a known issue.
+     - ``two_denials_at_a_unit`` in the seq unit test (65 cycles for 64
+       steps, a known failure)
+   * - F-R3
+     - Architecture said the scale chunk goes into the operand register in
+       the cycle it returns. Built so, the chunk of the next group,
+       returning in *L* + 7 while the last pass of the current group still
+       issues, would give that pass's last step the wrong scales.
+     - Documentation (corruption if built as written)
+     - The RTL writes the returning chunk into the kept scale register,
+       and a load in that cycle takes its pass's bytes from the returning
+       data. Architecture now says so.
+     - The A and B scale bytes of every FP4 step, checked by the seq unit
+       test in ``sparse_full_rate``, ``fp4_scale_descriptors`` and
+       ``single_denial_after_two_pass_chain``
+   * - F-R4
+     - Architecture did not say how many copies of the B scale chunk are
+       kept. At N = 8 in sparse FP4 the B unit of pass 4 can start once the
+       block of pass 2 is loaded, so with one copy the chunk of the next
+       group could replace the one that passes 2 and 3 still use.
+     - Documentation (corruption if one copy is built)
+     - The RTL keeps three copies, one beside each next block and one in
+       the operand register, which is replaced only when a block that
+       carried a scale chunk is loaded. Architecture now says so.
+     - The B scale bytes of every step in ``sparse_full_rate`` (sparse FP4
+       at N = 8 with 12 passes) and ``sparse_chained`` in the seq unit
+       test
+   * - F-R5
+     - "Its B block is there" could be read as the first B block of the
+       next pass. The foresight would then give A the port in every cycle
+       while that block is missing, B would never fetch it, and the engine
+       would hang.
+     - Documentation (hang under one reading)
+     - The RTL asks for the B block of the step at the issue position,
+       which is in the B operand register whenever that step can fire.
+       Architecture now names that block and says that the foresight never
+       waits for a block of the next pass.
+     - The cycle watchdog of the seq unit test in every case, among them
+       ``random_backpressure`` and ``sparse_random_backpressure``, whose
+       refused grants hold back B blocks
+   * - F-R6
+     - The start cases did not cover the first pass of an MMA loaded with
+       the array idle, so a sparse FP16 MMA started alone would start its
+       pass-1 unit a cycle late and lose a cycle to one denial. The first
+       read was said to be presented two cycles after the load also where
+       a read ahead is denied or the unit starts into a free buffer, and
+       only acc's ready was named as the enable.
+     - Documentation
+     - The RTL foresees the load also with no slice in the operand
+       register, so the pass-1 unit starts in the cycle pass 0 is loaded.
+       Architecture now gives that case, the presentation in *L* + 3 when
+       the read presented in *L* is denied and for a unit that starts into
+       a free buffer, and the whole issue decision as the enable.
+     - ``single_denial_sweep`` in the seq unit test, which checks that the
+       pass-1 unit is presented two cycles after pass 0 is loaded, and in
+       which none of 54 denials costs a sparse FP16 MMA a cycle
+   * - F-R7
+     - The cause given for the loss of ``mma_rate_fp4_load_other_banks``
+       (0.54 cycles per MMA, 0.42 before the A unit start changed) did not
+       follow from the rules. With the LOAD off the banks of B, a head
+       waits only behind the all-bank reads, which run at most four in a
+       row, so it ages in a cycle that carries a B read on other banks, and
+       both are granted.
+     - Documentation
+     - The case did not keep B off the LOAD's banks. B sat in lines 7 and
+       8, and SWZ_16 moved its rows 4 to 7 into banks 8-15, 24-31, 40-47
+       and 56-63, which the LOAD writes. A probe of the operand port and
+       the lane ages in that run found 15 denials (3 B chunk-column reads
+       and 12 A scale reads), each behind a head that had waited on one of
+       those rows. The case now places B in lines 0 and 1 and checks that
+       no B chunk shares a bank with the LOAD. The same probe then finds no
+       denial, and the case keeps 16 cycles per MMA.
+     - ``mma_rate_fp4_load_other_banks`` at the top level (16.00 cycles
+       per 16-step MMA). The probe was run by hand and is not part of
+       ``make test``

@@ -193,9 +193,12 @@ the same file. The top-level test files get the shipped builds from
        abort, reset in mid-traffic, the K walk of every format, FP4 scale
        descriptors, sparse MMAs of every format with duplicate indices and
        the partial update, the idle-cycle and operand-port cases of MMA
-       issue in Interface, the ``ERR_FEATURE`` path of the builds without
-       FP4 and without sparsity, and seq with the real accumulator and
-       epilogue
+       issue in Interface (among them the denied reads of
+       ``b_denied_before_a_unit``, ``single_denial_sweep``,
+       ``single_denial_after_two_pass_chain`` and
+       ``two_denials_at_a_unit``), the ``ERR_FEATURE`` path of the builds
+       without FP4 and without sparsity, and seq with the real accumulator
+       and epilogue
    * - ``dv/unit/epi/test_epi.py``
      - The epilogue alone, described under Verification in Numerics, and
        its beat rate (see Store from the accumulator in Interface). The
@@ -744,16 +747,24 @@ commands, the vector core idles in 40% of the cycles at random
        are stored back and the regions of the chains stored raw.
    * - ``mma_rate_fp4_load_other_banks``, ``mma_rate_fp4_load_same_banks``
      - The same measurement for chains of 6 and 30 sparse FP4 MMAs with
-       block scales at N = 8 and K = 256 (two passes, 16 steps). Each MMA
-       needs 16 operand reads, so the port is busy in every cycle. The A
+       block scales at N = 8 and K = 256 (two passes, 16 steps). The A
        chunk column, metadata and A scale reads take every bank. In the
-       first case B lies at stride 16 with SWZ_16 (banks 0 to 7, 16 to 23,
-       32 to 39 and 48 to 55, its scales in banks 0 to 7), and the LOAD
-       writes 128-byte rows at stride 16 into the other 32 banks. In the
-       second B lies at stride 8 with SWZ_8 (every bank) and the LOAD writes
-       banks 0 to 31. The lanes of the LOAD meet the A reads in both cases,
+       first case B lies in lines 0 and 1 at stride 16 with SWZ_16 (banks
+       0 to 7, 16 to 23, 32 to 39 and 48 to 55, its scales in banks 0 to
+       7), and the LOAD writes 128-byte rows at stride 16 into the other 32
+       banks. The case fails if a chunk of B or of its scales shares a bank
+       with the LOAD. In the second B lies at stride 8 with SWZ_8 (every
+       bank) and the LOAD writes banks 0 to 31. The lanes of the LOAD meet the A reads in both cases,
        so Tile memory arbitration promises only its operand bound, and both
        cases allow up to 5 cycles for every 4 steps (20 cycles per MMA).
+   * - ``mma_rate_fp4_beat_same_banks``
+     - One sparse FP4 MMA at N = 8 and K = 1,024 (8 passes, 64 steps),
+       timed from the gate to its interrupt 34 times: once without a LOAD,
+       then beside a one-beat LOAD (64 bytes on four banks of B) at each
+       of 32 memory read latencies, which move the beat over 32
+       consecutive cycles of the MMA, and once more without. Every span
+       must equal the first. Whether a beat causes a denial, and which
+       read it meets, is not seen at the ports.
    * - ``store_acc_beside_traffic_seed_231`` to ``_233``
      - A STORE_ACC of one tile while a long chain accumulates into the
        other tile and a LOAD and a STORE run, under random R, W and B gaps
@@ -779,8 +790,8 @@ commands, the vector core idles in 40% of the cycles at random
 Both FP16 rate cases measure one step per cycle, 8 cycles per sparse MMA
 and 16 per dense MMA, while the LOAD receives 52 to 391 R beats during a chain.
 
-The sparse FP4 chains lose cycles in both placements (``make test``). Each
-case runs in about 11 to 14 s on one core.
+The sparse FP4 chain loses cycles only with the LOAD in the banks of B
+(``make test``). Each case runs in about 11 to 14 s on one core.
 
 .. list-table::
    :header-rows: 1
@@ -791,9 +802,9 @@ case runs in about 11 to 14 s on one core.
      - Limit
      - R beats during the chains of 6 and 30
    * - ``mma_rate_fp4_load_other_banks``
-     - 16.54
+     - 16.00
      - 20
-     - 86 and 286
+     - 93 and 309
    * - ``mma_rate_fp4_load_same_banks``
      - 16.71
      - 20
@@ -1843,16 +1854,27 @@ listed here.
 
 * ``sparse_fp4_one_pass_chain`` in the seq unit test. A one-pass sparse
   FP4 MMA at N = 8 needs nine operand-port accesses for its eight steps, so
-  a chain of them loses about one array cycle per MMA.
-* A chain of two-pass sparse FP4 MMAs at N = 8 beside a streaming LOAD
-  loses 0.54 array cycles per MMA even with the LOAD kept off the banks of B
-  (``mma_rate_fp4_load_other_banks``, 0.71 in the banks of B). The A,
-  metadata and A scale reads take every bank, so by the rules of Tile memory
-  arbitration the lanes of the LOAD can age behind them, and apart from B
-  only those reads can then be denied. The denials are not seen at the
-  ports. The operand bound allows this, so the case passes. It is listed
-  because the MMA issue rate of Interface holds only while every read is
-  granted at once.
+  a long chain of them loses one array cycle per MMA. The test measures 4
+  over the last 7 MMAs of a chain of 8, because the operands fetched before
+  the first step cover the first MMAs.
+* ``two_denials_at_a_unit`` in the seq unit test. When the B read just
+  before a four-read A unit at N = 8 and then that unit's scale read are
+  each denied once, five cycles apart, the scale chunk returns a cycle after
+  the load of its pass is due, and the MMA takes 65 cycles for its 64
+  steps. The rule of one denial in any 5 cycles (Tile memory arbitration)
+  allows the pair. A LOAD that streams into the banks of B can produce it in
+  a long sparse FP4 MMA at N = 8 as well as in the two-pass chains below.
+  No test streams a LOAD beside a long MMA.
+* A chain of two-pass sparse FP4 MMAs at N = 8 beside a LOAD streaming
+  into the banks of B loses 0.71 array cycles per MMA
+  (``mma_rate_fp4_load_same_banks``). The heads of the LOAD wait behind the
+  B reads and the all-bank A, metadata and A scale reads, age and deny
+  reads, and the chain leaves the port no idle cycle in which to make up a
+  denied read. The denials are not seen at the ports. The operand bound
+  allows this, so the case passes. It is listed because the MMA issue rate
+  of Interface holds only while every read is granted at once. With the
+  LOAD kept off the banks of B the chain loses no cycle
+  (``mma_rate_fp4_load_other_banks``).
 
 Not covered yet
 ---------------

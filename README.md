@@ -198,10 +198,12 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
 | Long sparse MMA at N = 8 and N = 256, FP16 and FP4 | one array step per cycle | one per cycle | `make test` (top level) |
 | Chained MMAs at N = 8 and K = 32, sparse FP16 (one pass) and dense FP16 (two passes), beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | one array step per cycle in both cases (8 and 16 cycles per MMA) | one per cycle apart from B, at most 5 cycles per 4 steps in the banks of B | `make test` (top level) |
-| Chained two-pass sparse FP4 MMAs with scales at N = 8 and K = 256 beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | 16.54 and 16.71 cycles per MMA of 16 steps | at most 5 cycles per 4 steps in both cases | `make test` (top level) |
+| Chained two-pass sparse FP4 MMAs with scales at N = 8 and K = 256 beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | 16.00 and 16.71 cycles per MMA of 16 steps | at most 5 cycles per 4 steps in both cases | `make test` (top level) |
 | Operand-port bytes per cycle, worst sparse case (FP4 with scales, N = 8, 16 passes) | 484 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | Operand-port bytes per cycle, sparse FP16, N = 8, 16 passes | 448 of 1,024 | no idle array cycle | `make test` (seq unit test) |
 | One operand read denied once, in turn each read of a sparse FP4 and a sparse FP16 MMA at N = 8 with 8 passes | no idle array cycle in any of the 108 runs | no idle array cycle | `make test` (seq unit test) |
+| One operand read denied once, in turn each read of four two-pass sparse FP4 MMAs at N = 8 and an 8-pass one chained behind them | no idle array cycle in any of the 124 runs | no idle array cycle | `make test` (seq unit test) |
+| The B read before a four-read A unit and then that unit's scale read denied, sparse FP4, N = 8, 8 passes | 65 cycles for 64 steps (known failure) | no idle array cycle | `make test` (seq unit test) |
 | One 64-byte LOAD beat into the banks of B, moved over 32 cycles of a sparse FP4 MMA at N = 8 with 8 passes | 100 cycles from the gate to the interrupt at every position, as without the LOAD | no lost array cycle | `make test` (top level) |
 | FP16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | BF16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
@@ -239,15 +241,25 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
 
 - A chain of one-pass sparse FP4 MMAs (K = 128) at N = 8 loses array cycles: each MMA needs nine
   operand-port accesses for its eight steps, and the B chunk columns and B scales of eight rows
-  are not conflict-free together under the descriptor rules. The seq unit test measures 4 idle
-  cycles over 7 chained MMAs (`sparse_fp4_one_pass_chain`, a known failure). Every other sparse
-  case without other traffic, two-pass sparse FP4 chains included, measures none.
-- A chain of two-pass sparse FP4 MMAs (K = 256) at N = 8 beside a streaming LOAD loses array
-  cycles: 0.54 per MMA of 16 steps with the LOAD kept off the banks of B and 0.71 with it in them
-  (`mma_rate_fp4_load_other_banks`, `mma_rate_fp4_load_same_banks`). The A, metadata and A scale
-  reads take every bank, so by the rules of Tile memory arbitration the LOAD's lanes can age
-  behind them, and apart from B only those reads can then be denied. The denials are not seen at
-  the ports. The operand bound allows one denial in 5 cycles, so both cases pass.
+  are not conflict-free together under the descriptor rules. A long chain loses one cycle per
+  MMA. The seq unit test measures 4 idle cycles over the last 7 MMAs of a chain of 8
+  (`sparse_fp4_one_pass_chain`, a known failure), fewer because the operands fetched before the
+  first step cover the first MMAs. Every other sparse case without other traffic, two-pass sparse
+  FP4 chains included, measures none.
+- Two denied operand reads at the start of a pass can cost an array cycle at N = 8 although the
+  rule of one denial in 5 cycles allows them. With the B read just before a four-read A unit and
+  then that unit's scale read denied, five cycles apart, a sparse FP4 MMA of 8 passes takes 65
+  cycles for its 64 steps (`two_denials_at_a_unit`, a known failure). A LOAD streaming into the
+  banks of B could cause such pairs in long sparse FP4 MMAs, and no test streams a LOAD beside
+  one. Interface promises full rate only for a single denied read.
+- A chain of two-pass sparse FP4 MMAs (K = 256) at N = 8 beside a LOAD streaming into the banks
+  of B loses 0.71 array cycles per MMA of 16 steps (`mma_rate_fp4_load_same_banks`). The LOAD's
+  heads age behind the B reads and the A, metadata and A scale reads, which take every bank, and
+  deny reads, and the chain leaves the port no idle cycle in which to make them up. The operand
+  bound allows one denial in 5 cycles, so the case passes. With the LOAD kept off the banks of B
+  the chain keeps 16 cycles per MMA (`mma_rate_fp4_load_other_banks`). The 0.54 cycles per MMA
+  that this case lost before came from its own placement of B rows 4 to 7 in the LOAD's banks
+  (design review, F-R7).
 - `make synth` has not been run since the operand port of tile memory was registered, a change
   that also added registers in the tile-memory read lanes and in epi. Its rows under Measured
   results describe the RTL before that change. The unit-boundary list has been produced only from
@@ -294,13 +306,14 @@ The bar and tmem rows come from a clock-and-reset testbench run by hand, which n
   partition proofs, against 198 s for the miter.
 - O4 and P2 of the two reviews of the registered operand port and unit handshakes (design
   review) are settled by starting an A unit in the cycle its buffer is loaded (Architecture, MMA
-  step). That change came after both reviews and has had no outside review. The seq unit test
-  denies the B read ahead of a four-read A unit directly (`b_denied_before_a_unit`). At the top
-  level, `mma_rate_fp4_beat_same_banks` moves one LOAD beat into the banks of B over 32 cycles
-  of a sparse FP4 MMA and loses no cycle, but the denials of the operand port are not seen at
-  the ports, so that case does not show which read, if any, was denied. The A and metadata
-  reads of an MMA take every bank, so no top-level case has a LOAD whose lanes meet no operand
-  bank at all.
+  step). That change was reviewed from the documents alone (design review, F-R1 to F-R7). Checked
+  against the RTL and the seq unit test, none of the findings needed an RTL change. The
+  documents are corrected, and F-R2 stands as the known failure above. The seq unit test denies
+  operand reads directly. At the top level, `mma_rate_fp4_beat_same_banks` moves one LOAD beat
+  into the banks of B over 32 cycles of a sparse FP4 MMA and loses no cycle, but the denials of
+  the operand port are not seen at the ports, so that case does not show which read, if any,
+  was denied. The A and metadata reads of an MMA take every bank, so no top-level case has a
+  LOAD whose lanes meet no operand bank at all.
 - One unit output still reaches logic in the next unit without a register on either side, so the
   unit-by-unit layouts of `make pnr` do not time that path whole: seq's accumulator read request
   into acc. `make synth` times it in the assembled block, without wires. The architecture notes
