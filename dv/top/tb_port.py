@@ -1,0 +1,793 @@
+import copy
+import random
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import RisingEdge, Timer
+
+from edges import RESET_SYNC_EDGES
+from env import (REG_BAR_SELECT, REG_BAR_STATUS, REG_BUILD, REG_FREE, REG_ID, REG_IRQ_ENABLE,
+                 REG_POINTERS0, REG_QSTATUS, REG_RETIRED0, REG_WDOG_LIMIT0, watchdog)
+from model import commands as cm
+from tb_builds import BUILD_DEFAULT, FEATURE_BITS
+from tb_errors import (HEAD_AFTER_ACCEPT, NEVER, WDOG_DEFAULT, PinApb, begin, clear_halt,
+                       finish, read, start, write)
+from tb_errors_decode import (WATCHDOG, fp4_mma, load, mma, run_cases, sparse_mma, store,
+                              store_acc, tensor)
+
+FREE_PORTS = ("cmd_free_load", "cmd_free_mma", "cmd_free_store")
+DEPTH = 32
+ACCEPT_EDGE = RESET_SYNC_EDGES + 1  # first edge after the release that can accept
+UNMAPPED = 0x02C
+
+
+# PIN LEVEL
+@dataclass
+class Sample:
+    """Port values as one rising edge samples them."""
+    edge: int
+    rst_n: int
+    valid: int
+    ready: int
+    data: int
+    free: tuple
+    psel: int
+    penable: int
+    pwrite: int
+    paddr: int
+    pready: int
+    prdata: int
+    pslverr: int
+    irq: int
+    axi_valid: int
+
+    @property
+    def accepted(self):
+        return bool(self.valid and self.ready)
+
+    @property
+    def apb_done(self):
+        return bool(self.psel and self.penable and self.pready)
+
+
+class PinBus(PinApb):
+    """APB reads as well as writes at pin level."""
+
+    def setup_read(self, address):
+        self.setup(address, 0)
+        self.dut.s_apb_pwrite.value = 0
+
+
+class Pins:
+    """The command port and the APB target driven by the test body itself, edge by edge.
+
+    The agents' monitors keep watching, so every accepted command still reaches the
+    scoreboard. The vector core driver and the APB driver must be idle meanwhile.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.apb = PinBus(env.dut)
+        self.edge = 0
+        self.samples = []
+
+    def present(self, command):
+        self.dut.cmd_data.value = command.encode()
+        self.dut.cmd_valid.value = 1
+
+    def withdraw(self):
+        self.dut.cmd_valid.value = 0
+
+    def sample(self):
+        dut = self.dut
+        axi_valid = int(dut.m_axi_arvalid.value) | int(dut.m_axi_awvalid.value) | int(
+            dut.m_axi_wvalid.value)
+        return Sample(self.edge, int(dut.rst_n.value), int(dut.cmd_valid.value),
+                      int(dut.cmd_ready.value), int(dut.cmd_data.value),
+                      tuple(int(getattr(dut, name).value) for name in FREE_PORTS),
+                      int(dut.s_apb_psel.value), int(dut.s_apb_penable.value),
+                      int(dut.s_apb_pwrite.value), int(dut.s_apb_paddr.value),
+                      int(dut.s_apb_pready.value), int(dut.s_apb_prdata.value),
+                      int(dut.s_apb_pslverr.value), int(dut.irq.value), axi_valid)
+
+    async def step(self):
+        await RisingEdge(self.dut.clk)
+        self.edge += 1
+        sample = self.sample()
+        self.samples.append(sample)
+        return sample
+
+    async def steps(self, count):
+        return [await self.step() for _ in range(count)]
+
+    def outputs(self):
+        """The outputs between edges, for checks inside a cycle."""
+        dut = self.dut
+        return int(dut.cmd_ready.value), int(dut.s_apb_pready.value)
+
+
+def quick_retire_cycles(accept_edges, previous_start=None):
+    """Retire cycles of NOPs, TENSORs and BARRIER_INITs without a wait or an arrival, in one
+    queue, from the edges that accepted them (Interface, Watchdog).
+
+    Each becomes the head HEAD_AFTER_ACCEPT cycles after its acceptance, or in the cycle
+    after the one ahead of it started if that is later, starts there and retires in the
+    next cycle.
+    """
+    cycles = []
+    for edge in accept_edges:
+        head = edge + HEAD_AFTER_ACCEPT
+        if previous_start is not None:
+            head = max(head, previous_start + 1)
+        previous_start = head
+        cycles.append(head + 1)
+    return cycles
+
+
+def expected_free(edge, accepts, retires):
+    """cmd_free_*_o as edge samples it: it fell after every accepting edge before it and rose
+    after every retire cycle before it."""
+    return DEPTH - sum(1 for a in accepts if a < edge) + sum(1 for r in retires if r < edge)
+
+
+def stuck(command):
+    """The command waiting on a barrier that nobody initializes."""
+    return command.wait(NEVER, 0)
+
+
+async def end_stuck_heads(env, queues):
+    """Lower the watchdog limits so that every waiting head faults at once, then clear the
+    halts that follow."""
+    for queue in queues:
+        await write(env, REG_WDOG_LIMIT0 + 4 * queue, 1)
+    env.model.settle()
+    await env.wait_retired(env.model.retired_counts(), poll=8)
+
+
+async def restore_and_clear(env, queues):
+    for queue in queues:
+        await clear_halt(env, queue)
+        await write(env, REG_WDOG_LIMIT0 + 4 * queue, WDOG_DEFAULT)
+
+
+# READY IS A REGISTER
+WIGGLES = [
+    (1, lambda: mma()),
+    (1, lambda: cm.Nop(qsel=cm.Q_MMA)),
+    (1, lambda: cm.Nop(qsel=cm.Q_LOAD)),
+    (0, lambda: cm.Nop(qsel=cm.Q_LOAD)),
+    (1, lambda: load()),
+    (1, lambda: tensor(3, cm.ESZ_2, qsel=cm.Q_STORE)),
+    (1, lambda: cm.RawCommand(raw_opcode=9, qsel=cm.Q_RSVD, payload=0x5A5A)),
+    (0, lambda: mma()),
+    (1, lambda: cm.BarrierInit(bar=7, arrivals=2, qsel=cm.Q_MMA)),
+    (1, lambda: store_acc()),
+    (1, lambda: cm.Nop(qsel=cm.Q_STORE)),
+]
+
+
+@cocotb.test()
+async def ready_ignores_inputs_within_cycle(dut):
+    """With the MMA queue full and the others not, cmd_valid_i and cmd_data_i change between
+    edges to commands for the full queue and for queues with room. cmd_ready_o must not move
+    within any cycle, because it comes from a register."""
+    env = await start(dut, 401)
+    begin(env)
+    pins = Pins(env)
+    rng = random.Random(401)
+    moves = []
+
+    async def body():
+        fill = [stuck(mma())] + [mma(col_block=index % 4) for index in range(DEPTH - 1)]
+        await env.send(fill)
+        for _ in range(4):
+            await pins.step()
+        assert int(dut.cmd_free_mma.value) == 0, "the MMA queue did not fill"
+
+        pending = None
+        for cycle in range(60):
+            await Timer(1, "ns")
+            before = pins.outputs()[0]
+            for valid, make in rng.sample(WIGGLES, 6):
+                pins.present(make())
+                dut.cmd_valid.value = valid
+                await Timer(1, "ns")
+                now = pins.outputs()[0]
+                if now != before:
+                    moves.append(f"cycle {cycle}: cmd_ready {before} -> {now} after "
+                                 f"{'valid' if valid else 'idle'} {make().name()}")
+
+            # the edge sees either nothing or one NOP for a queue with room
+            if pending is None and cycle % 3 == 0:
+                pending = cm.Nop(qsel=(cm.Q_LOAD, cm.Q_STORE)[cycle // 3 % 2])
+            if pending is None:
+                pins.withdraw()
+            else:
+                pins.present(pending)
+            sample = await pins.step()
+            if pending is not None and sample.accepted:
+                env.model_submit(pending)
+                pending = None
+            assert sample.free[cm.Q_MMA] == 0, f"cmd_free_mma_o {sample.free[cm.Q_MMA]}"
+        pins.withdraw()
+        while pending is not None:
+            pins.present(pending)
+            if (await pins.step()).accepted:
+                env.model_submit(pending)
+                pending = None
+        pins.withdraw()
+
+        await end_stuck_heads(env, [cm.Q_MMA])
+        await finish(env, irq_enable=0)
+        await restore_and_clear(env, [cm.Q_MMA])
+        assert not moves, "\n".join(moves[:10])
+    await watchdog(body(), 8000)
+
+
+# BACK TO BACK
+def back_to_back_stream():
+    """A command for every cycle: the three queues in turn, then the load and store queues
+    once the MMA queue is full, then the load queue alone.
+
+    The MMA and store queues each get a head that waits for ever, so they fill. Everything
+    else is a NOP, TENSOR or BARRIER_INIT without a wait, whose retirement Interface times
+    exactly. A BARRIER_INIT is sent only where the command ahead of it in its queue has
+    retired before it becomes the head.
+    """
+    limits = {cm.Q_LOAD: None, cm.Q_MMA: DEPTH, cm.Q_STORE: 10 + DEPTH}
+    counts = {queue: 0 for queue in range(3)}
+    last_offer = {queue: -10 for queue in range(3)}
+    stream = []
+    turn = 0
+    cycle = 0
+    while cycle < 200:
+        open_queues = [q for q in range(3) if limits[q] is None or counts[q] < limits[q]]
+        queue = open_queues[turn % len(open_queues)]
+        turn += 1
+        index = counts[queue]
+        spaced = cycle - last_offer[queue] >= 2
+        if queue == cm.Q_MMA:
+            command = stuck(mma()) if index == 0 else (
+                mma(col_block=index % 8, tile=index % 2) if index % 2 else cm.Nop(qsel=queue))
+        elif queue == cm.Q_STORE and index == 10:
+            command = stuck(cm.Nop(qsel=queue))
+        else:
+            kind = index % 3 if spaced else index % 2
+            if kind == 0:
+                command = cm.Nop(qsel=queue)
+            elif kind == 1:
+                command = tensor(index % 8, cm.ESZ_2, qsel=queue)
+            else:
+                first_bar = 16 if queue == cm.Q_LOAD else 24
+                command = cm.BarrierInit(bar=first_bar + index % 6, arrivals=1 + index, qsel=queue)
+        stream.append(command)
+        counts[queue] += 1
+        last_offer[queue] = cycle
+        cycle += 1
+        if limits[cm.Q_STORE] == counts[cm.Q_STORE] and sum(
+                1 for c in stream[-30:] if c.queue() == cm.Q_LOAD) == 30:
+            break
+    return stream
+
+
+@cocotb.test()
+async def back_to_back_free_counts(dut):
+    """A command in every cycle, into queues with room, is accepted in that cycle, and every
+    free count follows the rule of Command port on every edge."""
+    env = await start(dut, 402)
+    begin(env)
+    pins = Pins(env)
+    stream = back_to_back_stream()
+
+    async def body():
+        accepts = {queue: [] for queue in range(3)}
+        late = []
+        first = None
+        for index, command in enumerate(stream):
+            pins.present(command)
+            while True:
+                sample = await pins.step()
+                first = sample.edge if first is None else first
+                if sample.accepted:
+                    break
+                late.append(f"command {index} ({command.name()} to queue "
+                            f"{cm.QUEUE_NAMES[command.queue()]}) refused at edge "
+                            f"{sample.edge}, free {sample.free}")
+            accepts[command.queue()].append(sample.edge)
+            env.model_submit(command)
+        pins.withdraw()
+        await pins.steps(12)
+
+        # only the quick commands ahead of the waiting head retire
+        retires = {queue: [] for queue in range(3)}
+        for queue in range(3):
+            quick = [edge for edge, command in zip(
+                accepts[queue], [c for c in stream if c.queue() == queue]) if not command.wait_en]
+            waiting = [edge for edge, command in zip(
+                accepts[queue], [c for c in stream if c.queue() == queue]) if command.wait_en]
+            if waiting:
+                quick = [edge for edge in quick if edge < waiting[0]]
+            retires[queue] = quick_retire_cycles(quick)
+        wrong = []
+        for sample in pins.samples:
+            want = tuple(expected_free(sample.edge, accepts[q], retires[q]) for q in range(3))
+            if sample.free != want:
+                wrong.append(f"edge {sample.edge - first}: free {sample.free}, rule {want}")
+        full = [s.edge for s in pins.samples if s.free[cm.Q_MMA] == 0 and s.free[cm.Q_LOAD]]
+        env.log.info("%d commands in %d edges, MMA queue full from edge %d", len(stream),
+                     pins.samples[-1].edge - first, full[0] - first if full else -1)
+
+        await end_stuck_heads(env, [cm.Q_MMA, cm.Q_STORE])
+        await finish(env, barriers=range(16, 30), irq_enable=0)
+        await restore_and_clear(env, [cm.Q_MMA, cm.Q_STORE])
+        assert not late, "\n".join(late[:10])
+        assert not wrong, "\n".join(wrong[:12])
+        assert full, "the MMA queue never filled beside a load queue with room"
+    await watchdog(body(), 8000)
+
+
+# FIRST ACCESS AFTER RESET
+async def hold_in_reset(env, pins, edges, rng):
+    """Assert rst_n half way through a cycle, then drive random traffic on the command and APB
+    inputs. Every edge in reset must see the outputs at their reset values."""
+    await Timer(3, "ns")
+    resetting = cocotb.start_soon(env.reset(cycles=edges - 1))
+    await Timer(1, "ns")
+    wrong = []
+    for _ in range(edges):
+        pins.present(cm.Nop(qsel=rng.randrange(3)))
+        dut = env.dut
+        dut.cmd_valid.value = rng.getrandbits(1)
+        dut.s_apb_psel.value = rng.getrandbits(1)
+        dut.s_apb_penable.value = rng.getrandbits(1)
+        dut.s_apb_pwrite.value = 0
+        dut.s_apb_paddr.value = rng.choice([REG_ID, REG_FREE, UNMAPPED])
+        sample = await pins.step()
+        seen = (sample.ready, sample.pready, sample.pslverr, sample.prdata, sample.irq,
+                sample.axi_valid, sample.free)
+        if seen != (0, 0, 0, 0, 0, 0, (DEPTH,) * 3):
+            wrong.append(f"edge {sample.edge} in reset: (cmd_ready, pready, pslverr, prdata, "
+                         f"irq, AXI valid, free) {seen}")
+    await resetting
+    pins.withdraw()
+    pins.apb.idle()
+    return wrong
+
+
+async def release(env):
+    """Release rst_n one nanosecond after an edge, as the existing reset cases do."""
+    await Timer(1, "ns")
+    env.dut.rst_n.value = 1
+
+
+COMMAND_TIMINGS = ("held", "after_first_edge", "after_second_edge")
+APB_TIMINGS = ("held", "setup_at_second_edge", "setup_at_third_edge")
+
+
+@cocotb.test()
+async def first_access_after_reset_alone(dut):
+    """Reset of an idle block, once per queue. A command and an APB write are presented
+    through reset, or raised after the first or second edge that samples rst_n high. Each is
+    accepted at the third such edge, or in its first cycle if it comes later, and no earlier.
+    A write whose access phase lies wholly in reset changes nothing."""
+    env = await start(dut, 403)
+    begin(env)
+    pins = Pins(env)
+    rng = random.Random(403)
+    problems = []
+
+    async def body():
+        for trial in range(3):
+            queue = trial
+            await RisingEdge(dut.clk)
+            problems.extend(await hold_in_reset(env, pins, 4, rng))
+            fresh = env.new_model(memory=env.memory.copy())
+
+            # an access phase that ends inside reset
+            pins.apb.setup(REG_WDOG_LIMIT0 + 4 * ((queue + 1) % 3), 0x777)
+            await pins.step()
+            pins.apb.enable()
+            await pins.steps(2)
+            pins.apb.idle()
+
+            command_timing = COMMAND_TIMINGS[trial]
+            apb_timing = APB_TIMINGS[(trial + 1) % 3]
+            marker = cm.BarrierInit(bar=10 + queue, arrivals=3 + queue, bytes=16 * queue,
+                                    qsel=queue)
+            limit = 0x4000 + trial
+            if command_timing == "held":
+                pins.present(marker)
+            if apb_timing == "held":
+                pins.apb.setup(REG_WDOG_LIMIT0 + 4 * queue, limit)
+                await pins.step()
+                pins.apb.enable()
+            await release(env)
+
+            accept_edge = apb_edge = None
+            for edge in range(1, ACCEPT_EDGE + 3):
+                if edge == 2 and command_timing == "after_first_edge" or (
+                        edge == 3 and command_timing == "after_second_edge"):
+                    pins.present(marker)
+                if edge == 2 and apb_timing == "setup_at_second_edge" or (
+                        edge == 3 and apb_timing == "setup_at_third_edge"):
+                    pins.apb.setup(REG_WDOG_LIMIT0 + 4 * queue, limit)
+                sample = await pins.step()
+                if sample.accepted and accept_edge is None:
+                    accept_edge = edge
+                    pins.withdraw()
+                if sample.apb_done and apb_edge is None:
+                    apb_edge = edge
+                    pins.apb.idle()
+                if sample.psel and not sample.penable:
+                    pins.apb.enable()
+            pins.withdraw()
+            pins.apb.idle()
+
+            apb_want = ACCEPT_EDGE + (1 if apb_timing == "setup_at_third_edge" else 0)
+            label = f"queue {cm.QUEUE_NAMES[queue]}, command {command_timing}, APB {apb_timing}"
+            if accept_edge != ACCEPT_EDGE:
+                problems.append(f"{label}: command accepted at edge {accept_edge}, Reset gives "
+                                f"{ACCEPT_EDGE}")
+            if apb_edge != apb_want:
+                problems.append(f"{label}: APB write completed at edge {apb_edge}, Reset gives "
+                                f"{apb_want}")
+            fresh.submit(marker)
+            fresh.run()
+            await env.wait_retired(fresh.retired_counts(), poll=4)
+            assert await read(env, REG_WDOG_LIMIT0 + 4 * queue) == limit, f"{label}: write lost"
+            dropped = await read(env, REG_WDOG_LIMIT0 + 4 * ((queue + 1) % 3))
+            if dropped != WDOG_DEFAULT:
+                problems.append(f"{label}: the access phase in reset wrote {dropped:#x}")
+            await write(env, REG_WDOG_LIMIT0 + 4 * queue, WDOG_DEFAULT)
+            await finish(env, barriers=(10 + queue,), irq_enable=0)
+        assert not problems, "\n".join(problems)
+    await watchdog(body(), 6000)
+
+
+@cocotb.test()
+async def reset_mid_traffic_ports(dut):
+    """Reset asserted half way through a cycle while a command is offered in every cycle and
+    APB reads run back to back, with the MMA queue holding waiting MMAs. No edge in reset
+    accepts a command or completes an access, and after the release the first of each is
+    accepted at the third edge, with the queues empty."""
+    env = await start(dut, 404)
+    begin(env)
+    pins = Pins(env)
+    rng = random.Random(404)
+    problems = []
+
+    async def body():
+        await env.send([stuck(mma())] + [mma(col_block=i) for i in range(5)])
+        for rounds in range(2):
+            stream = [cm.Nop(qsel=q % 3) if q % 3 != cm.Q_MMA else mma(col_block=q % 31)
+                      for q in range(24 + 7 * rounds)]
+            offered = None
+            reading = False
+            for command in stream:
+                pins.present(command)
+                offered = command
+                if not reading:
+                    pins.apb.setup_read(REG_FREE)
+                else:
+                    pins.apb.enable()
+                reading = not reading
+                sample = await pins.step()
+                if sample.accepted:
+                    env.model_submit(offered)
+                else:
+                    problems.append(f"round {rounds}: {offered.name()} refused at edge "
+                                    f"{sample.edge}")
+
+            # reset lands in an access phase with a command offered
+            problems.extend(await hold_in_reset(env, pins, 3 + rounds, rng))
+            fresh = env.new_model(memory=env.memory.copy())
+            marker = cm.BarrierInit(bar=12, arrivals=2, bytes=32, qsel=cm.Q_MMA)
+            pins.present(marker)
+            pins.apb.setup_read(REG_FREE)
+            await pins.step()
+            pins.apb.enable()
+            await release(env)
+            samples = await pins.steps(ACCEPT_EDGE)
+            pins.withdraw()
+            pins.apb.idle()
+            seen = [(s.accepted, s.apb_done) for s in samples]
+            want = [(False, False)] * (ACCEPT_EDGE - 1) + [(True, True)]
+            if seen != want:
+                problems.append(f"round {rounds}: (accepted, APB done) at the edges after the "
+                                f"release {seen}, Reset gives {want}")
+            if samples[-1].prdata != 0x20_2020:
+                problems.append(f"round {rounds}: FREE read {samples[-1].prdata:#x} in the "
+                                f"first cycle")
+            fresh.submit(marker)
+            fresh.run()
+            await env.wait_retired(fresh.retired_counts(), poll=4)
+            pointers = [await read(env, REG_POINTERS0 + 4 * q) for q in range(3)]
+            if pointers != [0, 0x101, 0]:
+                problems.append(f"round {rounds}: POINTERS {[hex(p) for p in pointers]}")
+            retired = [await read(env, REG_RETIRED0 + 4 * q) for q in range(3)]
+            if retired != [0, 1, 0]:
+                problems.append(f"round {rounds}: RETIRED {retired}")
+            await finish(env, barriers=(12,), irq_enable=0)
+            await env.send([stuck(mma())])
+        await end_stuck_heads(env, [cm.Q_MMA])
+        await finish(env, irq_enable=0)
+        await restore_and_clear(env, [cm.Q_MMA])
+        assert not problems, "\n".join(problems)
+    await watchdog(body(), 8000)
+
+
+# APB
+APB_SEQUENCE = [
+    (True, REG_WDOG_LIMIT0, 0x111, 0, False),
+    (True, REG_WDOG_LIMIT0 + 4, 0x222, 0, False),
+    (False, REG_WDOG_LIMIT0, 0, 0x111, False),
+    (False, REG_WDOG_LIMIT0 + 4, 0, 0x222, False),
+    (True, REG_IRQ_ENABLE, 0x7F, 0, False),
+    (False, REG_IRQ_ENABLE, 0, 0x7F, False),
+    (True, REG_IRQ_ENABLE, 0, 0, False),
+    (False, 0xFFC, 0, 0, True),
+    (False, REG_ID, 0, 0x5957_4D41, False),
+    (True, REG_ID, 0x1234, 0, False),
+    (False, REG_ID, 0, 0x5957_4D41, False),
+    (True, UNMAPPED, 0x99, 0, True),
+    (False, UNMAPPED, 0, 0, True),
+    (True, REG_BAR_SELECT, 5, 0, False),
+    (False, REG_BAR_SELECT, 0, 5, False),
+    (True, REG_WDOG_LIMIT0 + 8, 0, 0, False),
+    (False, REG_WDOG_LIMIT0 + 8, 0, WDOG_DEFAULT, False),
+    (False, REG_BAR_STATUS, 0, 0, False),
+    (True, REG_BAR_SELECT, 0, 0, False),
+    (True, REG_WDOG_LIMIT0, WDOG_DEFAULT, 0, False),
+    (True, REG_WDOG_LIMIT0 + 4, WDOG_DEFAULT, 0, False),
+    (False, REG_WDOG_LIMIT0, 0, WDOG_DEFAULT, False),
+]
+
+
+async def run_transfers(pins, transfers, idle_between=0):
+    """APB transfers at pin level, each a setup and an access phase. Returns the access phase
+    samples and the number of edges each access phase took."""
+    results = []
+    for write_access, address, value, _, _ in transfers:
+        if write_access:
+            pins.apb.setup(address, value)
+        else:
+            pins.apb.setup_read(address)
+        await pins.step()
+        pins.apb.enable()
+        waited = 0
+        while True:
+            sample = await pins.step()
+            waited += 1
+            if sample.apb_done or waited > 16:
+                break
+        results.append((sample, waited))
+        pins.apb.idle()
+        for _ in range(idle_between):
+            await pins.step()
+    return results
+
+
+@cocotb.test()
+async def apb_back_to_back(dut):
+    """APB transfers with no idle cycle between them: every access phase completes at its
+    first edge, with the read data and PSLVERR of the register map, and a read right after a
+    write of the same register returns the new value."""
+    env = await start(dut, 405)
+    begin(env)
+    pins = Pins(env)
+
+    async def body():
+        problems = []
+        for idle in (0, 1):
+            results = await run_transfers(pins, APB_SEQUENCE, idle)
+            for (write_access, address, _, want, error), (sample, waited) in zip(APB_SEQUENCE,
+                                                                                results):
+                label = f"{'write' if write_access else 'read'} {address:#05x}"
+                if waited != 1:
+                    problems.append(f"{label}: access phase took {waited} edges")
+                if sample.pslverr != error:
+                    problems.append(f"{label}: PSLVERR {sample.pslverr}")
+                if not write_access and sample.prdata != want:
+                    problems.append(f"{label}: PRDATA {sample.prdata:#x}, map gives {want:#x}")
+        assert not problems, "\n".join(problems)
+        await finish(env, irq_enable=0)
+    await watchdog(body(), 3000)
+
+
+@cocotb.test()
+async def apb_beside_commands(dut):
+    """APB reads of FREE, POINTERS and QSTATUS whose access phase ends at the edge that
+    accepts a command, or whose setup phase does, and a write of WDOG_LIMIT in the accepting
+    cycle. A read returns the value before the update of its access cycle, and both the
+    write and the command take effect."""
+    env = await start(dut, 406)
+    begin(env)
+    pins = Pins(env)
+    problems = []
+
+    async def body():
+        sent = [0, 0, 0]
+        for trial in range(6):
+            queue = trial % 3
+            command = cm.Nop(qsel=queue)
+            register = (REG_FREE, REG_POINTERS0 + 4 * queue, REG_QSTATUS)[trial % 3]
+            at_setup = trial >= 3
+            await pins.steps(8)
+            pins.apb.setup_read(register)
+            if at_setup:
+                pins.present(command)
+            before = await pins.step()
+            pins.apb.enable()
+            if at_setup:
+                pins.withdraw()
+            else:
+                pins.present(command)
+            access = await pins.step()
+            pins.withdraw()
+            pins.apb.idle()
+            accepted = before if at_setup else access
+            if not accepted.accepted or not access.apb_done:
+                problems.append(f"trial {trial}: command accepted {accepted.accepted}, "
+                                f"access done {access.apb_done}")
+                continue
+            env.model_submit(command)
+
+            # the command counts from the edge after its acceptance, and has not started
+            free = list(access.free)
+            if register == REG_FREE:
+                want = free[0] | free[1] << 8 | free[2] << 16
+            elif register == REG_QSTATUS:
+                want = sum(int(f == DEPTH) << (8 * q + 1) for q, f in enumerate(free))
+            else:
+                want = (DEPTH - free[queue]) << 16 | sent[queue] % DEPTH << 8 | sent[queue] % DEPTH
+            sent[queue] += 1
+            if access.prdata != want:
+                problems.append(f"trial {trial}: register {register:#x} read {access.prdata:#x},"
+                                f" value before the access cycle {want:#x}")
+            if at_setup and free[queue] != DEPTH - 1:
+                problems.append(f"trial {trial}: free count {free[queue]} at the access edge")
+
+        # a write in the cycle that accepts a command
+        pins.apb.setup(REG_WDOG_LIMIT0 + 4, 0x5555)
+        await pins.step()
+        pins.apb.enable()
+        command = cm.Nop(qsel=cm.Q_MMA)
+        pins.present(command)
+        access = await pins.step()
+        pins.withdraw()
+        pins.apb.idle()
+        if access.accepted and access.apb_done:
+            env.model_submit(command)
+        else:
+            problems.append("write beside a command: not both accepted")
+        assert await read(env, REG_WDOG_LIMIT0 + 4) == 0x5555
+        await write(env, REG_WDOG_LIMIT0 + 4, WDOG_DEFAULT)
+        await finish(env, irq_enable=0)
+        assert not problems, "\n".join(problems)
+    await watchdog(body(), 3000)
+
+
+# DECODE PER QUEUE
+def bits(high, low):
+    return ((1 << (high - low + 1)) - 1) << low
+
+
+HEADER_RESERVED = bits(31, 20)
+PAYLOAD_RESERVED = {
+    cm.OP_NOP: bits(255, 32),
+    cm.OP_LOAD: bits(255, 198),
+    cm.OP_TENSOR: bits(39, 37) | bits(255, 252),
+    cm.OP_MMA: bits(255, 222),
+    cm.OP_STORE: bits(255, 198),
+    cm.OP_STORE_ACC: bits(255, 253),
+    cm.OP_BARRIER_INIT: bits(255, 85),
+}
+
+
+def reserved_set(command):
+    """A copy of the command with every reserved bit of its header and payload set."""
+    padded = copy.deepcopy(command)
+    plain = padded.encode
+    padding = HEADER_RESERVED | PAYLOAD_RESERVED[command.opcode]
+    padded.encode = lambda: plain() | padding
+    return padded
+
+
+# (label, command for a queue select, own code, feature whose absence gives ERR_FEATURE)
+KINDS = [
+    ("NOP", lambda q: cm.Nop(qsel=q), WATCHDOG, None),
+    ("LOAD", lambda q: load(), WATCHDOG, None),
+    ("LOAD of size 0", lambda q: load(size=(0, 64, 1, 1)), cm.ERR_BOX, None),
+    ("TENSOR", lambda q: tensor(5, cm.ESZ_2, qsel=q), WATCHDOG, None),
+    ("TENSOR of size code 3", lambda q: tensor(6, 3, qsel=q), WATCHDOG, None),
+    ("MMA", lambda q: mma(), WATCHDOG, None),
+    ("MMA K 24", lambda q: mma(k=24), cm.ERR_SHAPE, None),
+    ("sparse MMA", lambda q: sparse_mma(), WATCHDOG, "en_sparse"),
+    ("FP4 MMA", lambda q: fp4_mma(), WATCHDOG, "en_fp4"),
+    ("STORE", lambda q: store(), WATCHDOG, None),
+    ("STORE of size code 3", lambda q: store(tensor=7), cm.ERR_FORMAT, None),
+    ("STORE_ACC", lambda q: store_acc(), WATCHDOG, None),
+    ("STORE_ACC out 7", lambda q: store_acc(out_fmt=7), cm.ERR_FORMAT, None),
+    ("STORE_ACC E4M3", lambda q: store_acc(tensor=3, out_fmt=cm.OUT_E4M3), WATCHDOG,
+     "en_fp8_out"),
+    ("BARRIER_INIT", lambda q: cm.BarrierInit(bar=5, arrivals=1, bytes=64, qsel=q), WATCHDOG,
+     None),
+    ("BARRIER_INIT of no arrivals", lambda q: cm.BarrierInit(bar=5, arrivals=0, qsel=q),
+     cm.ERR_BAR_INIT, None),
+]
+QSEL_OPCODES = (cm.OP_NOP, cm.OP_TENSOR, cm.OP_BARRIER_INIT)
+
+
+def rule_code(command, own, feature, features):
+    """The code that Queues and Validation give for the command in its queue."""
+    if command.opcode not in cm.COMMAND_CLASSES:
+        return cm.ERR_OPCODE
+    if command.opcode in QSEL_OPCODES and command.qsel == cm.Q_RSVD:
+        return cm.ERR_QUEUE
+    if command.opcode == cm.OP_TENSOR and command.qsel == cm.Q_MMA:
+        return cm.ERR_QUEUE
+    if feature is not None and not features.get(feature, True):
+        return cm.ERR_FEATURE
+    return own
+
+
+def decode_cases(features, seed):
+    """Every opcode with every queue select, legal and with a rule broken, and every legal
+    kind again with all its reserved bits set."""
+    rng = random.Random(seed)
+    cases = []
+    for qsel in range(4):
+        for label, make, own, feature in KINDS:
+            command = make(qsel)
+            command.qsel = qsel
+            code = rule_code(command, own, feature, features)
+            if own not in (WATCHDOG, code) and code == cm.ERR_QUEUE:
+                # Validation leaves free which of two broken rules is logged
+                continue
+            cases.append((f"{label}, qsel {qsel}", command, code))
+            if own == WATCHDOG and feature is None:
+                padded = reserved_set(command)
+                cases.append((f"{label} with reserved bits set, qsel {qsel}", padded, code))
+        for opcode in range(7, 16):
+            command = cm.RawCommand(raw_opcode=opcode, qsel=qsel, payload=rng.getrandbits(224))
+            cases.append((f"opcode {opcode}, qsel {qsel}", command, cm.ERR_OPCODE))
+    return cases
+
+
+async def decode_per_queue(dut, build):
+    features = {name: name != build for name in FEATURE_BITS}
+    seed = 410 + list(FEATURE_BITS).index(build) if build in FEATURE_BITS else 409
+
+    async def check_build(env):
+        value = await read(env, REG_BUILD)
+        want = BUILD_DEFAULT & ~FEATURE_BITS.get(build, 0)
+        assert value & 0xFF07 == want, f"BUILD {value:#x}, the {build} build has {want:#x}"
+
+    await run_cases(dut, seed, decode_cases(features, seed),
+                    features=None if build == "default" else features, then=check_build,
+                    budget=20000)
+
+
+@cocotb.test()
+async def decode_per_queue_default(dut):
+    """Every opcode with every queue select in the default build."""
+    await decode_per_queue(dut, "default")
+
+
+@cocotb.test()
+async def decode_per_queue_no_sparse(dut):
+    """Every opcode with every queue select in the build without sparsity."""
+    await decode_per_queue(dut, "en_sparse")
+
+
+@cocotb.test()
+async def decode_per_queue_no_fp4(dut):
+    """Every opcode with every queue select in the build without FP4."""
+    await decode_per_queue(dut, "en_fp4")
+
+
+@cocotb.test()
+async def decode_per_queue_no_fp8_out(dut):
+    """Every opcode with every queue select in the build without FP8 output."""
+    await decode_per_queue(dut, "en_fp8_out")
