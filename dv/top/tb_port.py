@@ -3,22 +3,31 @@ import random
 from dataclasses import dataclass
 
 import cocotb
+import numpy as np
 from cocotb.triggers import RisingEdge, Timer
 
-from edges import RESET_SYNC_EDGES
+import stimulus as st
 from env import (REG_BAR_SELECT, REG_BAR_STATUS, REG_BUILD, REG_FREE, REG_ID, REG_IRQ_ENABLE,
-                 REG_POINTERS0, REG_QSTATUS, REG_RETIRED0, REG_WDOG_LIMIT0, watchdog)
+                 REG_POINTERS0, REG_QSTATUS, REG_RETIRED0, REG_WDOG_LIMIT0, MemoryTiming,
+                 watchdog)
 from model import commands as cm
 from tb_builds import BUILD_DEFAULT, FEATURE_BITS
 from tb_errors import (HEAD_AFTER_ACCEPT, NEVER, WDOG_DEFAULT, PinApb, begin, clear_halt,
-                       finish, read, start, write)
+                       drain, finish, read, start, write)
 from tb_errors_decode import (WATCHDOG, fp4_mma, load, mma, run_cases, sparse_mma, store,
                               store_acc, tensor)
 
 FREE_PORTS = ("cmd_free_load", "cmd_free_mma", "cmd_free_store")
 DEPTH = 32
-ACCEPT_EDGE = RESET_SYNC_EDGES + 1  # first edge after the release that can accept
+ACCEPT_EDGE = 4  # first edge sampling rst_n high that can accept a command or an APB access
 UNMAPPED = 0x02C
+WATCHED_OUTPUTS = ("cmd_ready", *FREE_PORTS, "s_apb_pready", "s_apb_prdata", "s_apb_pslverr",
+                   "irq", "m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_rready",
+                   "m_axi_bready")
+RESET_VALUES = {"cmd_ready": 0, "cmd_free_load": DEPTH, "cmd_free_mma": DEPTH,
+                "cmd_free_store": DEPTH, "s_apb_pready": 0, "s_apb_prdata": 0,
+                "s_apb_pslverr": 0, "irq": 0, "m_axi_arvalid": 0, "m_axi_awvalid": 0,
+                "m_axi_wvalid": 0}
 
 
 # PIN LEVEL
@@ -102,9 +111,18 @@ class Pins:
         return [await self.step() for _ in range(count)]
 
     def outputs(self):
-        """The outputs between edges, for checks inside a cycle."""
-        dut = self.dut
-        return int(dut.cmd_ready.value), int(dut.s_apb_pready.value)
+        """Every output of the command, APB and AXI control ports, for checks between edges."""
+        return tuple(int(getattr(self.dut, name).value) for name in WATCHED_OUTPUTS)
+
+    def reset_outputs(self):
+        """The outputs that Reset fixes while rst_n is low, with their reset values."""
+        seen = dict(zip(WATCHED_OUTPUTS, self.outputs()))
+        return {name: seen[name] for name, value in RESET_VALUES.items() if seen[name] != value}
+
+
+def moved(before, after, label):
+    return [f"{label}: {name} {old:#x} -> {new:#x}"
+            for name, old, new in zip(WATCHED_OUTPUTS, before, after) if old != new]
 
 
 def quick_retire_cycles(accept_edges, previous_start=None):
@@ -170,8 +188,9 @@ WIGGLES = [
 @cocotb.test()
 async def ready_ignores_inputs_within_cycle(dut):
     """With the MMA queue full and the others not, cmd_valid_i and cmd_data_i change between
-    edges to commands for the full queue and for queues with room. cmd_ready_o must not move
-    within any cycle, because it comes from a register."""
+    edges to commands for the full queue and for queues with room. Neither cmd_ready_o nor
+    any other output may move within the cycle, because every output comes from a
+    register."""
     env = await start(dut, 401)
     begin(env)
     pins = Pins(env)
@@ -188,15 +207,13 @@ async def ready_ignores_inputs_within_cycle(dut):
         pending = None
         for cycle in range(60):
             await Timer(1, "ns")
-            before = pins.outputs()[0]
+            before = pins.outputs()
             for valid, make in rng.sample(WIGGLES, 6):
                 pins.present(make())
                 dut.cmd_valid.value = valid
                 await Timer(1, "ns")
-                now = pins.outputs()[0]
-                if now != before:
-                    moves.append(f"cycle {cycle}: cmd_ready {before} -> {now} after "
-                                 f"{'valid' if valid else 'idle'} {make().name()}")
+                moves.extend(moved(before, pins.outputs(), f"cycle {cycle}, after "
+                                   f"{'valid' if valid else 'idle'} {make().name()}"))
 
             # the edge sees either nothing or one NOP for a queue with room
             if pending is None and cycle % 3 == 0:
@@ -327,6 +344,198 @@ async def back_to_back_free_counts(dut):
     await watchdog(body(), 8000)
 
 
+# FULL QUEUE
+def gated_load(env, rng, gate_builder, address, tmem_base):
+    """An FP16 operand in memory, its TENSOR entry and the LOAD that arrives on a new gate
+    barrier with its whole box."""
+    operand = st.place_operand(env.initial, st.float_codes(rng, cm.FMT_FP16, (64, 16)),
+                               address, tmem_base)
+    gate = gate_builder.barrier(1, operand.box_bytes)
+    copy_builder = st.Builder()
+    load_command = st.load_operand(copy_builder, operand, 1, arrive=gate)
+    return gate, copy_builder.stream[0], load_command
+
+
+async def fill_mma_queue(env, pins, commands, problems):
+    """Offer one command a cycle at pin level and return their accepting edges."""
+    edges = []
+    for command in commands:
+        pins.present(command)
+        sample = await pins.step()
+        if not sample.accepted:
+            problems.append(f"{command.name()} {len(edges)} refused at edge {sample.edge}, "
+                            f"free {sample.free}")
+            while not sample.accepted:
+                sample = await pins.step()
+        edges.append(sample.edge)
+        env.model_submit(command)
+    pins.withdraw()
+    return edges
+
+
+@cocotb.test()
+async def full_mma_queue_then_load(dut):
+    """Design review R3 through the port. 32 MMAs wait on a barrier that only a later LOAD
+    arrives on, and a 33rd MMA is sent although the MMA queue is full. It is accepted and
+    held, the port takes nothing more, and the LOAD gets in only through the watchdog: the
+    head retires as faulted, the held MMA enters in the cycle after that and is cancelled,
+    and the port is ready again in the next cycle."""
+    env = await start(dut, 408, MemoryTiming(read_latency=(10, 30)))
+    rng = np.random.default_rng(408)
+    pins = Pins(env)
+    setup = st.Builder()
+    gate, tensor_entry, gate_load = gated_load(env, rng, setup, 0x6100_0000, 64)
+    setup.add(tensor_entry)
+    model = begin(env)
+    limit = 400
+    problems = []
+
+    async def body():
+        await write(env, REG_WDOG_LIMIT0 + 4 * cm.Q_MMA, limit)
+        await drain(env, setup.stream)
+        mmas = [mma(col_block=index % 8).wait(gate, 0) for index in range(DEPTH + 1)]
+        edges = await fill_mma_queue(env, pins, mmas[:DEPTH], problems)
+        pins.present(mmas[DEPTH])
+        offered = await pins.step()
+        if offered.free[cm.Q_MMA] != 0 or not offered.accepted:
+            problems.append(f"33rd MMA: free {offered.free[cm.Q_MMA]}, accepted "
+                            f"{offered.accepted}")
+        env.model_submit(mmas[DEPTH])
+        model.settle()
+
+        pins.present(gate_load)
+        held = []
+        while True:
+            sample = await pins.step()
+            if sample.accepted or sample.edge > offered.edge + limit + 40:
+                break
+            held.append(sample)
+        pins.withdraw()
+        env.model_submit(gate_load)
+
+        retire = edges[0] + HEAD_AFTER_ACCEPT + limit
+        if sample.edge != retire + 2:
+            problems.append(f"LOAD accepted {sample.edge - edges[0]} edges after the first "
+                            f"MMA, Command port gives {retire + 2 - edges[0]}")
+        if any(s.ready for s in held):
+            problems.append("cmd_ready high while the 33rd MMA was held")
+        full = [s.edge for s in held if s.edge <= retire + 1 and s.free[cm.Q_MMA] != 0]
+        if full:
+            problems.append(f"cmd_free_mma_o not 0 while held, first at edge {full[0]}")
+
+        await env.wait_retired(model.retired_counts(), poll=8)
+        await finish(env, barriers=(gate,), irq_enable=0)
+        await restore_and_clear(env, [cm.Q_MMA])
+        assert not problems, "\n".join(problems)
+    await watchdog(body(), 4000)
+
+
+@cocotb.test()
+async def held_command_enters_after_retirement(dut):
+    """A NOP sent to the full MMA queue is held while the head waits for a slow LOAD, and a
+    store-queue NOP behind it waits too. RETIRED1 is read back to back meanwhile. The held
+    NOP enters in the cycle after the head retires, cmd_ready_o rises in the cycle after
+    that, the MMA free count reads 0 throughout, and every command then runs."""
+    env = await start(dut, 409, MemoryTiming(read_latency=(150, 160)))
+    rng = np.random.default_rng(409)
+    pins = Pins(env)
+    setup = st.Builder()
+    gate, tensor_entry, gate_load = gated_load(env, rng, setup, 0x6200_0000, 128)
+    setup.add(tensor_entry, gate_load)
+    model = begin(env)
+    problems = []
+
+    async def body():
+        await env.send(setup.stream)
+        queue = [cm.Nop(qsel=cm.Q_MMA).wait(gate, 0)] + [cm.Nop(qsel=cm.Q_MMA)
+                                                          for _ in range(DEPTH - 1)]
+        await fill_mma_queue(env, pins, queue, problems)
+        extra = cm.Nop(qsel=cm.Q_MMA)
+        pins.present(extra)
+        offered = await pins.step()
+        if offered.free[cm.Q_MMA] != 0 or not offered.accepted:
+            problems.append(f"33rd NOP: free {offered.free[cm.Q_MMA]}, accepted "
+                            f"{offered.accepted}")
+        env.model_submit(extra)
+
+        behind = cm.Nop(qsel=cm.Q_STORE)
+        pins.present(behind)
+        reads = []
+        held = []
+        pins.apb.setup_read(REG_RETIRED0 + 4 * cm.Q_MMA)
+        while True:
+            sample = await pins.step()
+            if sample.apb_done:
+                reads.append((sample.edge, sample.prdata))
+                pins.apb.setup_read(REG_RETIRED0 + 4 * cm.Q_MMA)
+            elif sample.psel:
+                pins.apb.enable()
+            if sample.accepted or sample.edge > offered.edge + 600:
+                break
+            held.append(sample)
+        pins.withdraw()
+        pins.apb.idle()
+        env.model_submit(behind)
+
+        counts = [count for _, count in reads]
+        if not sample.accepted or counts[-1] == counts[0]:
+            problems.append(f"the store NOP accepted {sample.accepted}, RETIRED1 reads "
+                            f"{counts[0]} to {counts[-1]}")
+        else:
+            after = next(i for i, (_, count) in enumerate(reads) if count > counts[0])
+            # the head retired in a cycle from the edge of the read before to the one ahead
+            earliest, latest = reads[after - 1][0], reads[after][0] - 1
+            if not earliest + 2 <= sample.edge <= latest + 2:
+                problems.append(f"cmd_ready_o rose at edge {sample.edge}, the head retired "
+                                f"in a cycle from {earliest} to {latest}")
+            full = [s.edge for s in held if s.free[cm.Q_MMA] != 0]
+            if full:
+                problems.append(f"cmd_free_mma_o not 0 while held, first at edge {full[0]}")
+        if any(s.ready for s in held):
+            problems.append("cmd_ready high while the NOP was held")
+
+        await env.wait_retired(model.retired_counts(), poll=8)
+        await finish(env, barriers=(gate,), irq_enable=0)
+        assert not problems, "\n".join(problems)
+    await watchdog(body(), 4000)
+
+
+@cocotb.test()
+async def held_command_dropped_by_reset(dut):
+    """A command held at the port for a full queue is dropped by reset: afterwards every
+    queue is empty and the first command is accepted at the fourth edge."""
+    env = await start(dut, 410)
+    begin(env)
+    pins = Pins(env)
+    rng = random.Random(410)
+    problems = []
+
+    async def body():
+        await env.send([stuck(mma())] + [mma(col_block=i % 8) for i in range(DEPTH - 1)])
+        pins.present(cm.Nop(qsel=cm.Q_MMA))
+        samples = await pins.steps(3)
+        if [s.accepted for s in samples] != [True, False, False]:
+            problems.append(f"33rd command accepted at edges {[s.accepted for s in samples]}")
+        problems.extend(await hold_in_reset(env, pins, 3, rng))
+        fresh = env.new_model(memory=env.memory.copy())
+        marker = cm.Nop(qsel=cm.Q_STORE)
+        pins.present(marker)
+        await release(pins, problems)
+        samples = await pins.steps(ACCEPT_EDGE)
+        pins.withdraw()
+        if [s.accepted for s in samples] != [False] * (ACCEPT_EDGE - 1) + [True]:
+            problems.append(f"first command accepted at edges {[s.accepted for s in samples]}")
+        fresh.submit(marker)
+        fresh.run()
+        await env.wait_retired(fresh.retired_counts(), poll=4)
+        pointers = [await read(env, REG_POINTERS0 + 4 * q) for q in range(3)]
+        if pointers != [0, 0, 0x101]:
+            problems.append(f"POINTERS {[hex(p) for p in pointers]} after the reset")
+        await finish(env, irq_enable=0)
+        assert not problems, "\n".join(problems)
+    await watchdog(body(), 3000)
+
+
 # FIRST ACCESS AFTER RESET
 async def hold_in_reset(env, pins, edges, rng):
     """Assert rst_n half way through a cycle, then drive random traffic on the command and APB
@@ -335,6 +544,9 @@ async def hold_in_reset(env, pins, edges, rng):
     resetting = cocotb.start_soon(env.reset(cycles=edges - 1))
     await Timer(1, "ns")
     wrong = []
+    left = pins.reset_outputs()
+    if left:
+        wrong.append(f"outputs not cleared by the assertion of rst_n: {left}")
     for _ in range(edges):
         pins.present(cm.Nop(qsel=rng.randrange(3)))
         dut = env.dut
@@ -355,22 +567,31 @@ async def hold_in_reset(env, pins, edges, rng):
     return wrong
 
 
-async def release(env):
-    """Release rst_n one nanosecond after an edge, as the existing reset cases do."""
+async def release(pins, problems):
+    """Release rst_n one nanosecond after an edge. The release is synchronized, so no output
+    may move before the next edge."""
     await Timer(1, "ns")
-    env.dut.rst_n.value = 1
+    before = pins.outputs()
+    pins.dut.rst_n.value = 1
+    await Timer(2, "ns")
+    problems += moved(before, pins.outputs(), "release of rst_n")
 
 
-COMMAND_TIMINGS = ("held", "after_first_edge", "after_second_edge")
-APB_TIMINGS = ("held", "setup_at_second_edge", "setup_at_third_edge")
+COMMAND_TIMINGS = ("held", "after_first_edge", "after_third_edge")
+APB_TIMINGS = ("held", "setup_at_third_edge", "setup_at_fourth_edge")
+
+
+def label_of(trial):
+    return (f"queue {cm.QUEUE_NAMES[trial]}, command {COMMAND_TIMINGS[trial]}, "
+            f"APB {APB_TIMINGS[(trial + 1) % 3]}")
 
 
 @cocotb.test()
 async def first_access_after_reset_alone(dut):
     """Reset of an idle block, once per queue. A command and an APB write are presented
-    through reset, or raised after the first or second edge that samples rst_n high. Each is
-    accepted at the third such edge, or in its first cycle if it comes later, and no earlier.
-    A write whose access phase lies wholly in reset changes nothing."""
+    through reset, or raised after the first or third edge that samples rst_n high. Each is
+    accepted at the fourth such edge, or in its first cycle if it comes later, and no
+    earlier. A write whose access phase lies wholly in reset changes nothing."""
     env = await start(dut, 403)
     begin(env)
     pins = Pins(env)
@@ -402,15 +623,15 @@ async def first_access_after_reset_alone(dut):
                 pins.apb.setup(REG_WDOG_LIMIT0 + 4 * queue, limit)
                 await pins.step()
                 pins.apb.enable()
-            await release(env)
+            await release(pins, problems)
 
             accept_edge = apb_edge = None
             for edge in range(1, ACCEPT_EDGE + 3):
                 if edge == 2 and command_timing == "after_first_edge" or (
-                        edge == 3 and command_timing == "after_second_edge"):
+                        edge == 4 and command_timing == "after_third_edge"):
                     pins.present(marker)
-                if edge == 2 and apb_timing == "setup_at_second_edge" or (
-                        edge == 3 and apb_timing == "setup_at_third_edge"):
+                if edge == 3 and apb_timing == "setup_at_third_edge" or (
+                        edge == 4 and apb_timing == "setup_at_fourth_edge"):
                     pins.apb.setup(REG_WDOG_LIMIT0 + 4 * queue, limit)
                 sample = await pins.step()
                 if sample.accepted and accept_edge is None:
@@ -421,11 +642,15 @@ async def first_access_after_reset_alone(dut):
                     pins.apb.idle()
                 if sample.psel and not sample.penable:
                     pins.apb.enable()
+                readies = (1, 1) if edge >= ACCEPT_EDGE else (0, 0)
+                if (sample.ready, sample.pready) != readies:
+                    problems.append(f"{label_of(trial)}: (cmd_ready, pready) "
+                                    f"{(sample.ready, sample.pready)} at edge {edge}")
             pins.withdraw()
             pins.apb.idle()
 
-            apb_want = ACCEPT_EDGE + (1 if apb_timing == "setup_at_third_edge" else 0)
-            label = f"queue {cm.QUEUE_NAMES[queue]}, command {command_timing}, APB {apb_timing}"
+            apb_want = ACCEPT_EDGE + (1 if apb_timing == "setup_at_fourth_edge" else 0)
+            label = label_of(trial)
             if accept_edge != ACCEPT_EDGE:
                 problems.append(f"{label}: command accepted at edge {accept_edge}, Reset gives "
                                 f"{ACCEPT_EDGE}")
@@ -450,7 +675,7 @@ async def reset_mid_traffic_ports(dut):
     """Reset asserted half way through a cycle while a command is offered in every cycle and
     APB reads run back to back, with the MMA queue holding waiting MMAs. No edge in reset
     accepts a command or completes an access, and after the release the first of each is
-    accepted at the third edge, with the queues empty."""
+    accepted at the fourth edge, with the queues empty."""
     env = await start(dut, 404)
     begin(env)
     pins = Pins(env)
@@ -487,7 +712,7 @@ async def reset_mid_traffic_ports(dut):
             pins.apb.setup_read(REG_FREE)
             await pins.step()
             pins.apb.enable()
-            await release(env)
+            await release(pins, problems)
             samples = await pins.steps(ACCEPT_EDGE)
             pins.withdraw()
             pins.apb.idle()
@@ -590,8 +815,56 @@ async def apb_back_to_back(dut):
                     problems.append(f"{label}: PSLVERR {sample.pslverr}")
                 if not write_access and sample.prdata != want:
                     problems.append(f"{label}: PRDATA {sample.prdata:#x}, map gives {want:#x}")
+        low = [sample.edge for sample in pins.samples if not sample.pready]
+        if low:
+            problems.append(f"pready low at {len(low)} edges after reset, first {low[0]}")
         assert not problems, "\n".join(problems)
         await finish(env, irq_enable=0)
+    await watchdog(body(), 3000)
+
+
+@cocotb.test()
+async def apb_outputs_ignore_access_inputs(dut):
+    """In the access cycle of a read, paddr, pwrite, psel and penable change between the edges.
+    PRDATA, PSLVERR and PREADY come from registers and the address of the setup phase, so
+    none may move. The inputs are put back before the edge, which then completes the read of
+    the setup address."""
+    env = await start(dut, 407)
+    begin(env)
+    pins = Pins(env)
+    rng = random.Random(407)
+    problems = []
+
+    async def body():
+        await write(env, REG_WDOG_LIMIT0 + 4, 0x3210)
+        targets = [(REG_ID, 0x5957_4D41, 0), (REG_WDOG_LIMIT0 + 4, 0x3210, 0),
+                   (UNMAPPED, 0, 1), (REG_FREE, 0x20_2020, 0)]
+        for trial in range(12):
+            address, want, error = targets[trial % len(targets)]
+            pins.apb.setup_read(address)
+            await pins.step()
+            pins.apb.enable()
+            await Timer(1, "ns")
+            before = pins.outputs()
+            for _ in range(5):
+                dut.s_apb_paddr.value = rng.choice([REG_ID, REG_FREE, UNMAPPED, 0xFFC,
+                                                    REG_WDOG_LIMIT0 + 4])
+                dut.s_apb_pwrite.value = rng.getrandbits(1)
+                dut.s_apb_psel.value = rng.getrandbits(1)
+                dut.s_apb_penable.value = rng.getrandbits(1)
+                await Timer(1, "ns")
+                problems.extend(moved(before, pins.outputs(), f"read {address:#05x}"))
+            pins.apb.setup_read(address)
+            pins.apb.enable()
+            sample = await pins.step()
+            pins.apb.idle()
+            if not sample.apb_done or (sample.prdata, sample.pslverr) != (want, error):
+                problems.append(f"read {address:#05x}: done {sample.apb_done}, PRDATA "
+                                f"{sample.prdata:#x}, PSLVERR {sample.pslverr}")
+            await pins.step()
+        await write(env, REG_WDOG_LIMIT0 + 4, WDOG_DEFAULT)
+        await finish(env, irq_enable=0)
+        assert not problems, "\n".join(problems[:12])
     await watchdog(body(), 3000)
 
 

@@ -5,9 +5,13 @@ from test_errors import BUILD_NAME, TOP_DIR, TOPLEVEL, case, run
 PORT_TESTS = [
     "ready_ignores_inputs_within_cycle",
     "back_to_back_free_counts",
+    "full_mma_queue_then_load",
+    "held_command_enters_after_retirement",
+    "held_command_dropped_by_reset",
     "first_access_after_reset_alone",
     "reset_mid_traffic_ports",
     "apb_back_to_back",
+    "apb_outputs_ignore_access_inputs",
     "apb_beside_commands",
     "decode_per_queue_default",
 ]
