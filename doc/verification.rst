@@ -225,6 +225,10 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/top/test_builds.py``
      - One short test per reduced build (``tb_builds.py``), each on its own
        Verilator build
+   * - ``dv/top/test_port.py``
+     - The command port, APB and reset cases and the decode matrix of
+       ``tb_port.py`` (listed under Command port and APB) on the default
+       build, and the decode matrix again on each reduced build
    * - ``dv/top/test_sparse.py``
      - Sparse MMAs at the top level (``tb_sparse.py``) on the default build:
        every format and mixed FP8 pair, the sparse step rate of FP16 and FP4
@@ -615,6 +619,111 @@ numerics tests. E4M3 against E5M2 specials are in ``format_e4m3_e5m2`` and
 ``format_e5m2_e4m3`` and in the model's numerics tests. Duplicate 2:4
 indices are in the ``sparse_duplicate_*`` tests of Sparsity and Error
 paths.
+
+Command port and APB
+~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``tb_port.py`` check the port rules of Interface (Reset,
+Command port, Registers) from the ports alone. Most of them drive the
+command port and the APB target at pin level from the test body, so that
+the edge of every acceptance and the value of every output between edges
+are known. The agents' monitors and the scoreboard keep their usual
+checks meanwhile.
+
+A check inside a cycle writes an input between two edges and reads the
+outputs 1 ns later. Verilator evaluates the model whenever cocotb writes an
+input, so a path from an input to an output shows as a change before the
+next edge. The list of outputs watched this way holds ``cmd_ready_o``, the
+three free counts, ``pready_o``, ``prdata_o``, ``pslverr_o``, ``irq_o``, the
+three AXI valids, ``m_axi_rready_o`` and ``m_axi_bready_o``.
+
+The expected free counts are computed from the rule of Command port, from
+the accepting edges and the retire cycles. Only NOPs, TENSORs and
+BARRIER_INITs without a wait or an arrival retire within the counted
+window. Each becomes the head 5 cycles after its accepting edge, or in the
+cycle after the command ahead of it started if that is later, and retires
+in the next cycle (Watchdog). A BARRIER_INIT is sent only where the command
+ahead of it in its queue has retired before it becomes the head. Commands
+behind a head that waits on a barrier that is never initialized do not
+retire in the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``ready_ignores_inputs_within_cycle``
+     - With the MMA queue full and the other two not, ``cmd_valid_i`` and
+       ``cmd_data_i`` change six times in each of 60 cycles, to commands for
+       the full queue and for queues with room. No watched output moves
+       within a cycle, and NOPs left at the edge for queues with room are
+       accepted.
+   * - ``back_to_back_free_counts``
+     - 146 commands on consecutive edges: the three queues in turn, then
+       the load and store queues once the MMA queue is full, then the load
+       queue alone. Each is accepted at its first edge, and every free count
+       equals the rule at every edge.
+   * - ``full_mma_queue_then_load``
+     - Design review R3 through the port. 32 MMAs wait for a LOAD, and a
+       33rd MMA is sent to the full queue. It is accepted and held,
+       ``cmd_ready_o`` stays low and ``cmd_free_mma_o`` reads 0 while it is
+       held, and the LOAD is accepted exactly 2 cycles after the watchdog
+       retires the head. The held MMA is cancelled in the halted queue.
+   * - ``held_command_enters_after_retirement``
+     - A NOP held for the full MMA queue behind a head that waits for a
+       slow LOAD, with a store NOP waiting behind it. RETIRED1 is read back
+       to back, and ``cmd_ready_o`` must rise 2 cycles after the retirement
+       cycle that those reads bracket. Every command then runs.
+   * - ``held_command_dropped_by_reset``
+     - A command held at the port is gone after reset, and the first
+       command after the release enters at the fourth edge.
+   * - ``first_access_after_reset_alone``
+     - Reset of an idle block, once per queue, with random command and APB
+       inputs while it is asserted. The reset values hold from the
+       asynchronous assertion and at every edge in reset, no output moves at
+       the release, both readies are low at edges 1 to 3 and high from edge
+       4, and a command and an APB write, presented through reset or raised
+       later, complete at edge 4 or at their first edge after it. A write
+       whose access phase lies wholly in reset changes nothing.
+   * - ``reset_mid_traffic_ports``
+     - Reset asserted in mid-cycle, twice, while a command is offered in
+       every cycle and APB reads of FREE run back to back. No edge in reset
+       accepts a command or completes an access, the first of each
+       completes at edge 4 with FREE reading 0x20_2020, and every queue is
+       empty after it.
+   * - ``apb_back_to_back``
+     - 22 transfers with no idle cycle between them, then with one: every
+       access phase completes at its first edge with the data and PSLVERR of
+       the register map, a read after a write of the same register returns
+       the new value, and ``pready_o`` is high at every edge after reset.
+   * - ``apb_outputs_ignore_access_inputs``
+     - ``paddr_i``, ``pwrite_i``, ``psel_i`` and ``penable_i`` change within
+       the access cycle of a read. No watched output moves, and the read
+       returns the register named in the setup phase.
+   * - ``apb_beside_commands``
+     - Reads of FREE, POINTERS and QSTATUS whose access edge, or setup
+       edge, accepts a command, and a write of WDOG_LIMIT in the accepting
+       cycle. A read returns the value before the update of its access
+       cycle.
+   * - ``decode_per_queue_default``, ``decode_per_queue_no_sparse``,
+       ``decode_per_queue_no_fp4``, ``decode_per_queue_no_fp8_out``
+     - Every opcode with every ``qsel`` in one build: each command kind
+       with legal fields, with a broken rule, and again with every reserved
+       bit of its header and payload set, the sparse and FP4 MMAs and the
+       E4M3 STORE_ACC, and the nine reserved opcodes. 131 cases per build,
+       each run through ``run_cases`` of ``tb_errors_decode.py``, which
+       checks the code against Validation and the model, the log word for
+       word, the retirements, the interrupt bits and the NOP cancelled
+       behind the command.
+
+A BARRIER_INIT with no arrivals and ``qsel`` = 3 breaks two rules, and
+Validation leaves free which of them is logged, so the matrix leaves that
+pair out.
+
+The decode matrix takes about 13,000 cycles. On the default build it ran in
+30 s. The reduced builds are compiled at -O0, and on a machine with a load
+average of 17 the three runs took 168 s, 593 s and 660 s.
 
 Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~

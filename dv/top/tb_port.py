@@ -110,6 +110,11 @@ class Pins:
     async def steps(self, count):
         return [await self.step() for _ in range(count)]
 
+    async def after_host(self):
+        """Wait out the APB host. Its read or write returns at the falling edge of the access
+        cycle, and it clears the bus only at the next rising edge."""
+        await self.steps(2)
+
     def outputs(self):
         """Every output of the command, APB and AXI control ports, for checks between edges."""
         return tuple(int(getattr(self.dut, name).value) for name in WATCHED_OUTPUTS)
@@ -474,6 +479,9 @@ async def held_command_enters_after_retirement(dut):
                 break
             held.append(sample)
         pins.withdraw()
+        if sample.psel and not sample.penable:
+            pins.apb.enable()
+            await pins.step()
         pins.apb.idle()
         env.model_submit(behind)
 
@@ -685,6 +693,7 @@ async def reset_mid_traffic_ports(dut):
     async def body():
         await env.send([stuck(mma())] + [mma(col_block=i) for i in range(5)])
         for rounds in range(2):
+            await pins.after_host()
             stream = [cm.Nop(qsel=q % 3) if q % 3 != cm.Q_MMA else mma(col_block=q % 31)
                       for q in range(24 + 7 * rounds)]
             offered = None
@@ -837,6 +846,7 @@ async def apb_outputs_ignore_access_inputs(dut):
 
     async def body():
         await write(env, REG_WDOG_LIMIT0 + 4, 0x3210)
+        await pins.after_host()
         targets = [(REG_ID, 0x5957_4D41, 0), (REG_WDOG_LIMIT0 + 4, 0x3210, 0),
                    (UNMAPPED, 0, 1), (REG_FREE, 0x20_2020, 0)]
         for trial in range(12):
