@@ -722,9 +722,11 @@ A BARRIER_INIT with no arrivals and ``qsel`` = 3 breaks two rules, and
 Validation leaves free which of them is logged, so the matrix leaves that
 pair out.
 
-The decode matrix takes about 13,000 cycles. On the default build it ran in
-30 s. The reduced builds are compiled at -O0, and on a machine with a load
-average of 17 the three runs took 168 s, 593 s and 660 s.
+The decode matrix takes about 13,000 cycles. It is the slowest part of
+``dv/top/test_port.py`` in ``make test``. Run alone with two workers on a
+shared machine (load average about 10), it took 30 s on the default build.
+The reduced builds are compiled at -O0, and there it took 162 s without
+sparsity, 496 s without FP8 output and 510 s without FP4.
 
 Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~

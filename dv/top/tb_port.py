@@ -160,8 +160,8 @@ def stuck(command):
 
 
 async def end_stuck_heads(env, queues):
-    """Lower the watchdog limits so that every waiting head faults at once, then clear the
-    halts that follow."""
+    """Lower the watchdog limits so that every waiting head faults at once, and wait until
+    its queue has drained."""
     for queue in queues:
         await write(env, REG_WDOG_LIMIT0 + 4 * queue, 1)
     env.model.settle()
@@ -1052,25 +1052,17 @@ async def decode_per_queue(dut, build):
                     budget=20000)
 
 
-@cocotb.test()
-async def decode_per_queue_default(dut):
-    """Every opcode with every queue select in the default build."""
-    await decode_per_queue(dut, "default")
+def decode_test(name, build, summary):
+    async def test(dut):
+        await decode_per_queue(dut, build)
+    test.__name__ = test.__qualname__ = name
+    test.__doc__ = f"Every opcode with every queue select in the {summary}."
+    return cocotb.test()(test)
 
 
-@cocotb.test()
-async def decode_per_queue_no_sparse(dut):
-    """Every opcode with every queue select in the build without sparsity."""
-    await decode_per_queue(dut, "en_sparse")
-
-
-@cocotb.test()
-async def decode_per_queue_no_fp4(dut):
-    """Every opcode with every queue select in the build without FP4."""
-    await decode_per_queue(dut, "en_fp4")
-
-
-@cocotb.test()
-async def decode_per_queue_no_fp8_out(dut):
-    """Every opcode with every queue select in the build without FP8 output."""
-    await decode_per_queue(dut, "en_fp8_out")
+decode_per_queue_default = decode_test("decode_per_queue_default", "default", "default build")
+decode_per_queue_no_sparse = decode_test("decode_per_queue_no_sparse", "en_sparse",
+                                         "build without sparsity")
+decode_per_queue_no_fp4 = decode_test("decode_per_queue_no_fp4", "en_fp4", "build without FP4")
+decode_per_queue_no_fp8_out = decode_test("decode_per_queue_no_fp8_out", "en_fp8_out",
+                                          "build without FP8 output")
