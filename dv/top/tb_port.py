@@ -159,6 +159,17 @@ def stuck(command):
     return command.wait(NEVER, 0)
 
 
+def waiting_mma_queue():
+    """A full MMA queue whose head waits for ever."""
+    return [stuck(mma())] + [mma(col_block=index % 8) for index in range(DEPTH - 1)]
+
+
+async def pin_start(dut, seed):
+    env = await start(dut, seed)
+    begin(env)
+    return env, Pins(env), random.Random(seed)
+
+
 async def end_stuck_heads(env, queues):
     """Lower the watchdog limits so that every waiting head faults at once, and wait until
     its queue has drained."""
@@ -196,15 +207,11 @@ async def ready_ignores_inputs_within_cycle(dut):
     edges to commands for the full queue and for queues with room. Neither cmd_ready_o nor
     any other output may move within the cycle, because every output comes from a
     register."""
-    env = await start(dut, 401)
-    begin(env)
-    pins = Pins(env)
-    rng = random.Random(401)
+    env, pins, rng = await pin_start(dut, 401)
     moves = []
 
     async def body():
-        fill = [stuck(mma())] + [mma(col_block=index % 4) for index in range(DEPTH - 1)]
-        await env.send(fill)
+        await env.send(waiting_mma_queue())
         for _ in range(4):
             await pins.step()
         assert int(dut.cmd_free_mma.value) == 0, "the MMA queue did not fill"
@@ -297,9 +304,7 @@ def back_to_back_stream():
 async def back_to_back_free_counts(dut):
     """A command in every cycle, into queues with room, is accepted in that cycle, and every
     free count follows the rule of Command port on every edge."""
-    env = await start(dut, 402)
-    begin(env)
-    pins = Pins(env)
+    env, pins, _ = await pin_start(dut, 402)
     stream = back_to_back_stream()
 
     async def body():
@@ -512,14 +517,11 @@ async def held_command_enters_after_retirement(dut):
 async def held_command_dropped_by_reset(dut):
     """A command held at the port for a full queue is dropped by reset: afterwards every
     queue is empty and the first command is accepted at the fourth edge."""
-    env = await start(dut, 410)
-    begin(env)
-    pins = Pins(env)
-    rng = random.Random(410)
+    env, pins, rng = await pin_start(dut, 410)
     problems = []
 
     async def body():
-        await env.send([stuck(mma())] + [mma(col_block=i % 8) for i in range(DEPTH - 1)])
+        await env.send(waiting_mma_queue())
         pins.present(cm.Nop(qsel=cm.Q_MMA))
         samples = await pins.steps(3)
         if [s.accepted for s in samples] != [True, False, False]:
@@ -533,12 +535,7 @@ async def held_command_dropped_by_reset(dut):
         pins.withdraw()
         if [s.accepted for s in samples] != [False] * (ACCEPT_EDGE - 1) + [True]:
             problems.append(f"first command accepted at edges {[s.accepted for s in samples]}")
-        fresh.submit(marker)
-        fresh.run()
-        await env.wait_retired(fresh.retired_counts(), poll=4)
-        pointers = [await read(env, REG_POINTERS0 + 4 * q) for q in range(3)]
-        if pointers != [0, 0, 0x101]:
-            problems.append(f"POINTERS {[hex(p) for p in pointers]} after the reset")
+        await only_command_after_reset(env, fresh, marker, "after the reset", problems)
         await finish(env, irq_enable=0)
         assert not problems, "\n".join(problems)
     await watchdog(body(), 3000)
@@ -575,6 +572,20 @@ async def hold_in_reset(env, pins, edges, rng):
     return wrong
 
 
+async def only_command_after_reset(env, fresh, marker, label, problems):
+    """The marker sent after a reset is the block's one command: it retires and leaves every
+    queue empty."""
+    fresh.submit(marker)
+    fresh.run()
+    await env.wait_retired(fresh.retired_counts(), poll=4)
+    queue = marker.queue()
+    pointers = [await read(env, REG_POINTERS0 + 4 * q) for q in range(3)]
+    retired = [await read(env, REG_RETIRED0 + 4 * q) for q in range(3)]
+    if pointers != [0x101 * (q == queue) for q in range(3)] or retired != [
+            int(q == queue) for q in range(3)]:
+        problems.append(f"{label}: POINTERS {[hex(p) for p in pointers]}, RETIRED {retired}")
+
+
 async def release(pins, problems):
     """Release rst_n one nanosecond after an edge. The release is synchronized, so no output
     may move before the next edge."""
@@ -600,10 +611,7 @@ async def first_access_after_reset_alone(dut):
     through reset, or raised after the first or third edge that samples rst_n high. Each is
     accepted at the fourth such edge, or in its first cycle if it comes later, and no
     earlier. A write whose access phase lies wholly in reset changes nothing."""
-    env = await start(dut, 403)
-    begin(env)
-    pins = Pins(env)
-    rng = random.Random(403)
+    env, pins, rng = await pin_start(dut, 403)
     problems = []
 
     async def body():
@@ -684,10 +692,7 @@ async def reset_mid_traffic_ports(dut):
     APB reads run back to back, with the MMA queue holding waiting MMAs. No edge in reset
     accepts a command or completes an access, and after the release the first of each is
     accepted at the fourth edge, with the queues empty."""
-    env = await start(dut, 404)
-    begin(env)
-    pins = Pins(env)
-    rng = random.Random(404)
+    env, pins, rng = await pin_start(dut, 404)
     problems = []
 
     async def body():
@@ -733,15 +738,7 @@ async def reset_mid_traffic_ports(dut):
             if samples[-1].prdata != 0x20_2020:
                 problems.append(f"round {rounds}: FREE read {samples[-1].prdata:#x} in the "
                                 f"first cycle")
-            fresh.submit(marker)
-            fresh.run()
-            await env.wait_retired(fresh.retired_counts(), poll=4)
-            pointers = [await read(env, REG_POINTERS0 + 4 * q) for q in range(3)]
-            if pointers != [0, 0x101, 0]:
-                problems.append(f"round {rounds}: POINTERS {[hex(p) for p in pointers]}")
-            retired = [await read(env, REG_RETIRED0 + 4 * q) for q in range(3)]
-            if retired != [0, 1, 0]:
-                problems.append(f"round {rounds}: RETIRED {retired}")
+            await only_command_after_reset(env, fresh, marker, f"round {rounds}", problems)
             await finish(env, barriers=(12,), irq_enable=0)
             await env.send([stuck(mma())])
         await end_stuck_heads(env, [cm.Q_MMA])
@@ -807,9 +804,7 @@ async def apb_back_to_back(dut):
     """APB transfers with no idle cycle between them: every access phase completes at its
     first edge, with the read data and PSLVERR of the register map, and a read right after a
     write of the same register returns the new value."""
-    env = await start(dut, 405)
-    begin(env)
-    pins = Pins(env)
+    env, pins, _ = await pin_start(dut, 405)
 
     async def body():
         problems = []
@@ -838,10 +833,7 @@ async def apb_outputs_ignore_access_inputs(dut):
     PRDATA, PSLVERR and PREADY come from registers and the address of the setup phase, so
     none may move. The inputs are put back before the edge, which then completes the read of
     the setup address."""
-    env = await start(dut, 407)
-    begin(env)
-    pins = Pins(env)
-    rng = random.Random(407)
+    env, pins, rng = await pin_start(dut, 407)
     problems = []
 
     async def body():
@@ -884,9 +876,7 @@ async def apb_beside_commands(dut):
     accepts a command, or whose setup phase does, and a write of WDOG_LIMIT in the accepting
     cycle. A read returns the value before the update of its access cycle, and both the
     write and the command take effect."""
-    env = await start(dut, 406)
-    begin(env)
-    pins = Pins(env)
+    env, pins, _ = await pin_start(dut, 406)
     problems = []
 
     async def body():
