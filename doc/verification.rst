@@ -679,9 +679,12 @@ retire in the window.
        retires the head. The held MMA is cancelled in the halted queue.
    * - ``held_command_enters_after_retirement``
      - A NOP held for the full MMA queue behind a head that waits for a
-       slow LOAD, with a store NOP waiting behind it. RETIRED1 is read back
-       to back, and ``cmd_ready_o`` must rise 2 cycles after the retirement
-       cycle that those reads bracket. Every command then runs.
+       slow LOAD, with a store NOP waiting behind it. The head sets its
+       ``irq`` flag, so ``irq_o`` gives its retire cycle, and the store NOP
+       must be accepted 2 cycles after it. POINTERS1, read back to back,
+       shows an occupancy of 32 up to the retirement and 31 in the cycle
+       after it, and ``cmd_free_mma_o`` reads 0 throughout. Every command
+       then runs.
    * - ``held_command_dropped_by_reset``
      - A command held at the port is gone after reset, and the first
        command after the release enters at the fourth edge.
@@ -700,10 +703,16 @@ retire in the window.
        completes at edge 4 with FREE reading 0x20_2020, and every queue is
        empty after it.
    * - ``apb_back_to_back``
-     - 22 transfers with no idle cycle between them, then with one: every
+     - 26 transfers with no idle cycle between them, then with one: every
        access phase completes at its first edge with the data and PSLVERR of
-       the register map, a read after a write of the same register returns
-       the new value, and ``pready_o`` is high at every edge after reset.
+       the register map, a read right after a write of the same register or
+       of BAR_SELECT sees the write, ``pready_o`` is high at every edge, and
+       ``prdata_o`` and ``pslverr_o`` are 0 at every edge but that of a
+       completing read (``prdata_o`` also when a write completes).
+   * - ``bar_status_beside_init``
+     - A BARRIER_INIT enters at edge *e*, so it is applied in cycle *e* + 6.
+       BAR_STATUS reads with their setup cycle at *e* + 4 to *e* + 7 see
+       it from a setup cycle of *e* + 6 on.
    * - ``apb_outputs_ignore_access_inputs``
      - ``paddr_i``, ``pwrite_i``, ``psel_i`` and ``penable_i`` change within
        the access cycle of a read. No watched output moves, and the read

@@ -7,9 +7,9 @@ import numpy as np
 from cocotb.triggers import RisingEdge, Timer
 
 import stimulus as st
-from env import (REG_BAR_SELECT, REG_BAR_STATUS, REG_BUILD, REG_FREE, REG_ID, REG_IRQ_ENABLE,
-                 REG_POINTERS0, REG_QSTATUS, REG_RETIRED0, REG_WDOG_LIMIT0, MemoryTiming,
-                 watchdog)
+from env import (REG_BAR_RELOAD_BYTES, REG_BAR_SELECT, REG_BAR_STATUS, REG_BUILD, REG_FREE,
+                 REG_ID, REG_IRQ_ENABLE, REG_POINTERS0, REG_QSTATUS, REG_RETIRED0,
+                 REG_WDOG_LIMIT0, MemoryTiming, watchdog)
 from model import commands as cm
 from tb_builds import BUILD_DEFAULT, FEATURE_BITS
 from tb_errors import (HEAD_AFTER_ACCEPT, NEVER, WDOG_DEFAULT, PinApb, begin, clear_halt,
@@ -443,9 +443,11 @@ async def full_mma_queue_then_load(dut):
 @cocotb.test()
 async def held_command_enters_after_retirement(dut):
     """A NOP sent to the full MMA queue is held while the head waits for a slow LOAD, and a
-    store-queue NOP behind it waits too. RETIRED1 is read back to back meanwhile. The held
-    NOP enters in the cycle after the head retires, cmd_ready_o rises in the cycle after
-    that, the MMA free count reads 0 throughout, and every command then runs."""
+    store-queue NOP waits behind it. The head asks for an interrupt, so irq_o rises after
+    the edge that ends its retire cycle. The held NOP enters at the next edge and
+    cmd_ready_o rises after that one. Meanwhile POINTERS1 is read back to back: the held
+    NOP is not in the occupancy, which reads 32 up to the retirement and 31 in the cycle
+    after it, and cmd_free_mma_o reads 0 throughout. Every command then runs."""
     env = await start(dut, 409, MemoryTiming(read_latency=(150, 160)))
     rng = np.random.default_rng(409)
     pins = Pins(env)
@@ -454,12 +456,15 @@ async def held_command_enters_after_retirement(dut):
     setup.add(tensor_entry, gate_load)
     model = begin(env)
     problems = []
+    pointers = REG_POINTERS0 + 4 * cm.Q_MMA
 
     async def body():
+        await write(env, REG_IRQ_ENABLE, 1 << (1 + cm.Q_MMA))
         await env.send(setup.stream)
-        queue = [cm.Nop(qsel=cm.Q_MMA).wait(gate, 0)] + [cm.Nop(qsel=cm.Q_MMA)
-                                                          for _ in range(DEPTH - 1)]
-        await fill_mma_queue(env, pins, queue, problems)
+        head = cm.Nop(qsel=cm.Q_MMA).wait(gate, 0)
+        head.irq = True
+        await fill_mma_queue(env, pins, [head] + [cm.Nop(qsel=cm.Q_MMA)
+                                                  for _ in range(DEPTH - 1)], problems)
         extra = cm.Nop(qsel=cm.Q_MMA)
         pins.present(extra)
         offered = await pins.step()
@@ -472,12 +477,12 @@ async def held_command_enters_after_retirement(dut):
         pins.present(behind)
         reads = []
         held = []
-        pins.apb.setup_read(REG_RETIRED0 + 4 * cm.Q_MMA)
+        pins.apb.setup_read(pointers)
         while True:
             sample = await pins.step()
             if sample.apb_done:
-                reads.append((sample.edge, sample.prdata))
-                pins.apb.setup_read(REG_RETIRED0 + 4 * cm.Q_MMA)
+                reads.append((sample.edge, sample.prdata >> 16 & 0x3F))
+                pins.apb.setup_read(pointers)
             elif sample.psel:
                 pins.apb.enable()
             if sample.accepted or sample.edge > offered.edge + 600:
@@ -490,25 +495,29 @@ async def held_command_enters_after_retirement(dut):
         pins.apb.idle()
         env.model_submit(behind)
 
-        counts = [count for _, count in reads]
-        if not sample.accepted or counts[-1] == counts[0]:
-            problems.append(f"the store NOP accepted {sample.accepted}, RETIRED1 reads "
-                            f"{counts[0]} to {counts[-1]}")
+        raised = [s.edge for s in held + [sample] if s.irq]
+        if not sample.accepted or not raised:
+            problems.append(f"the store NOP accepted {sample.accepted}, irq_o raised "
+                            f"{bool(raised)}")
         else:
-            after = next(i for i, (_, count) in enumerate(reads) if count > counts[0])
-            # the head retired in a cycle from the edge of the read before to the one ahead
-            earliest, latest = reads[after - 1][0], reads[after][0] - 1
-            if not earliest + 2 <= sample.edge <= latest + 2:
-                problems.append(f"cmd_ready_o rose at edge {sample.edge}, the head retired "
-                                f"in a cycle from {earliest} to {latest}")
+            retire = raised[0] - 1
+            if sample.edge != retire + 2:
+                problems.append(f"cmd_ready_o rose {sample.edge - retire} edges after the "
+                                f"retire cycle of the head, Command port gives 2")
             full = [s.edge for s in held if s.free[cm.Q_MMA] != 0]
             if full:
                 problems.append(f"cmd_free_mma_o not 0 while held, first at edge {full[0]}")
+            for edge, occupancy in reads:
+                want = DEPTH if edge <= retire else DEPTH - 1 if edge == retire + 1 else None
+                if want is not None and occupancy != want:
+                    problems.append(f"POINTERS1 occupancy {occupancy} at edge "
+                                    f"{edge - retire} after the retire cycle, rule {want}")
         if any(s.ready for s in held):
             problems.append("cmd_ready high while the NOP was held")
 
         await env.wait_retired(model.retired_counts(), poll=8)
-        await finish(env, barriers=(gate,), irq_enable=0)
+        await finish(env, barriers=(gate,), irq_enable=1 << (1 + cm.Q_MMA))
+        await write(env, REG_IRQ_ENABLE, 0)
         assert not problems, "\n".join(problems)
     await watchdog(body(), 4000)
 
@@ -764,10 +773,14 @@ APB_SEQUENCE = [
     (True, UNMAPPED, 0x99, 0, True),
     (False, UNMAPPED, 0, 0, True),
     (True, REG_BAR_SELECT, 5, 0, False),
+    (False, REG_BAR_STATUS, 0, 3 << 16 | 2, False),
     (False, REG_BAR_SELECT, 0, 5, False),
+    (True, REG_BAR_SELECT, 0, 0, False),
+    (False, REG_BAR_STATUS, 0, 0, False),
+    (True, REG_BAR_SELECT, 5, 0, False),
+    (False, REG_BAR_RELOAD_BYTES, 0, 48, False),
     (True, REG_WDOG_LIMIT0 + 8, 0, 0, False),
     (False, REG_WDOG_LIMIT0 + 8, 0, WDOG_DEFAULT, False),
-    (False, REG_BAR_STATUS, 0, 0, False),
     (True, REG_BAR_SELECT, 0, 0, False),
     (True, REG_WDOG_LIMIT0, WDOG_DEFAULT, 0, False),
     (True, REG_WDOG_LIMIT0 + 4, WDOG_DEFAULT, 0, False),
@@ -801,13 +814,17 @@ async def run_transfers(pins, transfers, idle_between=0):
 
 @cocotb.test()
 async def apb_back_to_back(dut):
-    """APB transfers with no idle cycle between them: every access phase completes at its
-    first edge, with the read data and PSLVERR of the register map, and a read right after a
-    write of the same register returns the new value."""
+    """APB transfers with no idle cycle between them, then with one: every access phase
+    completes at its first edge, with the read data and PSLVERR of the register map, and a
+    read right after a write of the same register, or of BAR_SELECT, sees the write.
+    PRDATA and PSLVERR are 0 at every other edge, and PRDATA is 0 when a write completes."""
     env, pins, _ = await pin_start(dut, 405)
 
     async def body():
         problems = []
+        await drain(env, [cm.BarrierInit(bar=5, arrivals=3, bytes=48)])
+        await pins.after_host()
+        first = pins.edge + 1
         for idle in (0, 1):
             results = await run_transfers(pins, APB_SEQUENCE, idle)
             for (write_access, address, _, want, error), (sample, waited) in zip(APB_SEQUENCE,
@@ -819,9 +836,15 @@ async def apb_back_to_back(dut):
                     problems.append(f"{label}: PSLVERR {sample.pslverr}")
                 if not write_access and sample.prdata != want:
                     problems.append(f"{label}: PRDATA {sample.prdata:#x}, map gives {want:#x}")
-        low = [sample.edge for sample in pins.samples if not sample.pready]
+        samples = [sample for sample in pins.samples if sample.edge >= first]
+        low = [sample.edge for sample in samples if not sample.pready]
         if low:
             problems.append(f"pready low at {len(low)} edges after reset, first {low[0]}")
+        stray = [(sample.edge - first, hex(sample.prdata), sample.pslverr) for sample in samples
+                 if (not sample.apb_done or sample.pwrite) and sample.prdata
+                 or not sample.apb_done and sample.pslverr]
+        if stray:
+            problems.append(f"(edge, PRDATA, PSLVERR) outside a completing read {stray[:6]}")
         assert not problems, "\n".join(problems)
         await finish(env, irq_enable=0)
     await watchdog(body(), 3000)
@@ -867,6 +890,46 @@ async def apb_outputs_ignore_access_inputs(dut):
         await write(env, REG_WDOG_LIMIT0 + 4, WDOG_DEFAULT)
         await finish(env, irq_enable=0)
         assert not problems, "\n".join(problems[:12])
+    await watchdog(body(), 3000)
+
+
+@cocotb.test()
+async def bar_status_beside_init(dut):
+    """A BARRIER_INIT enters at edge e, becomes the head and starts in cycle e + 5 and is
+    applied in cycle e + 6. A BAR_STATUS read sees it when its setup cycle is e + 6 or
+    later, and not when the INIT is applied in its access cycle or after it."""
+    env, pins, _ = await pin_start(dut, 411)
+    problems = []
+
+    async def body():
+        for trial, offset in enumerate((5, 6, 4, 7)):
+            bar = 20 + trial
+            await write(env, REG_BAR_SELECT, bar)
+            await pins.after_host()
+            init = cm.BarrierInit(bar=bar, arrivals=2 + trial, bytes=16 * trial)
+            pins.present(init)
+            entered = await pins.step()
+            pins.withdraw()
+            if not entered.accepted:
+                problems.append(f"trial {trial}: INIT refused")
+                continue
+            env.model_submit(init)
+            while pins.edge < entered.edge + offset - 1:
+                await pins.step()
+            pins.apb.setup_read(REG_BAR_STATUS)
+            await pins.step()
+            pins.apb.enable()
+            access = await pins.step()
+            pins.apb.idle()
+            applied = entered.edge + HEAD_AFTER_ACCEPT + 1
+            want = (2 + trial) << 16 | 2 if access.edge - 1 >= applied else 0
+            if access.prdata != want:
+                problems.append(f"trial {trial}: setup cycle e + {offset}, BAR_STATUS "
+                                f"{access.prdata:#x}, rule {want:#x}")
+            await pins.steps(4)
+        await write(env, REG_BAR_SELECT, 0)
+        await finish(env, barriers=range(20, 24), irq_enable=0)
+        assert not problems, "\n".join(problems)
     await watchdog(body(), 3000)
 
 

@@ -12,6 +12,7 @@ PORT_TESTS = [
     "reset_mid_traffic_ports",
     "apb_back_to_back",
     "apb_outputs_ignore_access_inputs",
+    "bar_status_beside_init",
     "apb_beside_commands",
     "decode_per_queue_default",
 ]
