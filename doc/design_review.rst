@@ -59,9 +59,11 @@ Plan review
      - Hang until the watchdog
      - The port drives a free-entry count per queue, and the producer sends
        only to a queue with room.
-     - ``full_mma_queue_load_gets_in`` (the LOAD still enters) and
+     - ``full_mma_queue_load_gets_in`` (the LOAD still enters),
        ``blocked_queue_ends_by_watchdog`` (the blocked case ends through
-       the watchdog)
+       the watchdog) and ``full_mma_queue_then_load`` (a 33rd MMA held at
+       the registered port, and the LOAD accepted two cycles after the
+       watchdog retires the head)
    * - R4
      - An arrival whose bytes overshoot was found by bar after the command
        had retired, giving a second retirement and leaving younger writes

@@ -276,8 +276,8 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 | Cells of the whole block after synthesis, ASAP7, before the registered operand port | 6,206,402 and 192 RAM macros: 64 dot units 3,654,208, seq 972,895, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473, top-level glue 258 | | `make synth` |
 | `make synth` from an empty work folder, 2 cores (`NUM_CORES=2`), before the registered operand port and before the unit-boundary list and the seq breakdown were added | 5,661 s wall time, 12.4 GB peak memory (the timer). Unit synthesis 87 minutes, opc the longest (54 minutes, 9.2 GB), then seq (38 minutes, 3.1 GB) and epi (27 minutes, 3.0 GB) | | `make synth` |
 | seq in generic gates, an estimate before technology mapping | 444,348 gates, 95,495 of them flops, 78,418 of those in the operand buffer. The run took 253 s and 1.2 GB | | `make -C syn seq-breakdown` |
-| bar at 4 barriers laid out, ASAP7, 3,125 ps, before the input clock latency of layout builds | 8,240 cells, 968.8 um2, worst setup slack 16.2 ps (WC) and 1,598.5 ps (BC), worst hold slack 65.6 ps (WC) and 27.0 ps (BC), every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
-| bar layout run on 2 cores of a heavily loaded machine | 8,201 s wall time, 4.37 GB peak memory | | `make pnr-bar` |
+| bar at 4 barriers laid out, ASAP7, 3,125 ps, with the input clock latency of layout builds | 9,191 cells, 1,046.5 um2, worst setup slack 25.8 ps (WC) and 1,484.8 ps (BC), worst hold slack 87.2 ps (WC) and 39.4 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
+| bar layout run on 2 cores (`PNR_CORES=2`) beside the dot unit layout | 2,819 s wall time, 3.33 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | Synthesized cmd at full size, from unknown state through reset | every control output known from the last cycle of reset on, measured before the decode registers lost their reset and not run since | every control output known | `make netlist-xcheck` |
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
