@@ -453,13 +453,13 @@ that no test reaches yet is listed, with its reason, in
 same way as a known test failure. It is reported but does not fail the
 run, and once a run hits it the script fails until the entry is removed.
 
-The table gives the figures of the ``make test`` run (571 passed, one
-known failure) of the four-core CI run on the final RTL in Run time, read
-by ``make coverage``: 281 runs of the unit and top-level testbenches, the full dot
+The table gives the figures of the ``make test`` run (590 passed, two
+known failures) of the six-core CI run on the final RTL in Run time, read
+by ``make coverage``: 298 runs of the unit and top-level testbenches, the full dot
 array and the default top-level build included. The reduced top-level
 builds are built without coverage and add nothing. Every unit is above
 90% of lines and of branches, and every bin of the 50 cover points was
-hit. The report took 9 s.
+hit.
 
 .. list-table::
    :header-rows: 1
@@ -470,8 +470,8 @@ hit. The report took 9 s.
      - Branches
      - Unhit, in short
    * - cmd
-     - 138 of 138, 100%
-     - 137 of 138, 99.3%
+     - 139 of 139, 100%
+     - 171 of 172, 99.4%
      - the error log's overflow count saturating at 0xFFFF
    * - bar
      - 23 of 23, 100%
@@ -479,7 +479,7 @@ hit. The report took 9 s.
      -
    * - tdma
      - 126 of 128, 98.4%
-     - 327 of 332, 98.5%
+     - 331 of 336, 98.5%
      - a kill reaching the fill while it holds a row and the walker while
        it starts, the walker's default state, and 4 if branches that
        return from a function
@@ -520,8 +520,8 @@ hit. The report took 9 s.
      - 26 of 26, 100%
      -
    * - all
-     - 774 of 787, 98.3%
-     - 1,014 of 1,028, 98.6%
+     - 775 of 788, 98.4%
+     - 1,052 of 1,066, 98.7%
      -
 
 Verilator 5.052 never counts a case item or an if branch whose statement

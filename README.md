@@ -117,8 +117,8 @@ them. The channels carry the wires of every unit pin that faces another unit out
 edge, and the buffers on them. A macro halo of that size would also keep those buffers out.
 
 The other units leave the list of `make pnr`, because each stays past what routes on our machines
-at any size that keeps its logic. The detailed route of the dot unit (60,087 cells) already takes
-about 20 GB of the 24 GB. `make synth` synthesizes and times them at full size.
+at any size that keeps its logic. The layout of the dot unit (60,153 cells) already peaks at 22.8 GiB
+of the machine's 23.5 GiB, in its detailed route. `make synth` synthesizes and times them at full size.
 
 | Unit | Cells | Measured by |
 |---|---|---|
@@ -276,6 +276,8 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 | Cells of the whole block after synthesis, ASAP7, before the registered operand port | 6,206,402 and 192 RAM macros: 64 dot units 3,654,208, seq 972,895, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473, top-level glue 258 | | `make synth` |
 | `make synth` from an empty work folder, 2 cores (`NUM_CORES=2`), before the registered operand port and before the unit-boundary list and the seq breakdown were added | 5,661 s wall time, 12.4 GB peak memory (the timer). Unit synthesis 87 minutes, opc the longest (54 minutes, 9.2 GB), then seq (38 minutes, 3.1 GB) and epi (27 minutes, 3.0 GB) | | `make synth` |
 | seq in generic gates, an estimate before technology mapping | 444,348 gates, 95,495 of them flops, 78,418 of those in the operand buffer. The run took 253 s and 1.2 GB | | `make -C syn seq-breakdown` |
+| Dot unit laid out alone, ASAP7, 3,125 ps | 60,153 cells, 7,402.9 um2, worst setup slack 175.3 ps (WC) and 1,565.5 ps (BC), worst hold slack 65.5 ps (WC) and 29.3 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-dot` |
+| Dot unit layout run on 6 cores (`PNR_CORES=6`), with at most about 2 GB of other jobs beside it | 5,917 s wall time, 22.8 GiB peak memory of 23.5 GiB (the detailed route: 3,240 s, seven iterations from 17,359 violations to none) | | `make pnr-dot` |
 | bar at 4 barriers laid out, ASAP7, 3,125 ps, with the input clock latency of layout builds | 9,191 cells, 1,046.5 um2, worst setup slack 25.8 ps (WC) and 1,484.8 ps (BC), worst hold slack 87.2 ps (WC) and 39.4 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores (`PNR_CORES=2`) beside the dot unit layout | 2,819 s wall time, 3.33 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
@@ -320,8 +322,10 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
   that this case lost before came from its own placement of B rows 4 to 7 in the LOAD's banks
   (design review, F-R7).
 - `make synth` has not been run since the operand port of tile memory was registered, a change
-  that also added registers in the tile-memory read lanes and in epi. Its rows under Measured
-  results describe the RTL before that change. The unit-boundary list has been produced only from
+  that also added registers in the tile-memory read lanes and in epi, nor since the command port
+  and APB readies were registered, each queue's decode was cut down to its own command kinds,
+  the A unit start of seq moved and the write tags of tdma became a module of their own. Its rows
+  under Measured results describe the RTL before these changes. The unit-boundary list has been produced only from
   the netlists of that older RTL and has not been compared with the table of the architecture notes
   (Unit boundaries), and the seq breakdown has not yet been part of a `make synth` run.
 - `make synth` times the block after synthesis only, so wires, placement and the buffering of resets
@@ -392,8 +396,8 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
   of no unit. The top-level case has not run with acc or tmem as netlist, whose libraries would
   need about 3.2 and 3.9 GiB to verilate by the same per-cell figure. Both targets fail until
   `make synth` has given a netlist of every unit.
-- `make coverage` over the runs of `make test` gives 98.3% of lines (774 of 787) and 98.6% of
-  branches (1,014 of 1,028) of the RTL, every unit above 90%, and every cover point bin hit (per
+- `make coverage` over the runs of `make test` gives 98.4% of lines (775 of 788) and 98.7% of
+  branches (1,052 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
   of the build without FP4, which no coverage build contains, are not tested. Verilator 5.052
   does not count 14 case items and if branches of seq and tdma functions that return from
