@@ -8,6 +8,7 @@ from common import ywm_build
 # so that none of them starts last and holds up the end of the run.
 LATE = ("dv/top/",)
 LONGEST_FIRST = (
+    "decode_per_queue_no",
     "accuracy",
     "epilogue_widths",
     "epilogue_formats",
