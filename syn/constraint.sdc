@@ -35,6 +35,25 @@ if { $layout && !$top } {
 
 set_input_delay -max [expr { $port_delay + $input_latency }] -clock $clock_name $data_inputs
 set_input_delay -min [expr { 20 + $input_latency }] -clock $clock_name $data_inputs
+
+# ARRAY INPUTS
+# In the dot array layout the neighbour that drives an input sits behind the
+# array's own clock tree as well as a unit's. Its launch is therefore taken
+# from the clock at a unit's clock pin, plus the same latency as above. Against
+# the clock source, the hold repair of the array met 15,077 endpoints short by
+# up to 435 ps at the unit pins and ran out of buffers.
+set array [expr { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "ywm_dot_array" }]
+if { $layout && $array } {
+  set units [get_cells -hierarchical -filter "ref_name == ywm_dot_unit"]
+  if { [llength $units] == 0 } {
+    error "constraint.sdc: no ywm_dot_unit instance for the array input reference"
+  }
+  set unit_clock [get_pins "[get_full_name [lindex $units 0]]/clk_i"]
+  set_input_delay -max [expr { $port_delay + $input_latency }] -clock $clock_name \
+    -reference_pin $unit_clock $data_inputs
+  set_input_delay -min [expr { 20 + $input_latency }] -clock $clock_name \
+    -reference_pin $unit_clock $data_inputs
+}
 set_output_delay -max $port_delay -clock $clock_name [all_outputs]
 set_output_delay -min 0 -clock $clock_name [all_outputs]
 
