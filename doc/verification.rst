@@ -1896,6 +1896,16 @@ the lint figure is not representative. A full two-core run has not been
 made since the run above. The cases added since then take 284 s of test
 time on two cores with two workers, about 2.5 minutes of a two-core run.
 
+With the registered command port, the per-queue decode, the A unit start
+and the LOAD abort fix, ``.ci/run`` passed on six cores
+(``taskset -c 0-5``) in 1,714 s, with tests 1,055 s (590 passed, two known
+failures), proofs 78 s and mutants 184 s (three copies), while the dot
+array layout ran on the other cores. The cases added since the four-core
+run took 1,240 s of wall time and 1,628 s of test time on two cores with
+two workers (``taskset -c 6,7``), which puts a two-core run at about
+73 minutes. The decode matrices of the three reduced builds take 1,504 s
+of that, because the model of a reduced build is compiled at ``-O0``.
+
 Most of the time goes into the tests. Their simulator builds now take a
 small part of it, and the top-level cases are bound by the Python
 testbench and model rather than by the simulator. These choices keep CI
