@@ -142,7 +142,9 @@ a neighbouring unit. The register that drives an input sits behind the same cloc
 unit's own, so the input delays of a layout build add 250 ps of clock latency, about the middle of
 the dot unit's insertion delay after clock tree synthesis (178 ps to 343 ps at the slow corner).
 Against an ideal launch, the hold repair of the dot unit ran out of buffers with 1,216 input
-paths short by up to 248 ps. A unit's reset is timed like any input, with recovery and removal
+paths short by up to 248 ps. In the dot array the same latency is added to the clock at a unit's
+clock pin, because the neighbour that drives an array input sits behind the array's tree as
+well as a unit's. A unit's reset is timed like any input, with recovery and removal
 checks. The only exception is the false path from the block's own `rst_ni`, which enters the
 reset synchronizer of `ywm_top`. Hold is repaired to a margin of 20 ps at both corners.
 
@@ -278,6 +280,7 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 | seq in generic gates, an estimate before technology mapping | 444,348 gates, 95,495 of them flops, 78,418 of those in the operand buffer. The run took 253 s and 1.2 GB | | `make -C syn seq-breakdown` |
 | Dot unit laid out alone, ASAP7, 3,125 ps | 60,153 cells, 7,402.9 um2, worst setup slack 175.3 ps (WC) and 1,565.5 ps (BC), worst hold slack 65.5 ps (WC) and 29.3 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-dot` |
 | Dot unit layout run on 6 cores (`PNR_CORES=6`), with at most about 2 GB of other jobs beside it | 5,917 s wall time, 22.8 GiB peak memory of 23.5 GiB (the detailed route: 3,240 s, seven iterations from 17,359 violations to none) | | `make pnr-dot` |
+| 2 x 2 dot array from the dot unit's abstract, after clock tree synthesis, input launch from a unit's clock pin | worst setup slack -404.8 ps (WC) over 696 unit inputs, total -62,715 ps, no hold violation. Stopped there, because the miss needs a register stage in the RTL | 0 ps or more | `make pnr-array` |
 | bar at 4 barriers laid out, ASAP7, 3,125 ps, with the input clock latency of layout builds | 9,191 cells, 1,046.5 um2, worst setup slack 25.8 ps (WC) and 1,484.8 ps (BC), worst hold slack 87.2 ps (WC) and 39.4 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores (`PNR_CORES=2`) beside the dot unit layout | 2,819 s wall time, 3.33 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
@@ -352,14 +355,17 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
   129,696 gates, metadata 64,852 and A scales about 26,700), the row multiplexer of the B returns
   (65,088), and the double-buffered A slice and metadata with the kept scale chunk (57,344 flops).
   A sparse FP4 step uses all 128 bits of a metadata chunk, so metadata is kept whole.
-- Only bar (4 barriers) has passed `make pnr` so far, and that was before the input clock latency
-  of layout builds was added. The dot unit (`make pnr-dot`) reaches detailed routing but has no
-  result. After global routing it has 60,087 cells in 7,486 um2 (32% utilization), a worst setup
-  slack of 127.5 ps at the slow corner, no hold path within the 20 ps margin and no routing
-  overflow. Detailed routing then needs about 20 GB. One run was ended by the kernel for lack of
-  memory beside other jobs, and the next was stopped in its second iteration with 5,738 routing
-  violations left (17,359 after the first iteration). The 2 x 2 dot array (`make pnr-array`) places
-  the abstract of the routed dot unit, so it has no result either.
+- The 2 x 2 dot array (`make pnr-array`) has no passing layout. The dot unit and bar pass
+  `make pnr` (Measured results), and the array places the routed unit's abstract four times.
+  Timed against the clock source, the array's inputs met the units' clock pins, which sit behind
+  the array's own clock tree, so the hold repair of clock tree synthesis found 15,077 endpoints
+  short by up to 435 ps and stopped at its buffer limit. With the input launch taken from a
+  unit's clock pin (`syn/constraint.sdc`), hold is met, but after the repair of clock tree
+  synthesis 696 unit inputs still miss setup at the slow corner, by up to 404.8 ps (worst at
+  `c_zero_i`, 62,715 ps in all), and the run was stopped there. The
+  unit budgets 150 ps outside each input for a register of its neighbour, and the array's own
+  wires from its ports to two or four units (about 235 um to 400 um) take more than that. The
+  fix belongs in the RTL: a register stage in the array at the inputs it broadcasts.
 - The power grid of the 2 x 2 dot array layout does not reach the dot units. Their VDD and VSS
   pins are the unit's own M6 straps, and the unit routes signals up to M7, which its abstract
   blocks over the whole unit, so no strap or via of the array can meet them. The array's grid
