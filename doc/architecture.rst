@@ -446,27 +446,31 @@ nothing of its own in seq or acc.
      - opc unpack, 2:4 candidates, positions and duplicate check (``OpcLatency`` = 1), acc read
        of C accepted
    * - 1
-     - dot stage 1, 2:4 select, significand products beside the product-exponent maximum tree
+     - 2:4 select of B, then the dot port registers of operands, scales and mode
    * - 2
-     - dot stage 2, compare with C's exponent (C arrives at ``CLatency`` = 2), shift amounts,
-       masked FP4 block sums
+     - dot stage 1, significand products beside the product-exponent maximum tree
    * - 3
+     - dot stage 2, compare with C's exponent, shift amounts, masked FP4 block sums (C reaches
+       the array at ``CLatency`` = 2 and is registered at the unit pins like the operands)
+   * - 4
      - dot stage 3, alignment into the window, truncation, negation, compression and
        carry-propagate add
-   * - 4
-     - dot stage 4, magnitude of the window sum
    * - 5
-     - dot stage 5, leading-zero count and normalize
+     - dot stage 4, magnitude of the window sum
    * - 6
-     - dot stage 6, round, pack, specials, INT32 result
+     - dot stage 5, leading-zero count and normalize
    * - 7
-     - result leaves the array (``StepLatency`` = 7) and is written to acc
+     - dot stage 6, round, pack, specials, INT32 result
+   * - 8
+     - result leaves the array (``StepLatency`` = 8) and is written to acc
 
 Cycles are counted from the step at the opc input. The latencies are the
 ``ywm_num_pkg`` constants, and a stage added for timing moves them. The exponent maximum
 over 33 terms is computed beside the multipliers, because one stage holding
 the whole tree and the shift subtractions would need about 5 ns against the
-3.125 ns clock. The array has no backpressure. seq inserts bubbles and
+3.125 ns clock. Every input of a dot unit goes into a register at its pin, behind only
+the 2:4 select, because an A row and a B column are wired to a whole row or column of
+units, and those wires take most of a cycle on their own. The array has no backpressure. seq inserts bubbles and
 nothing stalls inside.
 
 Every step reads C for its block and writes D back. A block recurs one pass
@@ -577,11 +581,11 @@ seq's C and the result in block order unchanged.
    * - ``d_valid_o``, ``d_err_o``, ``d_err_row_o``, ``d_err_group_o``, ``d_tag_o``
      - out
      - 1, 1, 3, 5, 31
-     - Step control delayed by ``DotStages``, cycle 7
+     - Step control delayed by ``DotStages``, cycle 8
    * - ``d_o``
      - out
      - Rows·Cols × 32
-     - Result word of unit (r, c) at word r·Cols + c, cycle 7
+     - Result word of unit (r, c) at word r·Cols + c, cycle 8
 
 Cycles are counted as in the step table above. The array asserts that
 ``c_valid_i`` is high in the cycle that C is due.

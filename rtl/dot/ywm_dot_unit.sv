@@ -15,7 +15,7 @@ module ywm_dot_unit
     input  operand_scale_t        b_scale_i,
     input  logic           [31:0] c_i,        // one cycle after a_i and b_i
     input  logic                  c_zero_i,
-    output logic           [31:0] d_o         // six cycles after a_i and b_i
+    output logic           [31:0] d_o         // seven cycles after a_i and b_i
 );
 
   `include "ywm_assert.svh"
@@ -60,6 +60,28 @@ module ywm_dot_unit
     // verilator lint_on UNUSEDSIGNAL
   end
 
+  // PORT REGISTERS
+  // The operands are registered next to the pins, behind only the 2:4
+  // select, because the array wires each A row and B column to a whole row
+  // or column of units, and those wires take most of a cycle.
+  prod_mode_e           mode_q;
+  unit_operand_t        a_q;
+  unit_operand_t        b_q;
+  operand_scale_t       a_scale_q;
+  operand_scale_t       b_scale_q;
+  logic          [31:0] c_q;
+  logic                 c_zero_q;
+
+  always_ff @(posedge clk_i) begin
+    mode_q <= mode_i;
+    a_q <= a_i;
+    b_q <= b_operand;
+    a_scale_q <= a_scale_i;
+    b_scale_q <= b_scale_i;
+    c_q <= c_i;
+    c_zero_q <= c_zero_i;
+  end
+
   // STAGE 1: PRODUCTS AND EXPONENT MAXIMUM
   logic is_int;
   logic is_fp4;
@@ -70,17 +92,17 @@ module ywm_dot_unit
   logic [Fp4Products-1:0] fp4_term;
   logic [Fp4Products-1:0][Fp4ExpWidth:0] fp4_exp;
 
-  assign is_int = (mode_i == PM_INT);
-  assign is_fp4 = EnFp4 && (mode_i == PM_FP4);
+  assign is_int = (mode_q == PM_INT);
+  assign is_fp4 = EnFp4 && (mode_q == PM_FP4);
 
   ywm_dot_mul_bank #(
       .EnFp4(EnFp4)
   ) u_mul_bank (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .mode_i     (mode_i),
-      .a_i        (a_i),
-      .b_i        (b_operand),
+      .mode_i     (mode_q),
+      .a_i        (a_q),
+      .b_i        (b_q),
       .low_prod_o (low_prod),
       .high_prod_o(high_prod),
       .lane_o     (lane),
@@ -144,7 +166,7 @@ module ywm_dot_unit
         .max_o  (path_top[j])
     );
 
-    assign path_base[j] = ProdExpWidth'(a_scale_i.exp[j]) + ProdExpWidth'(b_scale_i.exp[j]) -
+    assign path_base[j] = ProdExpWidth'(a_scale_q.exp[j]) + ProdExpWidth'(b_scale_q.exp[j]) -
         ProdExpWidth'(ScaleBiasSum);
     assign path_exp[j] = path_base[j] + ProdExpWidth'(path_top[j]);
     assign path_valid[j] = path_any[j] && is_fp4;
@@ -173,7 +195,7 @@ module ywm_dot_unit
   logic prod_all_neg;
 
   always_comb begin
-    prod_nan = is_fp4 && (a_scale_i.nan || b_scale_i.nan);
+    prod_nan = is_fp4 && (a_scale_q.nan || b_scale_q.nan);
     prod_pos_inf = 1'b0;
     prod_neg_inf = 1'b0;
     prod_all_neg = 1'b1;
@@ -211,7 +233,7 @@ module ywm_dot_unit
     for (int l = 0; l < Lanes; l++) s1_sign_q[l] <= lane[l].sign;
     s1_fp4_neg_q <= fp4_sign & fp4_term;
     s1_base_q <= path_base;
-    s1_mode_q <= mode_i;
+    s1_mode_q <= mode_q;
     s1_any_q <= prod_any;
     s1_max_q <= prod_max;
     s1_nan_q <= prod_nan;
@@ -252,7 +274,7 @@ module ywm_dot_unit
 
   // A zero C from c_zero_i is +0.0, or integer 0.
   always_comb begin
-    c_word = c_zero_i ? 32'h0 : c_i;
+    c_word = c_zero_q ? 32'h0 : c_q;
     c_sign = c_word[31];
     c_exp_field = c_word[30:23];
     c_frac = c_word[22:0];

@@ -6,7 +6,7 @@ package ywm_num_pkg;
   // result at the dot array output.
   localparam int unsigned OpcLatency = 1;
   localparam int unsigned CLatency = 2;
-  localparam int unsigned StepLatency = 7;
+  localparam int unsigned StepLatency = 8;
   localparam int unsigned DotStages = StepLatency - OpcLatency;
 
   // OPERAND FORM
