@@ -64,7 +64,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement for the layout builds. The dot unit has 4,955
 # ports, so its die is made larger than its cells need to give the pins room
 # on the edge.
-CORE_UTILIZATION_ywm_dot_unit := 30
+# At 25% the unit's M2 to M5 keep about the routing per cell of M2 to M7 at 30%.
+CORE_UTILIZATION_ywm_dot_unit := 25
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= 0.60
 
@@ -77,6 +78,18 @@ export HOLD_SLACK_MARGIN ?= 20
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/pnr_corners.tcl
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# DOT UNIT LAYOUT
+# The unit is a block of the array layout. It takes the platform's block
+# grid, whose M5 straps and ring are its power pins, and routes no higher
+# than M5, so that the array can run M6 straps over it and drop vias onto
+# those pins. Its signal pins use two layers on each edge.
+ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),ywm_dot_unit-pnr)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+export IO_PLACER_H = M2 M4
+export IO_PLACER_V = M3 M5
+endif
 
 # DOT ARRAY LAYOUT
 # The layout build of the array places the abstract of the dot unit layout
