@@ -2059,9 +2059,12 @@ Not covered yet
 * ``make synth`` times the block after synthesis only. Wires, placement
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
-  of one unit. Only bar has been laid out (``make pnr-bar``, at 4
-  barriers), and it passed. The dot unit reaches detailed routing and has
-  no routed result, so the 2 x 2 dot array has none either.
+  of one unit. bar passes its layout (``make pnr-bar``, at 4 barriers).
+  The dot unit passed its layout before its inputs were registered, with
+  the platform's default power grid and routing up to M7. Neither the dot
+  unit nor the 2 x 2 dot array has been laid out with the block grid and
+  the M5 routing limit that let the array power the units (README,
+  Layout), and the array has no passing layout.
   The synthesized whole block has not been simulated (Netlist
   simulation). bar, the dot unit, acc and tmem pass from unknown state
   on netlists of the current RTL, each alone. cmd and tdma passed on

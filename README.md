@@ -109,16 +109,43 @@ The dot array is laid out hierarchically, with the unit laid out once:
   without redoing the layout (`WORK=` names another work folder). `make pnr-array` fails at once
   when the abstract is missing.
 
+The dot unit layout is a block of the array layout, so it leaves the top layers to the array:
+
+- Its power grid is the platform's block grid (`BLOCK_grid_strategy.tcl` of the asap7 platform,
+  used in place): M1 and M2 rails, a VDD and a VSS ring on M4 and M5, and M5 straps every
+  2.976 um. The M5 straps and the M5 sides of the ring are the unit's VDD and VSS pins.
+- Its signals route on M2 to M5 only (`MAX_ROUTING_LAYER`), so its abstract blocks M1 to M5 and
+  leaves M6 and above free over the unit.
+- Its signal pins are placed on M2 and M4 on the left and right edges and on M3 and M5 on the
+  top and bottom, two layers on each edge.
+- The array keeps the platform's standard-cell grid (`syn/pdn_array.tcl`), with M5 and M6
+  straps every 5.4 um, and adds a grid per unit that puts an M5 to M6 via wherever an M6 strap
+  of the array crosses a power pin of the unit. The array grid stays out of each unit and of a
+  2 um halo around it, the same halo that cuts the rows, so the unit's edge pins on M2 to M5
+  can be reached from the channels. The array routes up to M7, over the units as well.
+
 The ports of `ywm_dot_array` follow `Rows` and `Cols` (Architecture, Dot array ports), so the
-2 x 2 array has 10,076 pins. The dot unit has 4,955, and its die is sized for 30% utilization
-instead of 40%, so that they fit on the edge. The array die is sized for 40% with the macros,
-and `syn/array_macros.tcl` places the units on a grid in its centre with 80 um channels between
-them. The channels carry the wires of every unit pin that faces another unit out to the array
-edge, and the buffers on them. A macro halo of that size would also keep those buffers out.
+2 x 2 array has 10,076 pins. The dot unit has 4,955, and its die is sized for 25% utilization
+instead of 40%. The lower figure gives the pins room on the edge and makes up for the two
+routing layers that the unit no longer uses. M6 and M7 held 23% of the routing capacity in the
+global route of the earlier unit layout at 30% (`make pnr-dot`), so at 25% M2 to M5 give each
+cell about 92% of the capacity that M2 to M7 gave before.
+
+The array die is sized for 40% with the macros, and `syn/array_macros.tcl` places the units on a
+grid in its centre with 80 um channels between them. The channels carry the wires of every unit
+pin that faces another unit out to the array edge, and the buffers on them. A macro halo of that
+size would also keep those buffers out.
+
+`make pnr-dot` and `make pnr-array` have not been run with this configuration, nor with the
+registered unit inputs (Architecture, MMA step), which add about 1,900 flops to each unit. The
+layout figures under Measured results come from the earlier configuration, in which the unit had
+the platform's default grid with its power pins on M6, routed up to M7 and was sized for 30%,
+and from the RTL before the unit inputs were registered.
 
 The other units leave the list of `make pnr`, because each stays past what routes on our machines
-at any size that keeps its logic. The layout of the dot unit (60,153 cells) already peaks at 22.8 GiB
-of the machine's 23.5 GiB, in its detailed route. `make synth` synthesizes and times them at full size.
+at any size that keeps its logic. The earlier layout of the dot unit (60,153 cells) already peaked
+at 22.8 GiB of the machine's 23.5 GiB, in its detailed route. `make synth` synthesizes and times
+them at full size.
 
 | Unit | Cells | Measured by |
 |---|---|---|
@@ -278,9 +305,9 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 | Cells of the whole block after synthesis, ASAP7, before the registered operand port | 6,206,402 and 192 RAM macros: 64 dot units 3,654,208, seq 972,895, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473, top-level glue 258 | | `make synth` |
 | `make synth` from an empty work folder, 2 cores (`NUM_CORES=2`), before the registered operand port and before the unit-boundary list and the seq breakdown were added | 5,661 s wall time, 12.4 GB peak memory (the timer). Unit synthesis 87 minutes, opc the longest (54 minutes, 9.2 GB), then seq (38 minutes, 3.1 GB) and epi (27 minutes, 3.0 GB) | | `make synth` |
 | seq in generic gates, an estimate before technology mapping | 444,348 gates, 95,495 of them flops, 78,418 of those in the operand buffer. The run took 253 s and 1.2 GB | | `make -C syn seq-breakdown` |
-| Dot unit laid out alone, ASAP7, 3,125 ps | 60,153 cells, 7,402.9 um2, worst setup slack 175.3 ps (WC) and 1,565.5 ps (BC), worst hold slack 65.5 ps (WC) and 29.3 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-dot` |
-| Dot unit layout run on 6 cores (`PNR_CORES=6`), with at most about 2 GB of other jobs beside it | 5,917 s wall time, 22.8 GiB peak memory of 23.5 GiB (the detailed route: 3,240 s, seven iterations from 17,359 violations to none) | | `make pnr-dot` |
-| 2 x 2 dot array from the dot unit's abstract, after clock tree synthesis, input launch from a unit's clock pin | worst setup slack -404.8 ps (WC) over 696 unit inputs, total -62,715 ps, no hold violation. Stopped there, because the miss needs a register stage in the RTL | 0 ps or more | `make pnr-array` |
+| Dot unit laid out alone, ASAP7, 3,125 ps, earlier configuration (default grid, routed to M7, 30%) and RTL before the registered inputs | 60,153 cells, 7,402.9 um2, worst setup slack 175.3 ps (WC) and 1,565.5 ps (BC), worst hold slack 65.5 ps (WC) and 29.3 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-dot` |
+| Dot unit layout run as above on 6 cores (`PNR_CORES=6`), with at most about 2 GB of other jobs beside it | 5,917 s wall time, 22.8 GiB peak memory of 23.5 GiB (the detailed route: 3,240 s, seven iterations from 17,359 violations to none) | | `make pnr-dot` |
+| 2 x 2 dot array from the abstract of that dot unit layout, after clock tree synthesis, input launch from a unit's clock pin, without a grid over the units | worst setup slack -404.8 ps (WC) over 696 unit inputs, total -62,715 ps, no hold violation. Stopped there, because the miss needs a register stage in the RTL | 0 ps or more | `make pnr-array` |
 | bar at 4 barriers laid out, ASAP7, 3,125 ps, with the input clock latency of layout builds | 9,191 cells, 1,046.5 um2, worst setup slack 25.8 ps (WC) and 1,484.8 ps (BC), worst hold slack 87.2 ps (WC) and 39.4 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
 | bar layout run on 2 cores (`PNR_CORES=2`) beside the dot unit layout | 2,819 s wall time, 3.33 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
@@ -355,8 +382,9 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
   129,696 gates, metadata 64,852 and A scales about 26,700), the row multiplexer of the B returns
   (65,088), and the double-buffered A slice and metadata with the kept scale chunk (57,344 flops).
   A sparse FP4 step uses all 128 bits of a metadata chunk, so metadata is kept whole.
-- The 2 x 2 dot array (`make pnr-array`) has no passing layout. The dot unit and bar pass
-  `make pnr` (Measured results), and the array places the routed unit's abstract four times.
+- The 2 x 2 dot array (`make pnr-array`) has no passing layout. bar passes `make pnr`, the dot
+  unit passed it in the earlier configuration (Measured results), and the array placed that
+  routed unit's abstract four times.
   Timed against the clock source, the array's inputs met the units' clock pins, which sit behind
   the array's own clock tree, so the hold repair of clock tree synthesis found 15,077 endpoints
   short by up to 435 ps and stopped at its buffer limit. With the input launch taken from a
@@ -365,13 +393,22 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
   `c_zero_i`, 62,715 ps in all), and the run was stopped there. The
   unit budgets 150 ps outside each input for a register of its neighbour, and the array's own
   wires from its ports to two or four units (about 235 um to 400 um) take more than that. The
-  fix belongs in the RTL: a register stage in the array at the inputs it broadcasts.
-- The power grid of the 2 x 2 dot array layout does not reach the dot units. Their VDD and VSS
-  pins are the unit's own M6 straps, and the unit routes signals up to M7, which its abstract
-  blocks over the whole unit, so no strap or via of the array can meet them. The array's grid
-  therefore has no macro grid (`syn/pdn_array.tcl`), and the report of `make pnr` does not check
-  power. A unit layout that leaves its top routing layers to the array, with its power pins on
-  a layer the array can reach, would close this.
+  fix belongs in the RTL, and the unit inputs are now registered at their pins for it
+  (Architecture, MMA step), but the array has not been laid out since.
+- The array grid reaches the dot units only in the configuration of Layout, with the unit's
+  block grid and its M5 routing limit, and neither `make pnr-dot` nor `make pnr-array` has run
+  with it. In the earlier layout the unit's power pins were M6 straps under its own M7 routing,
+  which its abstract blocked whole, so the array had no grid over the units. The two grids have
+  only been built with pdngen outside the flow: the unit grid on the floorplan of the earlier
+  unit layout, and the array grid on a floorplan of the array that places an abstract written
+  from that unit floorplan before placement. Both built without error, every VDD and VSS shape
+  was connected, and every unit got M5 to M6 vias. The report of `make pnr` does not check power.
+- The dot unit has not been routed on M2 to M5. M6 and M7 carried 5% of the global route demand
+  of the earlier layout (`make pnr-dot`), and the block grid places its M5 straps at 2.976 um
+  instead of 5.4 um, which nearly doubles the grid's via stacks from M2 to M5. The unit also
+  grows by its input registers and its lower utilization, so the array die grows with it. Each
+  of these can make the detailed route, which already took seven iterations and 22.8 GiB, harder
+  to close. The unit's clock tree is also routed on M4 and M5 only.
 - cmd and tdma stay past 40,000 cells at their layout sizes: 91,349 and 110,347 cells after the
   flow's synthesis, against 255,192 and 127,418 at full size. The full-size cmd figure comes from
   the last `make synth`, which ran before each queue's decode was cut down to its own command
