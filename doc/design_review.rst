@@ -791,3 +791,171 @@ None of the findings needed an RTL change.
      - ``mma_rate_fp4_load_other_banks`` at the top level (16.00 cycles
        per 16-step MMA). The probe was run by hand and is not part of
        ``make test``
+
+Review of the dot unit port registers
+-------------------------------------
+
+Every input of a dot unit was given a register at its pin, behind only the
+2:4 select of B, because in the 2 × 2 array layout the wires from the
+array's ports to its units took more than the 150 ps budgeted outside a
+unit port (Architecture, Unit boundaries). ``StepLatency`` went from 7 to 8,
+while ``OpcLatency`` = 1 and ``CLatency`` = 2 stayed. The change was reviewed
+from the requirements, Architecture, Interface and the ``ywm_num_pkg``
+constants, without the RTL or the testbenches and with nothing run. Cycles
+below are those of the step table in Architecture, with the step issued in
+cycle −1.
+
+These cases were worked through and hold as documented, provided that seq
+takes its windows from the constants:
+
+* Chained K = 16 MMAs at N = 8 into one region. A block recurs 8 cycles
+  later. The producing step writes acc in cycle 8, a cycle after the next
+  step's C read, so the result is forwarded one cycle after it leaves the
+  array and no step is held. After one idle cycle the block recurs 9 cycles
+  later, its C read meets the write in cycle 8 and returns the old word,
+  and the result is forwarded two cycles after it leaves. Issue would be held
+  only for a block recurring 6 cycles later or sooner. Multi-pass K and
+  chains of differing N give the same distances, because a block never
+  recurs sooner than 8 cycles, so the target of at most one idle cycle
+  between chained K = 16 MMAs is unaffected.
+* C reaches the array in cycle 2, a cycle after the operands, and its pin
+  register gives it to dot stage 2 in cycle 3, where the compare with C's
+  exponent and the FP4 block masking need it.
+* The 2:4 error flags and the tag enter the step pipeline of the array in
+  cycle 1 and leave with the result in cycle 8 (``DotStages`` = 7). When a
+  duplicate index is seen, up to 9 later steps have issued, one more than
+  before, and seq's flush must drop them all. Results still return in
+  issue order, so the partial update of Interface (What stands after a
+  fault) holds.
+* Reset clears the step pipeline of the array, so the pin registers, which
+  have no reset, never reach acc. The accumulator's write port takes one
+  block per cycle, and a read in the cycle of a write returns the old word,
+  which forwarding covers. A STORE_ACC ordered behind an MMA by a barrier
+  reads only after the MMA's arrival, which follows its last write.
+* Flops. By the Dot array ports table a unit registers its A row (896
+  bits), the selected B (896), both scales (33 each), the mode (2), C (32)
+  and ``c_zero`` (1). That is 1,893 flops a unit and 121,152 for the 64
+  units, about 690 um² a unit at 0.3645 um² for ``DFFHQx4_ASAP7_75t_R``, or
+  9% of the laid-out unit. Registering ahead of the select would take
+  4,901 a unit (313,664 in all), because B arrives as four candidates beside
+  320 select bits. Registering each row and column once at the array edge
+  would take about 41,000 flops, but the wire from that register to the
+  farthest unit would still end in stage 1 or stage 2 logic. Behind the
+  select is therefore the cheapest place that removes the failing paths.
+
+The findings below are open, and each row gives the proposed fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D-P1
+     - The result path. A result leaves its unit's register in cycle 8,
+       crosses the array to its edge, passes seq's write gating and reaches
+       the acc banks in the same cycle. ``make synth`` gave this path
+       265.0 ps of setup slack with no wire at all, the worst of the
+       block. Its array wires run from every unit to the array edge, the
+       distances of the input wires (235 um to 400 um at 2 × 2, and about
+       0.8 mm to the nearest edge for the inner units at 8 × 8 with a unit
+       die of about 157 um a side). Input wires of that length took at
+       least 554.8 ps (the 150 ps budget and the 404.8 ps miss), which on
+       this path would leave it about 290 ps short. An output wire drives
+       one load where an input drives two or four, but at 8 × 8 it is
+       about twice as long. No run times the path with wires, because
+       ``make pnr-array`` budgets 150 ps outside ``d_o``, and seq and acc
+       are not laid out.
+     - Timing (untimed, fails by the change's own wire figures)
+     - Register the accumulator write in seq, or at acc's write port, so
+       the write is made in cycle 9. seq then forwards from steps issued
+       8, 9 or 10 cycles earlier, with the write register as the first
+       held result. That adds about 2,100 flops (2,048 data bits, the
+       block position and valid) and a cycle to an MMA's done, and costs
+       no array cycle. The forwarding of a result in the cycle it leaves
+       the array, which no block can reach, can then be removed, so no
+       logic follows the output wires. Until then, Unit boundaries should
+       list the write among the unregistered crossings.
+     - Open. ``make synth`` times the path without wires only.
+   * - D-P2
+     - The cycle of the C read, on which the forwarding window depends.
+       The step table puts the acc read of C in cycle 0, while Unit
+       boundaries makes its valid the issue decision of cycle −1 and says
+       a registered valid would read a cycle later. With
+       ``AccReadLatency`` = 2 and C driven from a seq register in cycle 2,
+       only cycle −1 fits. Take two chained K = 16, N = 8 MMAs on one
+       region with one idle cycle between them, so each block recurs 9
+       cycles later. The first step writes in cycle 8. Read in cycle −1,
+       the second step's C read falls in that cycle 8, returns the old
+       word and must be forwarded, which it did not need with
+       ``StepLatency`` = 7. Read in cycle 0, it falls in cycle 9 and needs
+       nothing. A case or cover point written from the table misses the
+       one forwarding distance that the change adds.
+     - Documentation
+     - The step table moves the C read to cycle −1, and MMA step states
+       the window. A step whose block was written by a step issued 8 or 9
+       cycles earlier takes that result, held one or two cycles after it
+       left the array. Issue is held only for a block recurring 6 cycles
+       later or sooner, which no block does.
+     - Open. No case is named for a block recurring 9 cycles later.
+   * - D-P3
+     - An MMA aborted with steps in the array, and HALT_CLEAR at the
+       earliest cycle. A barrier error of an older MMA halts the queue in
+       cycle *h*, and a younger MMA has issued a step in every cycle up to
+       *h*. Interface lets the halt end once every started command has
+       reported done, but unlike the LOAD rule of Tile memory arbitration
+       it does not say that an MMA's done waits for its steps in the
+       array. If seq reports done in *h* + 1 and HALT_CLEAR is accessed in
+       *h* + 1, the halt ends in *h* + 2 and the abort drops, while the
+       steps issued in *h* − 6 to *h* reach the write port in *h* + 3 to
+       *h* + 9, nine cycles after issue. Unless seq's flush covers all
+       nine cycles, they write after the halt and after the steps before
+       them were dropped, which breaks the single cut of Younger MMAs. A
+       flush or done delay sized for the old eight cycles leaves exactly
+       the step issued in *h*.
+     - Documentation (corruption under one reading)
+     - Interface states, as it does for LOADs, that an aborted MMA reports
+       done only after every step it issued has left the array, which is
+       ``StepLatency`` + 1 = 9 cycles after its last issue. Architecture
+       gives seq's flush the same length.
+     - Open. The case needs an abort with a step issued in the halt cycle,
+       HALT_CLEAR in the next cycle, and the younger regions checked
+       against the single cut.
+   * - D-P4
+     - ``make pnr-array`` after the change, in a work folder that holds the
+       earlier dot unit layout. The array takes the unit's abstract as an
+       order-only prerequisite, so it runs with the LEF and Liberty of the
+       unit without port registers, and ``make -C syn pnr-abstract``
+       rewrites that abstract from the earlier routed unit. The run then
+       times the new array against the old unit, and nothing in the flow
+       or its report names the unit RTL that the abstract came from.
+     - Lesser (wrong measurement)
+     - Make the abstract depend on the files of ``rtl/dot/ywm_dot.f``, or
+       keep their hash beside the abstract and check it in
+       ``make pnr-array`` and its report, so that a changed unit is laid
+       out again before the array.
+     - Open
+   * - D-P5
+     - Documents left at values from before the change. The netlist check
+       of the dot unit is given a unit latency of six cycles (README,
+       Netlist simulation and Measured results, and Verification, Netlist
+       simulation), where the inputs now reach ``d_o`` in seven. The dot
+       unit netlist is called a netlist of the current RTL (README, Known
+       issues, and Verification, Not covered yet). The synthesis and layout
+       figures of the unit (Architecture, Operand unpack and 2:4 select,
+       and README, Layout and Measured results), its coverage (Verification,
+       Line and branch coverage) and the 100 cycles from the gate to the
+       interrupt of ``mma_rate_fp4_beat_same_banks``, which include the step
+       latency, were all measured before it. The known issue of the 2 × 2
+       array still gives the fix as a register stage in the array.
+     - Lesser (documentation)
+     - The unit latency reads seven cycles. Each figure measured before the
+       port registers says so until it is measured again, and the 2 × 2
+       known issue says that the unit and then the array must be laid out
+       again.
+     - Open. ``make -C syn synth-unit``, ``make pnr-dot``,
+       ``make pnr-array``, ``make netlist-xcheck`` and ``make coverage`` on
+       the changed RTL.
