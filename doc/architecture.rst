@@ -441,10 +441,9 @@ nothing of its own in seq or acc.
    * - Cycle
      - Stage
    * - −1
-     - seq operand register, step issued
+     - seq operand register, step issued together with the acc read of its C
    * - 0
-     - opc unpack, 2:4 candidates, positions and duplicate check (``OpcLatency`` = 1), acc read
-       of C accepted
+     - opc unpack, 2:4 candidates, positions and duplicate check (``OpcLatency`` = 1)
    * - 1
      - 2:4 select of B, then the dot port registers of operands, scales and mode
    * - 2
@@ -470,15 +469,18 @@ over 33 terms is computed beside the multipliers, because one stage holding
 the whole tree and the shift subtractions would need about 5 ns against the
 3.125 ns clock. Every input of a dot unit goes into a register at its pin, behind only
 the 2:4 select, because an A row and a B column are wired to a whole row or column of
-units, and those wires take most of a cycle on their own. The array has no backpressure. seq inserts bubbles and
-nothing stalls inside.
+units, and those wires take most of a cycle on their own. The array has no backpressure.
+seq inserts bubbles and nothing stalls inside.
 
 Every step reads C for its block and writes D back. A block recurs one pass
 later, N cycles after its last step, and never sooner than 8 cycles, also
 across chained MMAs. When the C read of a step would come before the
 producing write has landed, seq forwards the result into the C input, and
-it holds issue only when even forwarding cannot meet the step. Chained
-N = 8 MMAs run with forwarding and without a bubble.
+it holds issue only when even forwarding cannot meet the step. A step takes
+the forwarded result when its block was written by a step issued 7 to 9
+cycles earlier, and issue is held only for a block that recurs within
+``StepLatency`` − ``CLatency`` = 6 cycles, which no block does. Chained N = 8 MMAs run with forwarding and
+without a bubble.
 
 Operand unpack and 2:4 select
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

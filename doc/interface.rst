@@ -1859,6 +1859,10 @@ its result after passes 0 to *j* for some *j*, and all blocks of all
 younger regions agree with a single cut. Software that needs these regions
 rewrites them after HALT_CLEAR.
 
+An aborted MMA reports done only once no step that it issued is left in the
+dot array, which is at most ``StepLatency`` + 1 cycles after its last issue.
+The cut is therefore final before the halt can end.
+
 
 Interrupt
 ---------

@@ -58,7 +58,7 @@ STA = /usr/bin/time -f "timer peak memory %M KiB, run time %e s" \
 # One unit alone, for quick turnaround on its own timing
 UNIT ?= ywm_dot_unit
 
-.PHONY: synth netlists timing synth-unit seq-breakdown pnr pnr-abstract clean FORCE
+.PHONY: synth netlists timing synth-unit seq-breakdown pnr pnr-abstract dot-abstract-check clean FORCE
 .PRECIOUS: $(RESULTS)/%/base/1_2_yosys.v
 
 synth:
@@ -206,11 +206,22 @@ pnr:
 	$(call pnr_report,$(PNR_UNITS)) || status=1; \
 	exit $$status
 
-# The array reads the dot unit abstract and fails at once without it.
+# The array reads the dot unit abstract and fails at once without it, or
+# when the unit RTL has changed since the unit was laid out. The digest of
+# the unit sources is taken when its layout starts and kept beside the
+# abstract once the layout has passed.
 DOT_RESULTS := $(RESULTS)/ywm_dot_unit/pnr
 DOT_ABSTRACT := $(addprefix $(DOT_RESULTS)/ywm_dot_unit,.lef _WC.lib _BC.lib)
+DOT_SOURCES := $(addprefix $(REPO)/,$(shell grep -hv '^+' $(REPO)/rtl/pkg/ywm_pkg.f $(REPO)/rtl/dot/ywm_dot.f)) \
+	$(wildcard $(REPO)/rtl/include/*)
+DOT_DIGEST := $(DOT_RESULTS)/ywm_dot_unit.rtl.sha256
+dot_digest = cat $(DOT_SOURCES) | sha256sum | cut -d' ' -f1
 
-pnr-array: | $(DOT_ABSTRACT)
+pnr-array: | dot-abstract-check
+
+dot-abstract-check: | $(DOT_ABSTRACT)
+	@test "$$(cat $(DOT_DIGEST) 2>/dev/null)" = "$$($(dot_digest))" || \
+		{ echo "the dot unit abstract in $(DOT_RESULTS) is not of the current unit RTL, run make pnr-dot first"; exit 1; }
 
 $(DOT_ABSTRACT):
 	@echo "missing $@, run make pnr-dot or make pnr-abstract first"
@@ -219,9 +230,10 @@ $(DOT_ABSTRACT):
 pnr-%:
 	@mkdir -p $(LOGS)
 	@echo "laying out $(call pnr_design,$*)"
+	@$(if $(filter dot,$*),$(dot_digest) > $(LOGS)/pnr_dot.rtl.sha256,true)
 	@/usr/bin/time -v -o $(LOGS)/pnr_$*.time $(call PNR_FLOW,$*) finish > $(LOGS)/pnr_$*.log 2>&1 || \
 		{ tail -20 $(LOGS)/pnr_$*.log; exit 1; }
-	@$(if $(filter dot,$*),$(MAKE) --no-print-directory pnr-abstract,true)
+	@$(if $(filter dot,$*),$(MAKE) --no-print-directory pnr-abstract && cp $(LOGS)/pnr_dot.rtl.sha256 $(DOT_DIGEST),true)
 	@$(call pnr_report,$*)
 
 # The abstract of the dot unit (LEF, and Liberty per corner) from its routed

@@ -107,7 +107,9 @@ The dot array is laid out hierarchically, with the unit laid out once:
   with both.
 - `make -C syn pnr-abstract` writes the abstract again from the routed unit in the work folder,
   without redoing the layout (`WORK=` names another work folder). `make pnr-array` fails at once
-  when the abstract is missing.
+  when the abstract is missing, or when the unit RTL differs from the RTL that the unit was laid
+  out from. `make pnr-dot` keeps a SHA-256 digest of the unit sources, taken as its run starts,
+  beside the abstract.
 
 The dot unit layout is a block of the array layout, so it leaves the top layers to the array:
 
