@@ -95,7 +95,8 @@ class DotBench:
 
     def idle(self):
         for name in ("step_valid_i", "a_fmt_i", "b_fmt_i", "sparse_i", "a_i", "meta_i", "scale_a_i",
-                     "b_i", "scale_b_i", "tag_i", "c_valid_i", "c_zero_i", "c_data_i"):
+                     "b_i", "scale_b_i", "tag_i", "c_valid_i", "c_zero_i", "c_data_i",
+                     "noise_en_i", "noise_i"):
             self.drive(name, 0)
 
     def drive_step(self, step):

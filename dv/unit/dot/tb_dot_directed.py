@@ -115,7 +115,8 @@ async def start(dut):
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False))
     for port in ("step_valid_i", "a_fmt_i", "b_fmt_i", "sparse_i", "a_i", "meta_i", "scale_a_i",
-                 "b_i", "scale_b_i", "tag_i", "c_valid_i", "c_zero_i", "c_data_i"):
+                 "b_i", "scale_b_i", "tag_i", "c_valid_i", "c_zero_i", "c_data_i", "noise_en_i",
+                 "noise_i"):
         getattr(dut, port).value = 0
     dut.rst_ni.value = 0
     await ClockCycles(dut.clk_i, 3)

@@ -34,6 +34,10 @@ TESTS = [
     ("tb_dot_sparse", "sparse_fp4_block_masking"),
     ("tb_dot_sparse", "sparse_err_with_tag"),
     ("tb_dot_sparse", "sparse_tf32_unselected_specials"),
+    ("tb_dot_timing", "idle_noise_bubbles"),
+    ("tb_dot_timing", "mode_change_back_to_back"),
+    ("tb_dot_timing", "c_every_cycle"),
+    ("tb_dot_timing", "reset_mid_stream"),
 ]
 
 # A 2 x 2 array without sparsity keeps the dense results.
@@ -48,7 +52,14 @@ NO_SPARSE_TESTS = [
     ("tb_dot", "c_zero_flag"),
     ("tb_dot", "fp4_block_masking"),
     ("tb_dot_directed", "directed_with_bubbles"),
+    ("tb_dot_timing", "idle_noise_bubbles"),
+    ("tb_dot_timing", "mode_change_back_to_back"),
+    ("tb_dot_timing", "c_every_cycle"),
+    ("tb_dot_timing", "reset_mid_stream"),
 ]
+
+# Known failures, each with its reason; they stay in the suite and do not fail CI.
+KNOWN_ISSUES = {}
 
 
 @pytest.fixture(scope="module")
@@ -62,11 +73,20 @@ def no_sparse_runner():
                  parameters=NO_SPARSE, ports_only=True)
 
 
-@pytest.mark.parametrize("module,testcase", TESTS, ids=[name for _, name in TESTS])
+def _cases(tests, build_name):
+    cases = []
+    for module, testcase in tests:
+        reason = KNOWN_ISSUES.get((build_name, testcase))
+        marks = [pytest.mark.xfail(reason=reason, strict=False)] if reason else []
+        cases.append(pytest.param(module, testcase, marks=marks, id=testcase))
+    return cases
+
+
+@pytest.mark.parametrize("module,testcase", _cases(TESTS, NAME))
 def test_dot(runner, module, testcase):
     run(runner, NAME, TOP, module, HERE, testcase=testcase, seed=1)
 
 
-@pytest.mark.parametrize("module,testcase", NO_SPARSE_TESTS, ids=[name for _, name in NO_SPARSE_TESTS])
+@pytest.mark.parametrize("module,testcase", _cases(NO_SPARSE_TESTS, f"{NAME}_no_sparse"))
 def test_dot_no_sparse(no_sparse_runner, module, testcase):
     run(no_sparse_runner, f"{NAME}_no_sparse", TOP, module, HERE, testcase=testcase, seed=1)

@@ -26,6 +26,10 @@ module ywm_dot_tb
     input logic                               c_zero_i,
     input logic [BlockWords*AccWordWidth-1:0] c_data_i,
 
+    // IDLE NOISE
+    input logic        noise_en_i,
+    input logic [63:0] noise_i,
+
     // RESULT
     output logic                               d_valid_o,
     output logic                               d_err_o,
@@ -46,6 +50,8 @@ module ywm_dot_tb
   step_c_t step_c;
   step_d_t step_d;
   ywm_num_pkg::opc_out_t opc_out;
+  ywm_num_pkg::opc_out_t noise;
+  ywm_num_pkg::opc_out_t array_in;
   logic [Rows*Cols-1:0][AccWordWidth-1:0] array_c;
   logic [Rows*Cols-1:0][AccWordWidth-1:0] array_d;
 
@@ -65,6 +71,39 @@ module ywm_dot_tb
   assign step_c.zero  = c_zero_i;
   assign step_c.data  = c_data_i;
 
+  // IDLE NOISE
+  // With noise_en_i set, every array input but the step valid carries garbage in the
+  // cycles without a step, so a port register that samples the wrong cycle gives a wrong
+  // result. The selects are kept one-hot, the form in which opc gives them.
+  localparam int unsigned NoiseWords = ($bits(ywm_num_pkg::opc_out_t) + 63) / 64;
+
+  function automatic logic [63:0] scramble(logic [63:0] seed, int unsigned index);
+    logic [63:0] value;
+    value = seed + 64'(index) * 64'h9E37_79B9_7F4A_7C15;
+    value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return value ^ (value >> 31);
+  endfunction
+
+  logic [NoiseWords*64-1:0] noise_bits;
+
+  always_comb begin
+    for (int unsigned word = 0; word < NoiseWords; word++) begin
+      noise_bits[word*64+:64] = scramble(noise_i, word);
+    end
+    noise = ywm_num_pkg::opc_out_t'(noise_bits[$bits(ywm_num_pkg::opc_out_t)-1:0]);
+    noise.valid = 1'b0;
+    for (int unsigned r = 0; r < BlockRows; r++) begin
+      for (int unsigned s = 0; s < ywm_num_pkg::SlotsPerUnit; s++) begin
+        for (int unsigned k = 0; k < ywm_num_pkg::SlotSelects; k++) begin
+          noise.select[r][s][k] = 4'b0001 << noise.select[r][s][k][1:0];
+        end
+      end
+    end
+  end
+
+  assign array_in = (noise_en_i && !opc_out.valid) ? noise : opc_out;
+
   // UNITS
   ywm_opc #(
       .EnSparse(EnSparse)
@@ -82,17 +121,17 @@ module ywm_dot_tb
   ) u_dot_array (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .step_valid_i    (opc_out.valid),
-      .step_err_i      (opc_out.err),
-      .step_err_row_i  (opc_out.err_row),
-      .step_err_group_i(opc_out.err_group),
-      .mode_i          (opc_out.mode),
-      .tag_i           (opc_out.tag),
-      .a_i             (opc_out.a[Rows-1:0]),
-      .select_i        (opc_out.select[Rows-1:0]),
-      .a_scale_i       (opc_out.a_scale[Rows-1:0]),
-      .b_i             (opc_out.b[Cols-1:0]),
-      .b_scale_i       (opc_out.b_scale[Cols-1:0]),
+      .step_valid_i    (array_in.valid),
+      .step_err_i      (array_in.err),
+      .step_err_row_i  (array_in.err_row),
+      .step_err_group_i(array_in.err_group),
+      .mode_i          (array_in.mode),
+      .tag_i           (array_in.tag),
+      .a_i             (array_in.a[Rows-1:0]),
+      .select_i        (array_in.select[Rows-1:0]),
+      .a_scale_i       (array_in.a_scale[Rows-1:0]),
+      .b_i             (array_in.b[Cols-1:0]),
+      .b_scale_i       (array_in.b_scale[Cols-1:0]),
       .c_valid_i       (step_c.valid),
       .c_zero_i        (step_c.zero),
       .c_i             (array_c),
