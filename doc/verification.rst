@@ -219,9 +219,20 @@ the same file. The top-level test files get the shipped builds from
        the array, and sparse steps of every format pair: all 16 index pairs
        of a group, duplicate indices in every row and place with the lowest
        row and group reported, ignored metadata bits, the R9 case over four
-       FP4 blocks and infinities and NaNs of B in unselected positions. The
-       2 x 2 array without sparsity runs the dense random, directed,
-       C-zero, FP4 masking, back-to-back and bubbled cases again.
+       FP4 blocks and infinities and NaNs of B in unselected positions.
+       The timing cases put garbage on every opc input, every array input
+       but the step valid and every C input in each cycle that carries no
+       step or C of its own: bubbles of 1, 2 and 3 cycles
+       (``idle_noise_bubbles``), back-to-back steps that change format
+       pair and multiplier mode in every step, dense and sparse mixed
+       (``mode_change_back_to_back``), a new C word and zero flag in every
+       cycle (``c_every_cycle``, which also fails unless C taken one cycle
+       early or late would change at least 90% of its results), and resets
+       of 1 to 3 cycles in mid-stream, with steps in flight and at the
+       input, followed by steps from the first cycle after the release
+       (``reset_mid_stream``). The 2 x 2 array without sparsity runs the
+       dense random, directed, C-zero, FP4 masking, back-to-back, bubbled
+       and timing cases again, the timing cases with dense steps only.
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``

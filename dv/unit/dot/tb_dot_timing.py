@@ -5,7 +5,7 @@ from cocotb.triggers import FallingEdge, with_timeout
 
 from model.stimulus import pack
 
-from tb_dot import CLOCK_NS, COLS, random_array_step
+from tb_dot import CLOCK_NS, random_array_step
 from tb_dot_sparse import PAIRS, SparseBench, groups, random_sparse_step, with_duplicates
 
 MODE = {"fp16": "wide", "bf16": "wide", "tf32": "wide", "e4m3": "narrow", "e5m2": "narrow",
@@ -206,13 +206,19 @@ class TimingBench(SparseBench):
                     changed[shift] += moved.expected(word) != expected
         return {shift: count / checked for shift, count in changed.items()}, checked
 
+    def expected_results(self, cycles):
+        """Words that the surviving steps must give, rows with a duplicate index left out."""
+        return sum(cycles[index].step.expected(word) is not None
+                   for index in range(len(cycles)) if self.survives(cycles, index)
+                   for word in self.units)
+
     def report_counts(self, cycles):
         steps = sum(entry.step is not None for entry in cycles)
         self.dut._log.info(f"{len(cycles)} cycles, {steps} steps, {len(self.results)} results "
                            f"checked, {self.killed} steps removed by a reset")
 
 
-def with_gaps(bench, steps, gaps):
+def with_gaps(steps, gaps):
     cycles = []
     for step, gap in zip(steps, gaps):
         cycles.append(Cycle(step))
@@ -229,11 +235,12 @@ async def idle_noise_bubbles(dut):
     gaps = [0, 1, 2, 3] * 30
     bench.rng.shuffle(gaps)
     steps = [bench.step(bench.rng.choice(PAIRS), c_zero_rate=0.2) for _ in gaps]
-    cycles = with_gaps(bench, steps, gaps)
+    cycles = with_gaps(steps, gaps)
     await bench.play(cycles)
     bench.report_counts(cycles)
     bench.report()
-    assert len(bench.results) >= len(steps) * len(bench.units) // 2
+    assert len(bench.results) == len(steps) * len(bench.units)
+    assert all(gaps.count(gap) == 30 for gap in (0, 1, 2, 3))
 
 
 @cocotb.test()
@@ -243,7 +250,7 @@ async def mode_change_back_to_back(dut):
     await bench.start()
     pairs = bench.changing_pairs(160)
     steps = [bench.step(pair, c_zero_rate=0.2, duplicate_rate=0.15) for pair in pairs]
-    cycles = with_gaps(bench, steps, [0] * len(steps))
+    cycles = with_gaps(steps, [0] * len(steps))
     await bench.play(cycles)
     bench.report_counts(cycles)
     bench.report()
@@ -251,7 +258,7 @@ async def mode_change_back_to_back(dut):
     if bench.sparse:
         kinds = [hasattr(step, "positions") for step in steps]
         assert sum(a != b for a, b in zip(kinds, kinds[1:])) >= len(steps) // 4
-    assert len(bench.results) >= len(steps) * len(bench.units) // 2
+    assert len(bench.results) == bench.expected_results(cycles)
 
 
 @cocotb.test()
@@ -269,6 +276,7 @@ async def c_every_cycle(dut):
     await bench.play(cycles)
     bench.report_counts(cycles)
     bench.report()
+    assert len(bench.results) == bench.expected_results(cycles)
     shares, checked = bench.c_sensitivity(cycles)
     dut._log.info(f"{checked} results: C one cycle early changes {shares[-1]:.1%} of them, "
                   f"one cycle late {shares[1]:.1%}")
@@ -301,5 +309,4 @@ async def reset_mid_stream(dut):
     bench.report()
     assert bench.killed >= len(lengths) * 3
     assert all(bench.survives(cycles, index) for index in first_after)
-    assert len(bench.results) >= sum(bench.survives(cycles, i) for i in range(len(cycles))) * len(
-        bench.units) // 2
+    assert len(bench.results) == bench.expected_results(cycles)
