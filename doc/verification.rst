@@ -220,10 +220,10 @@ the same file. The top-level test files get the shipped builds from
        of a group, duplicate indices in every row and place with the lowest
        row and group reported, ignored metadata bits, the R9 case over four
        FP4 blocks and infinities and NaNs of B in unselected positions.
-       The timing cases put garbage on every opc input, every array input
-       but the step valid and every C input in each cycle that carries no
-       step or C of its own: bubbles of 1, 2 and 3 cycles
-       (``idle_noise_bubbles``), back-to-back steps that change format
+       The timing cases put garbage on every opc and array input but the
+       step valid, and on the C words and zero flag with ``c_valid_i``
+       low, in each cycle that carries no step or C: bubbles of 1, 2 and
+       3 cycles (``idle_noise_bubbles``), back-to-back steps that change format
        pair and multiplier mode in every step, dense and sparse mixed
        (``mode_change_back_to_back``), a new C word and zero flag in every
        cycle (``c_every_cycle``, which also fails unless C taken one cycle
