@@ -688,6 +688,145 @@ async def younger_mmas_after_nop_barrier_error(dut):
     await younger_mmas_behind_fault(dut, 127, "barrier_nop")
 
 
+# HALT CLEARED WITH STEPS IN THE ARRAY
+# Results leave the dot array this many cycles after their step is issued (Architecture, MMA
+# step), which bounds how far behind the halt an aborted step can reach the accumulator.
+STEPS_IN_ARRAY = 9
+
+
+async def halt_clear_train(env, queue, parity, limit=20000):
+    """HALT_CLEAR writes of one queue at pin level, back to back, until irq has shown the
+    fault. Returns the halt cycle and the cycles of the accesses, each cycle numbered by the
+    edge that ends it.
+
+    irq rises after the edge that ends the retire cycle of the fault, which is the halt cycle,
+    so software that reacts to it accesses HALT_CLEAR two cycles after the halt at the
+    earliest. A write to a queue that is not halted has no effect, so the train also places
+    an access in the first cycle after the halt when its parity matches.
+    """
+    dut = env.dut
+    assert not int(dut.irq.value), "irq high before the fault"
+    apb = PinApb(dut)
+    edge = 0
+    for _ in range(parity):
+        await RisingEdge(dut.clk)
+        edge += 1
+    accesses = []
+    seen = None
+    setup = True
+    while setup or seen is None or edge < seen + 4:
+        assert edge < limit, f"no interrupt within {limit} cycles"
+        if setup:
+            apb.setup(REG_HALT_CLEAR, 1 << queue)
+        else:
+            apb.enable()
+            accesses.append(edge + 1)
+        setup = not setup
+        await RisingEdge(dut.clk)
+        edge += 1
+        if seen is None and int(dut.irq.value):
+            seen = edge
+    apb.idle()
+    return seen - 1, accesses
+
+
+async def halt_clear_with_steps_in_array(dut, seed, lead_k):
+    """An MMA arriving on a barrier never initialized halts the MMA queue while the MMAs
+    behind it issue a step in every cycle. HALT_CLEAR is accessed in the first or second cycle
+    after the halt, so the halt ends as soon as the engine allows. The younger regions must
+    agree with one cut of their steps, and MMAs sent once the halted bit has cleared must run
+    normally. Each train parity is run once, and lead_k sets the K of an N = 8 MMA ahead of
+    the long younger one, which moves the MMA boundary among the steps in the array."""
+    env = await start(dut, seed, MemoryTiming(read_latency=(5, 30)))
+    rng = np.random.default_rng(seed)
+    builder = st.Builder()
+    a = operand(env, rng, 64, 64, 0x3000_0000, 0)
+    b = operand(env, rng, 64, 64, 0x3008_0000, 512)
+    ready = builder.barrier(2, a.box_bytes + b.box_bytes)
+    builder.sync(idle=True)
+    st.load_operand(builder, a, 0, arrive=ready)
+    st.load_operand(builder, b, 1, arrive=ready)
+    for tile, col_block, n in YOUNGER_REGIONS:
+        builder.add(st.mma(a, b, FP16, n, 64, tile=tile, col_block=col_block, wait=(ready, 0)))
+    builder.sync(idle=True)
+    model = begin(env)
+
+    async def trial(number, parity):
+        faulting = st.mma(a, b, FP16, 64, 64, tile=0, col_block=24, arrive=NEVER)
+        younger = []
+        if lead_k:
+            younger.append(st.mma(a, b, FP16, 8, lead_k, tile=0, col_block=8, c_zero=False))
+        younger.append(st.mma(a, b, FP16, 64, 64, tile=1, col_block=0, c_zero=False))
+        younger.append(st.mma(a, b, FP16, 32, 64, tile=0, col_block=8, c_zero=False))
+        steps = [command.n * command.k // 16 for command in younger]
+
+        await clear_irq(env, 1)
+        await env.send([faulting] + younger)
+        halt, accesses = await halt_clear_train(env, cm.Q_MMA, parity)
+        first = min(cycle for cycle in accesses if cycle > halt)
+        env.log.info("trial %d: halt in cycle %d, first HALT_CLEAR access after it in %d",
+                     number, halt, first)
+        assert first - halt in (1, 2), f"HALT_CLEAR accesses {accesses}, halt in {halt}"
+        for _ in range(100):
+            if not await halted(env, cm.Q_MMA):
+                break
+        else:
+            raise AssertionError("MMA queue still halted after HALT_CLEAR")
+        model.clear_halt(cm.Q_MMA)
+        await env.wait_retired(model.retired_counts(), poll=8)
+        statuses = [item.status for item in model.retirements[cm.Q_MMA][-1 - len(younger):]]
+        assert statuses == ["fault"] + ["cancel"] * len(younger), statuses
+
+        # the regions read back raw, and MMAs of a fresh region behind the halt
+        after = st.Builder(next_bar=10 + number)
+        done = after.barrier(1, qsel=cm.Q_MMA)
+        after.add(st.mma(a, b, FP16, 64, 64, tile=0, col_block=16))
+        after.add(st.mma(a, b, FP16, 64, 64, tile=0, col_block=16, c_zero=False, arrive=done))
+        regions = list(YOUNGER_REGIONS) + [(0, 24, 64)]
+        base = 0x3400_0000 + 0x100_0000 * number
+        addresses = [base + 0x10_0000 * index for index in range(len(regions))]
+        for index, ((tile, col_block, n), address) in enumerate(zip(regions, addresses)):
+            acc_out(after, index, address, tile, col_block, n)
+        acc_out(after, len(regions), base + 0x80_0000, 0, 16, 64, wait=(done, 0))
+        await drain(env, after.stream)
+        seen = [(tile, 8 * col_block, st.read_rows(env.memory, address, 64, n * 4, n * 4,
+                                                  np.uint32))
+                for (tile, col_block, n), address in zip(YOUNGER_REGIONS, addresses)]
+        cuts = model.resolve_cut(seen)
+        env.log.info("trial %d: younger steps %s, cuts that fit %s", number, steps, cuts)
+        assert cuts, "no single cut of the younger MMAs' steps gives the regions read back"
+        # a cut well inside the steps means that they were still issuing in the halt cycle
+        assert 0 < cuts[0] and cuts[-1] + 2 * STEPS_IN_ARRAY < sum(steps), \
+            f"cut {cuts} of {sum(steps)} steps, so no step was in the array at the halt"
+        await finish(env, barriers=(ready, 10 + number), irq_enable=1)
+        return first - halt
+
+    async def body():
+        await drain(env, builder.stream)
+        await write(env, REG_IRQ_ENABLE, 1)
+        offsets = [await trial(number, parity) for number, parity in enumerate((0, 1))]
+        assert 1 in offsets, f"no HALT_CLEAR access in the cycle after the halt: {offsets}"
+    await watchdog(body(), 60000)
+
+
+@cocotb.test()
+async def halt_clear_steps_in_array(dut):
+    """The halt lands among the steps of the long younger MMA."""
+    await halt_clear_with_steps_in_array(dut, 128, 0)
+
+
+@cocotb.test()
+async def halt_clear_steps_in_array_lead_8(dut):
+    """An 8-step MMA ahead of the long one puts the MMA boundary among the steps in the array."""
+    await halt_clear_with_steps_in_array(dut, 129, 16)
+
+
+@cocotb.test()
+async def halt_clear_steps_in_array_lead_16(dut):
+    """A 16-step MMA ahead of the long one takes the halt in its own steps."""
+    await halt_clear_with_steps_in_array(dut, 130, 32)
+
+
 # WATCHDOGS
 class PortWatch:
     """Edges at which each queue's free count falls and rises."""

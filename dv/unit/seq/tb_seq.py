@@ -436,6 +436,8 @@ class SeqBench:
         self.abort_at = None
         self.halt_since = None
         self.halt_clear_after = None
+        self.halt_hold = 6  # cycles from the halt to the earliest release of the abort
+        self.resume = []  # MMAs offered in the cycle the abort is released
         self.write_blackout = False
         self.faulted = None
         self.fault_detail = None
@@ -445,6 +447,10 @@ class SeqBench:
         self.forwards = 0
         self.granted = {}
         self.deny_at = set()  # cycles whose operand request is refused
+        self.ready_low_at = set()  # cycles whose acc read ready is forced low
+        self.model_blocks = None  # block words in issue order, from the model, when checked
+        self.done_at = {}
+        self.issued = []  # (cycle, block) of every step at the array input
         self.port_log = []  # (cycle, banks named, granted) of every operand request
         self.port_owner = {}  # MMA whose chunk the operand request of a cycle reads
 
@@ -495,6 +501,8 @@ class SeqBench:
             self.abort = False
             self.halt_clear_after = None
             self.halt_since = None
+            self.pending.extend(self.resume)
+            self.resume = []
         dut.mma_abort_i.value = int(self.abort)
 
         if self.presented is None and self.pending and not self.abort and self.halt_since is None \
@@ -535,7 +543,7 @@ class SeqBench:
             dut.epi_rd_req_i.value = 0 if self.epi_req is None else \
                 1 << 10 | self.epi_req[0] << 9 | self.epi_req[1] << 3 | self.epi_req[2]
         else:
-            self.ready = int(rng.random() >= self.ready_drop)
+            self.ready = int(rng.random() >= self.ready_drop and cycle not in self.ready_low_at)
             dut.acc_rd_ready_i.value = self.ready
             rsp = self.acc_returns.pop(cycle, None)
             dut.acc_rd_rsp_i.value = 0 if rsp is None else \
@@ -561,11 +569,14 @@ class SeqBench:
         if self.halt_since is None:
             self.halt_since = cycle
             self.write_blackout = True
+        # results still in the array belong to aborted MMAs and must never be written
+        for due in list(self.c_due.values()) + list(self.d_due.values()):
+            due["dropped"] = True
         # commands not yet handed over are retired by the queue itself
         self.dropped.extend(self.pending)
         self.pending = []
         self.abort = True
-        self.halt_clear_after = cycle + 6
+        self.halt_clear_after = cycle + self.halt_hold
 
     def sample(self):
         dut, cycle = self.dut, self.cycle
@@ -621,7 +632,8 @@ class SeqBench:
         # accumulator write of this cycle's result
         wr = dut.acc_wr_o.value.to_unsigned()
         d = self.d_now
-        expect = d is not None and not d["err"] and not self.abort and not self.write_blackout
+        expect = d is not None and not d["err"] and not d["dropped"] and not self.abort \
+            and not self.write_blackout
         self.check(ACC_WR.get(wr, "valid") == int(expect),
                    f"acc write {ACC_WR.get(wr, 'valid')} where {int(expect)} was expected")
         if expect:
@@ -630,6 +642,9 @@ class SeqBench:
             self.check((ACC_WR.get(wr, "tile"), ACC_WR.get(wr, "row_block"),
                         ACC_WR.get(wr, "col_block")) == (tile, rb, cb), "acc write address")
             self.check(words(ACC_WR.get(wr, "data"), 64, 32) == d["data"], "acc write data")
+            if "want_d" in d:
+                self.check(d["data"] == d["want_d"], f"result of MMA {d['mma'].index} block "
+                           f"{tag_block(tag)} differs from the model")
             self.acc[tile, rb * 8:rb * 8 + 8, cb * 8:cb * 8 + 8] = \
                 np.array(d["data"]).reshape(8, 8)
             self.known[tile, rb * 8:rb * 8 + 8, cb * 8:cb * 8 + 8] = True
@@ -695,6 +710,7 @@ class SeqBench:
         count = self.step_count.get(mma.index, 0)
         self.step_count[mma.index] = count + 1
         self.fired.setdefault(mma.index, []).append(self.cycle)
+        self.issued.append((self.cycle, tag_block(tag)))
         self.check(TAG.get(tag, "last") == int(count + 1 == mma.steps), "last flag")
 
         # position of the step: passes, then column blocks, then row blocks
@@ -754,14 +770,35 @@ class SeqBench:
                     break
         if self.inject is not None and self.inject == (mma.index, count):
             err = True
-        self.c_due[self.cycle + C_LATENCY] = {
-            "mma": mma, "tag": tag, "err": err, "err_row": err_row, "err_group": err_group,
-            "issue": self.cycle, "a": a, "b": b}
+        due = {"mma": mma, "tag": tag, "err": err, "err_row": err_row, "err_group": err_group,
+               "issue": self.cycle, "a": a, "b": b,
+               "dropped": self.halt_since is not None or self.abort}
+        if self.model_blocks is not None:
+            self.model_step(due, mma, pass_index, rows, cols)
+        self.c_due[self.cycle + C_LATENCY] = due
+
+    def model_step(self, due, mma, pass_index, rows, cols):
+        """C and result of a step from the model, taking the blocks in issue order."""
+        block = tag_block(due["tag"])
+        span = slice(pass_index * mma.slice, (pass_index + 1) * mma.slice)
+        if mma.c_zero and pass_index == 0:
+            c_words = np.zeros(64, dtype=np.int64)
+        else:
+            c_words = self.model_blocks[block]
+        result = block_result(mma.a_real()[rows, span], mma.b_real()[cols, span],
+                              c_words.reshape(8, 8), mma.is_int)
+        due["want_c"] = [int(x) for x in c_words]
+        due["want_d"] = [int(x) for x in result.reshape(64)]
+        self.model_blocks[block] = result.reshape(64)
 
     def finish_step(self, due, step_c):
         c_words = np.array(words(STEP_C.get(step_c, "data"), 64, 32)).reshape(8, 8)
         if STEP_C.get(step_c, "zero"):
             self.check(not c_words.any(), "zero C carries data")
+        if "want_c" in due:
+            self.check(c_words.reshape(64).tolist() == due["want_c"],
+                       f"C of MMA {due['mma'].index} block {tag_block(due['tag'])} differs "
+                       "from the model")
         result = block_result(due["a"], due["b"], c_words, due["mma"].is_int)
         due["data"] = [int(x) for x in result.reshape(64)]
         self.d_due[due["issue"] + STEP_LATENCY] = due
@@ -786,6 +823,7 @@ class SeqBench:
         self.check(addr == want_addr, f"MMA {mma.index} done detail {addr:#x}, "
                    f"expected {want_addr:#x}")
         self.done[mma.index] = err
+        self.done_at[mma.index] = self.cycle
         if err == ERR_FEATURE:
             self.start_halt(self.cycle)
         if err == ERR_NONE:
@@ -1585,15 +1623,17 @@ def replay(mma, index):
     return again
 
 
-async def timed_chain(bench, mmas, deny=()):
+async def timed_chain(bench, mmas, deny=(), ready_low=()):
     """Runs MMAs from an idle unit and returns the port log, the owner of every request and
     the cycles of each MMA's steps, all counted from the start."""
     start = bench.cycle
     bench.port_log = []
     bench.port_owner = {}
     bench.deny_at = {start + cycle for cycle in deny}
+    bench.ready_low_at = {start + cycle for cycle in ready_low}
     await bench.run(mmas)
     bench.deny_at = set()
+    bench.ready_low_at = set()
     assert all(bench.done[mma.index] == ERR_NONE for mma in mmas)
     log = [(cycle - start, banks, granted) for cycle, banks, granted in bench.port_log]
     owners = {cycle - start: owner for cycle, owner in bench.port_owner.items()}
@@ -1763,3 +1803,153 @@ async def two_denials_at_a_unit(dut):
     dut._log.info("two denials at the A unit of pass 4: %s", text)
     await check_tiles(bench, init, [mma, again])
     assert idle == 0, text
+
+
+# FORWARDING WINDOW
+
+
+def block_words(init):
+    """Words of every block of both tiles, for the check of each step against the model."""
+    return {(tile, row_block, col_block):
+            init[tile, 8 * row_block:8 * row_block + 8, 8 * col_block:8 * col_block + 8]
+            .reshape(64).copy()
+            for tile in range(2) for row_block in range(8) for col_block in range(32)}
+
+
+def recurrences(bench, first, last):
+    """Cycles since the step before on the same block, for every step issued from cycle first
+    to cycle last."""
+    previous = {}
+    distances = []
+    for cycle, block in bench.issued:
+        if block in previous and first <= cycle <= last:
+            distances.append(cycle - previous[block])
+        previous[block] = cycle
+    return distances
+
+
+def k16_chain(bench, rng, first, count):
+    return [Mma(first + i, (first + i) % 32, rng.choice([FMT_FP16, FMT_BF16]), 16, 8, 7, 1,
+                i == 0, rng, bench.tmem, case2_prob=0.0) for i in range(count)]
+
+
+async def forced_bubbles(bench, chain, first_index, ready_low=(), deny=()):
+    """Replays a chain with acc reads refused or operand reads denied, and returns the replay,
+    its idle array cycles after the first MMA and the recurrence distances of its blocks."""
+    again = [replay(mma, first_index + position) for position, mma in enumerate(chain)]
+    forwards = bench.forwards
+    await timed_chain(bench, again, deny=deny, ready_low=ready_low)
+    first = bench.fired[again[1].index][0]
+    distances = recurrences(bench, first, bench.fired[again[-1].index][-1])
+    assert bench.forwards - forwards == len(distances), \
+        f"{bench.forwards - forwards} reads needing forwarding for {len(distances)} recurrences"
+    return again, idle_cycles(bench, again[1:]), distances
+
+
+@cocotb.test()
+async def forward_window_recur_8_and_9(dut):
+    """Chained K = 16, N = 8 MMAs on one region, each block recurring 8 cycles later, and again
+    with the acc read of the first step of three MMAs refused once, so that their blocks recur
+    9 cycles later. Every C and result word is checked against the model, and each refusal
+    costs exactly one array cycle."""
+    bench, rng, init = await setup(dut, 43, 8000)
+    bench.model_blocks = block_words(init)
+    chain = k16_chain(bench, rng, 0, 12)
+    _, _, fired = await timed_chain(bench, chain)
+    mmas = list(chain)
+    distances = recurrences(bench, bench.fired[chain[1].index][0], bench.fired[chain[-1].index][-1])
+    idle = idle_cycles(bench, chain[1:])
+    dut._log.info("chain without refusals: %d idle, recurrences %s", idle, sorted(set(distances)))
+    assert idle == 0 and distances == [8] * 8 * (len(chain) - 1), (idle, distances)
+
+    forced = (3, 6, 9)
+    # each refusal delays every later step by a cycle
+    refused = [fired[position][0] - STEP_DELAY + shift for shift, position in enumerate(forced)]
+    again, idle, distances = await forced_bubbles(bench, chain, len(mmas), ready_low=refused)
+    mmas += again
+    want = [9 if position in forced else 8 for position in range(1, len(chain))
+            for _ in range(8)]
+    dut._log.info("acc reads refused in cycles %s: %d idle, recurrences %s", refused, idle,
+                  distances)
+    assert idle == len(forced), f"{idle} idle array cycles for {len(forced)} refusals"
+    assert distances == want, f"recurrences {distances}, expected {want}"
+    await check_tiles(bench, init, mmas)
+
+
+@cocotb.test()
+async def forward_window_denied_read(dut):
+    """The chain of forward_window_recur_8_and_9 with the first A read of one MMA denied in
+    three cycles. The unit of two reads has two cycles to spare at N = 8, so the MMA starts one
+    cycle late and its blocks recur 9 cycles later, checked word for word against the model."""
+    bench, rng, init = await setup(dut, 44, 8000)
+    bench.model_blocks = block_words(init)
+    chain = k16_chain(bench, rng, 0, 10)
+    log, owners, fired = await timed_chain(bench, chain)
+    mmas = list(chain)
+    assert idle_cycles(bench, chain[1:]) == 0
+    late = 5
+    units = a_unit_starts([entry for entry in log if owners.get(entry[0]) == chain[late].index])
+    assert len(units) == 1 and units[0][1] == 2, f"A units of MMA {late}: {units}"
+    deny = [units[0][0] + offset for offset in range(3)]
+    again, idle, distances = await forced_bubbles(bench, chain, len(mmas), deny=deny)
+    mmas += again
+    want = [9 if position == late else 8 for position in range(1, len(chain)) for _ in range(8)]
+    dut._log.info("A read of MMA %d denied in cycles %s: %d idle, recurrences %s", late, deny,
+                  idle, distances)
+    assert idle == 1, f"{idle} idle array cycles"
+    assert distances == want, f"recurrences {distances}, expected {want}"
+    await check_tiles(bench, init, mmas)
+
+
+# ABORT WITH STEPS IN THE ARRAY
+
+
+@cocotb.test()
+async def abort_with_steps_in_array(dut):
+    """An abort raised in a cycle in which a step issues, at several places of a chain, and
+    released as soon as every MMA is done. No step issued before the release writes, each
+    aborted MMA reports done only after its last step has left the array, and an MMA offered
+    in the release cycle runs normally."""
+    bench, rng, init = await setup(dut, 45, 30000)
+    bench.halt_hold = 1
+    chain = [Mma(0, 0, FMT_FP16, 32, 8, 3, 0, False, rng, bench.tmem, case2_prob=0.0),
+             Mma(1, 1, FMT_FP16, 32, 64, 8, 1, False, rng, bench.tmem, case2_prob=0.0),
+             Mma(2, 2, FMT_BF16, 16, 8, 3, 0, False, rng, bench.tmem, case2_prob=0.0)]
+    _, _, fired = await timed_chain(bench, chain)
+    mmas = list(chain)
+    issue = [cycle - STEP_DELAY for steps in fired for cycle in steps]
+    # the last step of the first MMA, then steps of the second MMA with the first one's still in
+    # the array, at its pass boundary, its last step, and the first step of the third
+    places = [7, 15, 16, 17, 19, 23, 50, 79, 80, 143, 144, 145, 151]
+    cancelled = []
+    report = []
+    for place in places:
+        again = [replay(mma, len(mmas) + position) for position, mma in enumerate(chain)]
+        after = Mma(len(mmas) + len(again), (len(mmas) + len(again)) % 32, FMT_FP16, 16, 64, 8, 1,
+                    True, rng, bench.tmem, case2_prob=0.0)
+        start = bench.cycle
+        bench.abort_at = start + issue[place]
+        bench.resume = [after]
+        writes = bench.writes
+        await bench.run(again)
+        mmas += again + [after]
+        assert bench.done[after.index] == ERR_NONE
+        halted = bench.abort_at
+        aborted = [mma for mma in again if bench.done.get(mma.index) == ERR_CANCELLED]
+        cancelled += [mma.index for mma in aborted]
+        assert aborted, f"abort at step {place} cancelled nothing"
+        for mma in aborted:
+            steps = bench.fired.get(mma.index, [])
+            if steps:
+                left = steps[-1] + STEP_LATENCY
+                assert bench.done_at[mma.index] >= left, \
+                    f"MMA {mma.index} done in cycle {bench.done_at[mma.index]}, its last step " \
+                    f"leaves the array in cycle {left}"
+        in_array = sum(halted - STEP_LATENCY < cycle <= halted + STEP_DELAY
+                       for mma in again for cycle in bench.fired.get(mma.index, []))
+        report.append(f"step {place}: {bench.writes - writes - after.steps} blocks written, "
+                      f"{in_array} steps in the array, done "
+                      f"{[bench.done_at[m.index] - halted for m in aborted]} cycles after the abort, "
+                      f"next MMA first step {bench.fired[after.index][0] - halted}")
+    dut._log.info("aborts with steps in the array: %s", "; ".join(report))
+    await check_tiles(bench, init, mmas, partial=cancelled)

@@ -20,7 +20,9 @@ TESTS = ["single_mma", "chained_k16_n8", "chained_two_tiles", "random_backpressu
          "int8_words_opaque", "random_formats_backpressure", "sparse_formats",
          "sparse_chained", "sparse_duplicate_index", "sparse_operand_rate", "sparse_full_rate",
          "sparse_fp4_one_pass_chain", "sparse_random_backpressure", "b_denied_before_a_unit",
-         "single_denial_sweep", "single_denial_after_two_pass_chain", "two_denials_at_a_unit"]
+         "single_denial_sweep", "single_denial_after_two_pass_chain", "two_denials_at_a_unit",
+         "forward_window_recur_8_and_9", "forward_window_denied_read",
+         "abort_with_steps_in_array"]
 # The build without FP4 drops the scale registers, so its own tests check the
 # other formats and the refusal of FP4.
 NO_FP4_TESTS = ["unsupported_formats", "k_walk_formats", "full_rate_formats",
