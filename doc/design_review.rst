@@ -900,7 +900,10 @@ The findings below are open, and each row gives the proposed fix.
        cycles earlier takes that result, held one or two cycles after it
        left the array. Issue is held only for a block recurring 6 cycles
        later or sooner, which no block does.
-     - Open. No case is named for a block recurring 9 cycles later.
+     - ``forward_window_recur_8_and_9`` and ``forward_window_denied_read``
+       in the seq unit test (``make test``), with blocks recurring 8 and 9
+       cycles later. No stream gives a block recurring 7 cycles later
+       (Verification, Not covered yet).
    * - D-P3
      - An MMA aborted with steps in the array, and HALT_CLEAR at the
        earliest cycle. A barrier error of an older MMA halts the queue in
@@ -921,9 +924,10 @@ The findings below are open, and each row gives the proposed fix.
        done only after every step it issued has left the array, which is
        ``StepLatency`` + 1 = 9 cycles after its last issue. Architecture
        gives seq's flush the same length.
-     - Open. The case needs an abort with a step issued in the halt cycle,
-       HALT_CLEAR in the next cycle, and the younger regions checked
-       against the single cut.
+     - ``halt_clear_steps_in_array``,
+       ``halt_clear_steps_in_array_lead_8`` and
+       ``halt_clear_steps_in_array_lead_16`` at the top level, and
+       ``abort_with_steps_in_array`` in the seq unit test (``make test``)
    * - D-P4
      - ``make pnr-array`` after the change, in a work folder that holds the
        earlier dot unit layout. The array takes the unit's abstract as an

@@ -207,7 +207,8 @@ the same file. The top-level test files get the shipped builds from
        ``single_denial_after_two_pass_chain`` and
        ``two_denials_at_a_unit``), the ``ERR_FEATURE`` path of the builds
        without FP4 and without sparsity, and seq with the real accumulator
-       and epilogue
+       and epilogue. The forwarding window and the abort with steps in the
+       array have cases of their own, listed below the table.
    * - ``dv/unit/epi/test_epi.py``
      - The epilogue alone, described under Verification in Numerics, and
        its beat rate (see Store from the accumulator in Interface). The
@@ -256,6 +257,38 @@ the same file. The top-level test files get the shipped builds from
        of the tile DMA (see Formal proofs)
    * - ``dv/formal/mutants``
      - Equivalence proofs of mutants that no simulation can kill
+
+The seq cases of the forwarding window take the C and the result of every
+step from the model, block by block in issue order, and compare each word
+with the C that seq sends and the word it writes to acc.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case (``dv/unit/seq``)
+     - What it checks
+   * - ``forward_window_recur_8_and_9``
+     - Twelve chained K = 16, N = 8 MMAs on one region, every block
+       recurring 8 cycles after its step before, with no idle cycle. The
+       chain runs again with the acc read of the first step of three MMAs
+       refused once, so that the blocks of those MMAs recur 9 cycles
+       later. Each refusal must cost exactly one idle array cycle, every
+       recurrence must read C through forwarding, and every distance must
+       be 8 or 9 as the refusals place them.
+   * - ``forward_window_denied_read``
+     - The same chain of ten MMAs with the first read of one MMA's A unit
+       denied in three cycles. A two-read unit has two cycles to spare at
+       N = 8, so the MMA must start exactly one cycle late and its blocks
+       recur 9 cycles later.
+   * - ``abort_with_steps_in_array``
+     - An abort raised in a cycle in which a step issues, at 13 places of
+       a chain of three MMAs (both MMA boundaries, a pass boundary and the
+       last step), and released in the cycle after the last done. No step
+       issued before the release may write, also after a new MMA has been
+       handed over, every aborted MMA must report done no earlier than the
+       cycle in which its last step leaves the array, and the MMA offered
+       in the release cycle must run normally.
 
 Top-level environment
 ~~~~~~~~~~~~~~~~~~~~~
@@ -987,6 +1020,18 @@ retirements imply.
      - The same behind an MMA of 256 steps, or a NOP, whose arrival fails.
        The faulting MMA's region stands, and the younger regions agree with
        one cut of the younger MMAs' steps.
+   * - ``halt_clear_steps_in_array``,
+       ``halt_clear_steps_in_array_lead_8``,
+       ``halt_clear_steps_in_array_lead_16``
+     - A barrier error of an MMA of 256 steps halts the MMA queue while the
+       MMAs behind it issue a step in every cycle. HALT_CLEAR is written
+       back to back at pin level from before the fault, and irq gives the
+       halt cycle, so one run of each case accesses it in the cycle after
+       the halt and the other in the cycle after that. The younger regions
+       must agree with one cut, which must lie inside their steps, and two
+       MMAs and a STORE_ACC sent once the halted bit has cleared must match
+       the model. An MMA of 8 or 16 steps ahead of the long younger one
+       moves the MMA boundary among the steps in the array.
    * - ``watchdog_load_queue``, ``watchdog_mma_queue``,
        ``watchdog_store_queue``
      - Expiry in each queue while the other two run, with the head
@@ -2033,7 +2078,17 @@ Not covered yet
   and never forwards a result in the cycle it leaves the array. Both need
   a block to recur sooner than the 8 steps that Architecture allows, so
   they may be unreachable, which the designers should confirm before they
-  are waived.
+  are waived. The same holds for a block recurring 7 cycles later, the
+  near edge of the forwarding window. Every MMA issues a multiple of 8
+  steps with the row block inner, so a block recurs a multiple of 8 steps
+  later plus the idle cycles between, and no stream of the seq unit test
+  can give 7. The 8 and 9 cycle distances are tested.
+* An accumulator write is not seen at the ports, so the top-level
+  ``halt_clear_steps_in_array`` cases show a write after the halt only
+  where it breaks the single cut. A late write that keeps the cut, or one
+  that lands before a later command reads its block, is caught only by
+  ``abort_with_steps_in_array`` in the seq unit test, whose bench releases
+  the abort in the cycle after the last done.
 * The port does not say which command a burst belongs to, so the box
   checker gives it to the oldest command whose untouched bytes hold it,
   completed commands first. Where the boxes of two commands in flight

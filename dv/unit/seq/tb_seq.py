@@ -1857,7 +1857,8 @@ async def forward_window_recur_8_and_9(dut):
     chain = k16_chain(bench, rng, 0, 12)
     _, _, fired = await timed_chain(bench, chain)
     mmas = list(chain)
-    distances = recurrences(bench, bench.fired[chain[1].index][0], bench.fired[chain[-1].index][-1])
+    distances = recurrences(bench, bench.fired[chain[1].index][0],
+                            bench.fired[chain[-1].index][-1])
     idle = idle_cycles(bench, chain[1:])
     dut._log.info("chain without refusals: %d idle, recurrences %s", idle, sorted(set(distances)))
     assert idle == 0 and distances == [8] * 8 * (len(chain) - 1), (idle, distances)
@@ -1947,9 +1948,9 @@ async def abort_with_steps_in_array(dut):
                     f"leaves the array in cycle {left}"
         in_array = sum(halted - STEP_LATENCY < cycle <= halted + STEP_DELAY
                        for mma in again for cycle in bench.fired.get(mma.index, []))
+        done = [bench.done_at[mma.index] - halted for mma in aborted]
         report.append(f"step {place}: {bench.writes - writes - after.steps} blocks written, "
-                      f"{in_array} steps in the array, done "
-                      f"{[bench.done_at[m.index] - halted for m in aborted]} cycles after the abort, "
+                      f"{in_array} steps in the array, done {done} cycles after the abort, "
                       f"next MMA first step {bench.fired[after.index][0] - halted}")
     dut._log.info("aborts with steps in the array: %s", "; ".join(report))
     await check_tiles(bench, init, mmas, partial=cancelled)
