@@ -843,7 +843,7 @@ takes its windows from the constants:
   farthest unit would still end in stage 1 or stage 2 logic. Behind the
   select is therefore the cheapest place that removes the failing paths.
 
-The findings below are open, and each row gives the proposed fix.
+Each row gives the fix, and the last column says what covers it or that it is still open.
 
 .. list-table::
    :header-rows: 1
@@ -937,11 +937,11 @@ The findings below are open, and each row gives the proposed fix.
        times the new array against the old unit, and nothing in the flow
        or its report names the unit RTL that the abstract came from.
      - Lesser (wrong measurement)
-     - Make the abstract depend on the files of ``rtl/dot/ywm_dot.f``, or
-       keep their hash beside the abstract and check it in
-       ``make pnr-array`` and its report, so that a changed unit is laid
-       out again before the array.
-     - Open
+     - ``make pnr-dot`` keeps a SHA-256 digest of the unit sources, taken
+       as its run starts, beside the abstract, and ``make pnr-array`` stops
+       at once when it is missing or differs from the current sources.
+     - The check was run by hand on a work folder with a stale and with a
+       matching digest. No layout has run with it yet.
    * - D-P5
      - Documents left at values from before the change. The netlist check
        of the dot unit is given a unit latency of six cycles (README,
