@@ -753,7 +753,8 @@ the RTL's and has not been checked against a synthesized path.
      -
    * - tdma tile-memory write and read lane requests (tmem)
      - Yes
-     - Write lane enables are masked by the kill flag of their context
+     - Write lane enables are masked by the kill flag of their context, and
+       read lane enables are ANDed with the reader's request valid register
    * - tdma epilogue request (epi)
      - Yes
      - Valid is a compare of the walker state
@@ -806,7 +807,8 @@ the RTL's and has not been checked against a synthesized path.
        flush register and the MMA queue's abort
    * - opc operands (dot)
      - Yes
-     -
+     - B and the selects pass the 2:4 select of each dot unit before its pin
+       registers
    * - dot results (seq)
      - Yes
      -
@@ -838,8 +840,10 @@ list, and pairs it with each input of another unit that it reaches without
 a register and that meets logic before a register. The block ports are
 treated as the ports of one more unit. The list is therefore wider than
 the rows marked No, and every crossing between units must belong to a row
-above. The units have not been synthesized since the table was written, so
-the list has not yet been compared with it.
+above. On the current RTL it holds 13 port pairs between units, and we
+compared each one with the table by hand. Every pair belongs to a row, and
+the only one that the table had not described, the read lane enables of
+tdma, is an AND of two registers.
 
 Crossings chain where a unit passes an input to an output without a
 register. tdma's request readies follow cmd's abort register through an OR
@@ -851,8 +855,10 @@ Block ports
 No block output depends combinationally on a block input. Every output is
 formed from registers, and ``rst_ni`` reaches the outputs only through the
 asynchronous clears of those registers. We wrote the table below from the
-RTL, tracing each output of ``ywm_top`` back through the units, because no
-synthesized netlist was at hand. For cmd's outputs the result is also
+RTL, tracing each output of ``ywm_top`` back through the units. The
+crossing list of ``make synth`` names eight of these outputs, all of them
+rows with logic after the register below, and none of the outputs that the
+table gives as a bare register. For cmd's outputs the result is also
 checked by ``make elab``, which elaborates ``ywm_cmd`` alone at full size
 (32 entries per queue, 32 barriers) and checks the input cones of its
 ports.

@@ -153,13 +153,13 @@ them at full size.
 |---|---|---|
 | cmd at `Depth` = 4 (of 32 entries per queue), `Barriers` = 4 | 91,349 | `make -C syn pnr-netlist-cmd` |
 | tdma at `ReadTags` = 4 (of 32), `WriteTags` = 4 (of 16) | 110,347 | `make -C syn pnr-netlist-tdma` |
-| tmem, full size, 64 RAM macros | 186,411 | `make synth` |
-| acc, full size, 128 RAM macros | 156,645 | `make synth` |
-| epi, full size | 457,619 | `make synth` |
-| opc, full size | 354,283 | `make synth` |
-| seq, full size | 972,895 | `make synth` |
+| tmem, full size, 64 RAM macros | 192,829 | `make synth` |
+| acc, full size, 128 RAM macros | 154,460 | `make synth` |
+| epi, full size | 463,695 | `make synth` |
+| opc, full size | 357,244 | `make synth` |
+| seq, full size | 960,121 | `make synth` |
 
-The `make synth` figures predate the registered operand port (Known issues). The size parameters
+The size parameters
 of cmd and tdma change only the queue entries, the barrier flags and the tag tables, and the
 default build does not set them. Most of their cells do not follow these parameters, which is why
 both stay past 90,000 cells. At the layout size of bar, a wait on a barrier from 4 up is never
@@ -300,13 +300,13 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 | E5M2 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | E4M3 x E5M2 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | FP4 with E8M0 scales fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
-| Cells per dot unit, ASAP7 | 57,097 (48,481 for FP16 and BF16 alone, 55,318 before sparsity) | | `make -C syn synth-unit` |
-| Dot unit worst slack at 3,125 ps, ASAP7 slow corner, after synthesis | 656 ps (stage 2) | 0 ps or more | `make -C syn synth-unit` |
-| Whole block after synthesis at 3,125 ps, ASAP7, data pins only, before the registered operand port | worst setup slack 265.0 ps at the slow corner (dot array output through seq into the acc banks), worst hold slack 20.2 ps at the fast corner | 0 ps or more | `make synth` |
-| Unregistered paths between units after synthesis, before the registered operand port | 21 port pairs (3,593 bits), worst setup slack 265.0 ps (seq `acc_wr_o` into acc) | 0 ps or more | `make synth` |
-| Cells of the whole block after synthesis, ASAP7, before the registered operand port | 6,206,402 and 192 RAM macros: 64 dot units 3,654,208, seq 972,895, epi 457,619, opc 354,283, cmd 255,192, tmem 186,411, acc 156,645, tdma 127,418, bar 41,473, top-level glue 258 | | `make synth` |
-| `make synth` from an empty work folder, 2 cores (`NUM_CORES=2`), before the registered operand port and before the unit-boundary list and the seq breakdown were added | 5,661 s wall time, 12.4 GB peak memory (the timer). Unit synthesis 87 minutes, opc the longest (54 minutes, 9.2 GB), then seq (38 minutes, 3.1 GB) and epi (27 minutes, 3.0 GB) | | `make synth` |
-| seq in generic gates, an estimate before technology mapping | 444,348 gates, 95,495 of them flops, 78,418 of those in the operand buffer. The run took 253 s and 1.2 GB | | `make -C syn seq-breakdown` |
+| Cells per dot unit, ASAP7 | 60,361 | | `make synth` |
+| Dot unit alone at 3,125 ps, ASAP7, after synthesis | worst setup slack 659.3 ps at the slow corner (stage 2), worst hold slack 12.1 ps at the fast corner | 0 ps or more | `make synth` |
+| Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 228.8 ps at the slow corner (dot array result through seq into the acc banks), worst hold slack 15.7 ps at the fast corner | 0 ps or more | `make synth` |
+| Unregistered paths after synthesis | 13 port pairs between units (2,505 bits), worst setup slack 228.8 ps (seq `acc_wr_o` into acc), and 26 pairs at the block ports, worst 1,237.5 ps (`m_axi_bid_i` into tdma) | 0 ps or more | `make synth` |
+| Cells of the whole block after synthesis, ASAP7 | 6,399,666 and 192 RAM macros: 64 dot units 3,863,104, seq 960,121, epi 463,695, opc 357,244, cmd 234,634, tmem 192,829, acc 154,460, tdma 131,806, bar 41,473, top-level glue 300 | | `make synth` |
+| `make synth` from an empty work folder, 3 jobs (the default `NUM_CORES=3`), beside other jobs of about 2 to 4 GB | 3,459 s wall time, 12.4 GB peak of its largest process (the timer, 418 s). Unit synthesis 46 minutes for opc (9.0 GB), 35 for seq (3.1 GB) and 24 for epi (3.0 GB). Memory in use on the machine peaked at 15.8 GB | | `make synth` |
+| seq in generic gates, an estimate before technology mapping | 444,390 gates, 95,506 of them flops, 78,418 of those in the operand buffer. The generic synthesis took 74 s inside `make synth` | | `make synth` |
 | Dot unit laid out alone, ASAP7, 3,125 ps, earlier configuration (default grid, routed to M7, 30%) and RTL before the registered inputs | 60,153 cells, 7,402.9 um2, worst setup slack 175.3 ps (WC) and 1,565.5 ps (BC), worst hold slack 65.5 ps (WC) and 29.3 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-dot` |
 | Dot unit layout run as above on 6 cores (`PNR_CORES=6`), with at most about 2 GB of other jobs beside it | 5,917 s wall time, 22.8 GiB peak memory of 23.5 GiB (the detailed route: 3,240 s, seven iterations from 17,359 violations to none) | | `make pnr-dot` |
 | 2 x 2 dot array from the abstract of that dot unit layout, after clock tree synthesis, input launch from a unit's clock pin, without a grid over the units | worst setup slack -404.8 ps (WC) over 696 unit inputs, total -62,715 ps, no hold violation. Stopped there, because the miss needs a register stage in the RTL | 0 ps or more | `make pnr-array` |
@@ -355,35 +355,25 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
   the chain keeps 16 cycles per MMA (`mma_rate_fp4_load_other_banks`). The 0.54 cycles per MMA
   that this case lost before came from its own placement of B rows 4 to 7 in the LOAD's banks
   (design review, F-R7).
-- `make synth` has not been run since the operand port of tile memory was registered, a change
-  that also added registers in the tile-memory read lanes and in epi, nor since the command port
-  and APB readies were registered, each queue's decode was cut down to its own command kinds,
-  the A unit start of seq moved and the write tags of tdma became a module of their own. Its rows
-  under Measured results describe the RTL before these changes. The unit-boundary list has been produced only from
-  the netlists of that older RTL and has not been compared with the table of the architecture notes
-  (Unit boundaries), and the seq breakdown has not yet been part of a `make synth` run.
 - `make synth` times the block after synthesis only, so wires, placement and the buffering of resets
-  and of the operand fan-out from seq and opc to the 64 dot units are not in its slack. A run from
-  an empty work folder on two cores took 5,661 s, before the list of unit-boundary paths and the
-  seq breakdown were added. With the netlists up to date, a later run that also timed the
-  crossings took 745 s, nearly all of it in the timer (740 s, against 452 s in the first run). The
-  seq breakdown adds a generic synthesis of seq (about 4 minutes and 1.2 GB) beside the unit
-  synthesis. By the sum of these peaks, which has not been measured as one run, it needs about
-  13.5 GB of free memory: the timer peaks at 12.4 GB, and the synthesis of opc (9.2 GB) can run
-  beside that of seq (3.1 GB) and the generic synthesis of seq (1.2 GB).
-  If the machine runs out of memory, the kernel ends the largest job, opc's Yosys, and the run
-  fails.
+  and of the operand fan-out from seq and opc to the 64 dot units are not in its slack. It needs
+  about 13.5 GB free. Its largest process is the timer at 12.4 GB, and the synthesis of opc (9.0 GB)
+  runs beside that of seq (3.1 GB) and the generic synthesis of seq. If the machine runs out of
+  memory, the kernel ends the largest job, opc's Yosys, and the run fails.
 - The unregistered paths between units (Architecture, Unit boundaries) are timed only by
   `make synth`, before placement, because `make pnr` lays out each unit alone and budgets every
-  unit port as a register of the neighbouring unit. In the last run, before the registered operand
-  port, there were 21 port pairs, and the worst, the dot array result through seq into the acc
-  banks, had 265.0 ps of setup slack.
-- seq was 972,895 ASAP7 cells in the last `make synth`, before the registered operand port, a
-  sixth of the block. In generic gates it is 444,348 (`make -C syn seq-breakdown`). Most of that is
-  the 64-to-1 row multiplexers that pick the eight rows of a step from the banks (the A slice
-  129,696 gates, metadata 64,852 and A scales about 26,700), the row multiplexer of the B returns
-  (65,088), and the double-buffered A slice and metadata with the kept scale chunk (57,344 flops).
-  A sparse FP4 step uses all 128 bits of a metadata chunk, so metadata is kept whole.
+  unit port as a register of the neighbouring unit. There are 13 port pairs, and we compared each
+  with the table of the architecture notes by hand. The worst, the dot array result through seq
+  into the acc banks, has 228.8 ps of setup slack without wires. Its wires run from every unit to
+  the array edge, as far as the array's input wires that missed setup by up to 404.8 ps in the
+  2 x 2 array layout, so this path is likely to fail once it is laid out (design review, D-P1).
+  Registering the accumulator write in seq or at acc's write port would end it in a register at
+  the cost of about 2,100 flops and one cycle on an MMA's done.
+- seq is 960,121 ASAP7 cells (`make synth`), a seventh of the block. In generic gates it is
+  444,390. Most of that is the 64-to-1 row multiplexers that pick the eight rows of a step from
+  the banks and the row multiplexer of the B returns, and the double-buffered A slice and
+  metadata with the kept scale chunk (57,344 flops). A sparse FP4 step uses all 128 bits of a
+  metadata chunk, so metadata is kept whole.
 - The 2 x 2 dot array (`make pnr-array`) has no passing layout. bar passes `make pnr`, the dot
   unit passed it in the earlier configuration (Measured results), and the array placed that
   routed unit's abstract four times.
@@ -412,9 +402,7 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
   of these can make the detailed route, which already took seven iterations and 22.8 GiB, harder
   to close. The unit's clock tree is also routed on M4 and M5 only.
 - cmd and tdma stay past 40,000 cells at their layout sizes: 91,349 and 110,347 cells after the
-  flow's synthesis, against 255,192 and 127,418 at full size. The full-size cmd figure comes from
-  the last `make synth`, which ran before each queue's decode was cut down to its own command
-  kinds, and has not been measured since. Most of their cells do not follow
+  flow's synthesis, against 234,634 and 131,806 at full size (`make synth`). Most of their cells do not follow
   the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
   the requirements set for a layout.
 - O4 and P2 of the two reviews of the registered operand port and unit handshakes (design
