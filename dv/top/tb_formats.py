@@ -6,9 +6,10 @@ import cocotb
 import stimulus as st
 from env import Env, MemoryTiming, watchdog
 from model import commands as cm
-from tb_formats_staging import (FULL_BUILD, SLICES, Operand, Staging, exact_operand,
-                                gated_retire_time, mma, random_operand, read_region,
-                                run_stream, store_region)
+from tb_formats_staging import (CHAIN_PASSES, CHAIN_WIDTHS, FULL_BUILD, SLICES, Operand,
+                                Staging, chain_rate_verdict, dependent_chain_rate,
+                                dependent_chain_sweep, exact_operand, gated_retire_time, mma,
+                                random_operand, read_region, run_stream, store_region)
 
 OUT_BASE = 0x7000_0000
 
@@ -277,6 +278,73 @@ async def chained_k16_n8_fp16(dut):
     dut._log.info(text)
     report("chained_k16_n8_fp16", text)
     assert idle <= extra_mmas, text
+
+
+# DEPENDENT CHAINS
+async def chain_start(dut, fmt, seed):
+    """Operands of K up to four passes and B of 24 rows in tile memory, and a gate barrier."""
+    env = await start(dut, seed, MemoryTiming(read_latency=(4, 20)))
+    rng = np.random.default_rng(seed)
+    builder = st.Builder()
+    k = CHAIN_PASSES[-1] * SLICES[fmt]
+    staging = Staging(env.initial, 0x3000_0000)
+    a = random_operand(rng, fmt, 64, k).stage(staging)
+    b = random_operand(rng, fmt, max(CHAIN_WIDTHS), k).stage(staging)
+    loaded = staging.finish(builder)
+    gate = builder.barrier(1)
+    builder.add(cm.Nop(qsel=cm.Q_MMA).wait(loaded, 0))
+    builder.sync(idle=True)
+    begin(env)
+    await env.send(builder.stream)
+    await env.wait_retired(env.model.retired_counts())
+
+    def make_mma(n, tile, col_block, c_zero, passes):
+        return mma(a, b, n, tile, col_block, c_zero, k=passes * SLICES[fmt])
+    return env, builder, gate, make_mma
+
+
+async def chain_sweep(dut, fmt, seed):
+    env, _, _, make_mma = await chain_start(dut, fmt, seed)
+    await watchdog(dependent_chain_sweep(env, make_mma, fmt == "int8"), 200000)
+
+
+async def chain_rate(dut, fmt, seed, name):
+    """Dependent chains of every N and pass count at one array step per cycle, and the
+    one-pass N = 8 chain (K = 16 in FP16) within the target of one idle cycle per MMA."""
+    env, builder, gate, make_mma = await chain_start(dut, fmt, seed)
+    lines, misses = await watchdog(dependent_chain_rate(env, make_mma, fmt == "int8", builder,
+                                                        gate), 200000)
+    chain_rate_verdict(dut, name, fmt, lines, misses)
+
+
+@cocotb.test()
+async def chain_sweep_fp16(dut):
+    await chain_sweep(dut, "fp16", 51)
+
+
+@cocotb.test()
+async def chain_sweep_e4m3(dut):
+    await chain_sweep(dut, "e4m3", 52)
+
+
+@cocotb.test()
+async def chain_sweep_int8(dut):
+    await chain_sweep(dut, "int8", 53)
+
+
+@cocotb.test()
+async def chain_rate_fp16(dut):
+    await chain_rate(dut, "fp16", 54, "chain_rate_fp16")
+
+
+@cocotb.test()
+async def chain_rate_e4m3(dut):
+    await chain_rate(dut, "e4m3", 55, "chain_rate_e4m3")
+
+
+@cocotb.test()
+async def chain_rate_int8(dut):
+    await chain_rate(dut, "int8", 56, "chain_rate_int8")
 
 
 # RANDOM STREAMS

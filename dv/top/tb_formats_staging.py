@@ -1,10 +1,12 @@
 import random
+from pathlib import Path
 
 import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
-from env import REG_ERR_STATUS, REG_IRQ_ENABLE, REG_IRQ_STATUS, CheckFailure, watchdog
+import stimulus as st
+from env import REG_ERR_STATUS, REG_IRQ_ENABLE, REG_IRQ_STATUS, CheckFailure, Sync, watchdog
 from model import commands as cm
 from model import stimulus as operands
 
@@ -223,3 +225,159 @@ async def run_stream(env, stream, timeout_cycles):
                 await RisingEdge(env.dut.clk)
         await env.scoreboard()
     await watchdog(body(), timeout_cycles)
+
+
+# DEPENDENT CHAINS
+CHAIN_PASSES = (1, 2, 3, 4)
+CHAIN_WIDTHS = (8, 16, 24)
+CHAIN_LENGTH = 4
+# (N, first column block) of each MMA of a chain on three blocks. A block is read again 8, 16
+# or 24 steps after the last write to it.
+MIXED_CHAIN = [(24, 0), (8, 2), (16, 1), (8, 1), (8, 0), (24, 0), (16, 0), (8, 1)]
+GAP_CHAIN_LENGTH = 3
+CHAIN_GAPS = range(20)
+LOOKALIKE_LENGTH = 8
+TIMED_LENGTHS = (2, 6)
+CHAIN_OUT = 0x7800_0000
+
+
+def gap_pattern(gaps):
+    """Offer slots of the vector core: the given idle cycles before each command, then none."""
+    for gap in gaps:
+        yield from [True] * gap
+        yield False
+    while True:
+        yield False
+
+
+async def store_regions(env, regions, integer, first_output):
+    """Raw STORE_ACC of every (tile, column block, N) region, once the MMAs have retired."""
+    await env.wait_retired(env.model.retired_counts())
+    builder = st.Builder()
+    for number, (tile, col_block, n) in enumerate(regions):
+        store_region(builder, 0, CHAIN_OUT + (first_output + number) * 0x1_0000, tile,
+                     col_block, n, integer)
+    await env.send(builder.stream)
+    await env.wait_retired(env.model.retired_counts())
+    await check_no_new_faults(env)
+    env.check()
+    return first_output + len(regions)
+
+
+async def dependent_chain_sweep(env, make_mma, integer):
+    """Chains of dependent MMAs, each into a region of its own, in four sets.
+
+    make_mma(n, tile, col_block, c_zero, passes) gives one MMA. Each chain starts with C
+    zero and every later MMA takes C from the one before. A set is stored raw once its MMAs
+    have retired, and every byte is compared with the model at the end.
+    """
+    outputs = 0
+
+    # every N and pass count
+    stream, regions, col_block = [], [], 0
+    for passes in CHAIN_PASSES:
+        for n in CHAIN_WIDTHS:
+            stream += [make_mma(n, 0, col_block, index == 0, passes)
+                       for index in range(CHAIN_LENGTH)]
+            regions.append((0, col_block, n))
+            col_block += n // 8
+    await env.send(stream)
+    outputs = await store_regions(env, regions, integer, outputs)
+
+    # N and offset changing within a chain
+    stream, regions = [], []
+    for passes in CHAIN_PASSES:
+        base = 3 * (passes - 1)
+        stream += [make_mma(n, 1, base + offset, index == 0, passes)
+                   for index, (n, offset) in enumerate(MIXED_CHAIN)]
+        regions.append((1, base, 24))
+    await env.send(stream)
+    outputs = await store_regions(env, regions, integer, outputs)
+
+    # The vector core idles before each MMA of a one-pass N = 8 chain, so that the next
+    # MMA starts up to about 20 cycles after the last step of the one before.
+    stream, regions, gaps, chains = [], [], [], []
+    for col_block, gap in enumerate(CHAIN_GAPS):
+        chain = [make_mma(8, 1, col_block, index == 0, 1) for index in range(GAP_CHAIN_LENGTH)]
+        stream += [Sync(idle=True)] + chain
+        gaps += [gap] * GAP_CHAIN_LENGTH
+        chains.append(chain)
+        regions.append((1, col_block, 8))
+    env.command_gaps = gap_pattern(gaps)
+    await env.send(stream)
+    env.command_gaps = None
+    for gap, chain in zip(CHAIN_GAPS, chains):
+        cycles = [env.accepted_at[id(command)] for command in chain]
+        spacing = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
+        assert spacing == [gap + 1] * (GAP_CHAIN_LENGTH - 1), \
+            f"gap {gap}: MMAs accepted {spacing} cycles apart"
+    outputs = await store_regions(env, regions, integer, outputs)
+
+    # Alternate tiles on one column block, and neighbouring column blocks on one tile. No
+    # MMA depends on the one just before it, only on the one before that.
+    stream, regions = [], []
+    for passes in (1, 2):
+        block = passes - 1
+        stream += [make_mma(8, index % 2, block, index < 2, passes)
+                   for index in range(LOOKALIKE_LENGTH)]
+        regions += [(0, block, 8), (1, block, 8)]
+        block = 4 + 2 * (passes - 1)
+        stream += [make_mma(8, 0, block + index % 2, index < 2, passes)
+                   for index in range(LOOKALIKE_LENGTH)]
+        regions.append((0, block, 16))
+    await env.send(stream)
+    await store_regions(env, regions, integer, outputs)
+    await env.scoreboard()
+    assert env.model.error_history == []
+
+
+async def dependent_chain_rate(env, make_mma, integer, builder, gate):
+    """Array cycles per MMA of dependent chains of every N and pass count, at the ports.
+
+    For every shape a chain of 2 and a chain of 6 MMAs wait on the gate with all their MMAs
+    queued, and each is timed from the NOP that opens the gate to irq_o. The 4 extra MMAs
+    must add exactly their steps (Interface, MMA issue). The chains write regions of their
+    own, which are stored raw and compared with the model. Returns the report lines and the
+    shapes that missed.
+    """
+    lines, misses, regions = [], [], []
+    col_blocks = [0, 0]
+    for passes in CHAIN_PASSES:
+        for n in CHAIN_WIDTHS:
+            times = []
+            for tile, length in enumerate(TIMED_LENGTHS):
+                chain = [make_mma(n, tile, col_blocks[tile], index == 0, passes)
+                         for index in range(length)]
+                chain[0].wait(gate, builder.phase_wait(gate))
+                chain[-1].irq = True
+                times.append(await gated_retire_time(env, gate, chain))
+                await env.wait_retired(env.model.retired_counts())
+                regions.append((tile, col_blocks[tile], n))
+                col_blocks[tile] += n // 8
+            extra_mmas = TIMED_LENGTHS[1] - TIMED_LENGTHS[0]
+            steps = n * passes
+            extra = times[1] - times[0]
+            idle = extra - steps * extra_mmas
+            lines.append(f"N = {n}, {passes} pass{'es' if passes > 1 else ''}: chains of "
+                         f"{TIMED_LENGTHS[0]} and {TIMED_LENGTHS[1]} retire {times[0]} and "
+                         f"{times[1]} cycles after the gate opens, {extra / extra_mmas:.2f} "
+                         f"cycles per MMA of {steps} steps, {idle} idle array cycles over "
+                         f"{extra_mmas} MMAs")
+            if idle > 0:
+                misses.append((n, passes, idle))
+    await store_regions(env, regions, integer, 0)
+    await env.scoreboard()
+    assert env.model.error_history == []
+    return lines, misses
+
+
+def chain_rate_verdict(dut, name, label, lines, misses):
+    """Write the report of dependent_chain_rate and fail on a shape that lost array cycles,
+    first on the one-pass N = 8 shape if it is above one idle cycle per MMA."""
+    text = "\n".join(f"{label} chains, {line}" for line in lines)
+    dut._log.info(text)
+    Path(f"{name}.txt").write_text(text + "\n")
+    extra_mmas = TIMED_LENGTHS[1] - TIMED_LENGTHS[0]
+    one_pass = [idle for n, passes, idle in misses if (n, passes) == (8, 1)]
+    assert not one_pass or one_pass[0] <= extra_mmas, f"above one idle cycle per MMA: {text}"
+    assert not misses, f"idle array cycles (N, passes, idle) {misses}"

@@ -7,9 +7,10 @@ import stimulus as st
 from env import Env, MemoryTiming, watchdog
 from model import commands as cm
 from model import stimulus as operands
-from tb_formats_staging import (FORMAT_CODES, FULL_BUILD, SLICES, Operand, Staging,
-                                exact_operand, gated_retire_time, random_operand, read_region,
-                                run_stream, store_region)
+from tb_formats_staging import (CHAIN_PASSES, CHAIN_WIDTHS, FORMAT_CODES, FULL_BUILD, SLICES,
+                                Operand, Staging, chain_rate_verdict, dependent_chain_rate,
+                                dependent_chain_sweep, exact_operand, gated_retire_time,
+                                random_operand, read_region, run_stream, store_region)
 
 OUT_BASE = 0x7000_0000
 SPARSE_SLICES = {fmt: 2 * size for fmt, size in SLICES.items()}
@@ -268,6 +269,45 @@ async def sparse_step_rate_fp4_n8(dut):
 @cocotb.test()
 async def sparse_step_rate_fp4_n256(dut):
     await sparse_step_rate(dut, "fp4", 256, 144)
+
+
+# DEPENDENT CHAINS
+async def sparse_chain_start(dut, fmt, seed):
+    """Sparse A and B of K up to four passes, B of 24 rows, and a gate barrier."""
+    env = await start(dut, seed, MemoryTiming(read_latency=(4, 20)))
+    rng = np.random.default_rng(seed)
+    builder = st.Builder()
+    k = CHAIN_PASSES[-1] * SPARSE_SLICES[fmt]
+    staging = Staging(env.initial, 0x3000_0000)
+    a = random_sparse(rng, fmt, k).stage(staging)
+    b = random_operand(rng, fmt, max(CHAIN_WIDTHS), k).stage(staging)
+    loaded = staging.finish(builder)
+    gate = builder.barrier(1)
+    builder.add(cm.Nop(qsel=cm.Q_MMA).wait(loaded, 0))
+    builder.sync(idle=True)
+    begin(env)
+    await env.send(builder.stream)
+    await env.wait_retired(env.model.retired_counts())
+
+    def make_mma(n, tile, col_block, c_zero, passes):
+        return sparse_mma(a, b, n, tile, col_block, c_zero, k=passes * SPARSE_SLICES[fmt])
+    return env, builder, gate, make_mma
+
+
+@cocotb.test()
+async def sparse_chain_sweep_fp16(dut):
+    env, _, _, make_mma = await sparse_chain_start(dut, "fp16", 145)
+    await watchdog(dependent_chain_sweep(env, make_mma, False), 200000)
+
+
+@cocotb.test()
+async def sparse_chain_rate_fp16(dut):
+    """Sparse FP16 chains of every N and pass count at one array step per cycle, and the
+    one-pass N = 8 chain within the target of one idle cycle per MMA."""
+    env, builder, gate, make_mma = await sparse_chain_start(dut, "fp16", 146)
+    lines, misses = await watchdog(dependent_chain_rate(env, make_mma, False, builder, gate),
+                                   200000)
+    chain_rate_verdict(dut, "sparse_chain_rate_fp16", "sparse fp16", lines, misses)
 
 
 # DUPLICATE INDEX

@@ -17,7 +17,9 @@ FORMAT_TESTS = ["format_fp16", "format_bf16", "format_tf32", "format_e4m3", "for
                 "format_e4m3_e5m2", "format_e5m2_e4m3", "format_int8", "format_fp4"]
 RATE_TESTS = ["step_rate_fp16", "step_rate_bf16", "step_rate_tf32", "step_rate_e4m3",
               "step_rate_e5m2", "step_rate_e4m3_e5m2", "step_rate_int8", "step_rate_fp4"]
-TIMING_TESTS = RATE_TESTS + ["chained_k16_n8_fp16"]
+CHAIN_RATE_TESTS = ["chain_rate_fp16", "chain_rate_e4m3", "chain_rate_int8"]
+TIMING_TESTS = RATE_TESTS + ["chained_k16_n8_fp16"] + CHAIN_RATE_TESTS
+CHAIN_TESTS = ["chain_sweep_fp16", "chain_sweep_e4m3", "chain_sweep_int8"]
 RANDOM_TESTS = ["formats_random_stream_built", "formats_random_stream_seed_71",
                 "formats_random_stream_seed_72"]
 LONG_TESTS = {"formats_random_stream_seed_71", "formats_random_stream_seed_72"}
@@ -36,7 +38,8 @@ def _case(name):
 
 
 @pytest.mark.parametrize("testcase", [_case(name)
-                                      for name in FORMAT_TESTS + TIMING_TESTS + RANDOM_TESTS])
+                                      for name in FORMAT_TESTS + TIMING_TESTS + CHAIN_TESTS
+                                      + RANDOM_TESTS])
 def test_formats(top_runner, testcase, capsys):
     out_dir = run(top_runner, BUILD_NAME, TOPLEVEL, "tb_formats", TOP_DIR, testcase=testcase,
                   seed=1)

@@ -17,6 +17,8 @@ FORMAT_TESTS = ["sparse_fp16", "sparse_bf16", "sparse_tf32", "sparse_e4m3", "spa
                 "sparse_e4m3_e5m2", "sparse_e5m2_e4m3", "sparse_int8", "sparse_fp4"]
 RATE_TESTS = ["sparse_step_rate_fp16_n8", "sparse_step_rate_fp16_n256",
               "sparse_step_rate_fp4_n8", "sparse_step_rate_fp4_n256"]
+CHAIN_RATE_TESTS = ["sparse_chain_rate_fp16"]
+CHAIN_TESTS = ["sparse_chain_sweep_fp16"]
 ERROR_TESTS = ["sparse_duplicate_second_pass", "sparse_duplicate_first_pass_c_zero"]
 RANDOM_TESTS = ["sparse_random_stream_seed_151", "sparse_random_stream_seed_152"]
 LONG_TESTS = set(RANDOM_TESTS)
@@ -35,12 +37,12 @@ def _case(name):
 
 
 @pytest.mark.parametrize("testcase", [_case(name)
-                                      for name in FORMAT_TESTS + RATE_TESTS + ERROR_TESTS
-                                      + RANDOM_TESTS])
+                                      for name in FORMAT_TESTS + RATE_TESTS + CHAIN_RATE_TESTS
+                                      + CHAIN_TESTS + ERROR_TESTS + RANDOM_TESTS])
 def test_sparse(top_runner, testcase, capsys):
     out_dir = run(top_runner, BUILD_NAME, TOPLEVEL, "tb_sparse", TOP_DIR, testcase=testcase,
                   seed=1)
-    if testcase in RATE_TESTS:
+    if testcase in RATE_TESTS + CHAIN_RATE_TESTS:
         with capsys.disabled():
             for found in sorted(Path(out_dir).glob(f"{testcase}*.txt")):
                 print("\n" + found.read_text().strip())
