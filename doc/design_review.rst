@@ -108,7 +108,7 @@ Plan review
        ``store_acc_bandwidth`` in the tdma unit test
        reports STORE_ACC cycles per tile (64 × 256 raw in 1,206 cycles).
        ``beat_rate`` in the epilogue unit test (a 16-bit beat per cycle) and
-       ``gemm_fp8_256`` at the top (83.1% with FP16 output, ``make test``).
+       ``gemm_fp8_256`` at the top (83.0% with FP16 output, ``make test``).
    * - R8
      - Dot stage 2 with a 33-input exponent maximum tree and the shift
        subtractions takes about 5 to 6 ns against 3.125 ns.
@@ -141,7 +141,7 @@ Plan review
        output tile is issued as N = 64 MMAs over the full K, and the last
        tile is split into column halves.
      - ``gemm_fp16_256`` on plain row-major operands, 87.8% of peak MAC
-       slots for FP16 and ``gemm_fp8_256`` 83.1% for FP8 (``make test``).
+       slots for FP16 and ``gemm_fp8_256`` 83.0% for FP8 (``make test``).
    * - R11
      - STORE_ACC wrote the absolute maximum to a bare address outside any
        descriptor's box.

@@ -780,6 +780,24 @@ log entry to a case file.
    * - ``chained_k16_n8_fp16`` (``tb_formats.py``)
      - Chained K = 16, N = 8 FP16 MMAs on one block, at most one idle array
        cycle between them, measured at the ports
+   * - ``chain_sweep_fp16``, ``chain_sweep_e4m3``, ``chain_sweep_int8``
+       (``tb_formats.py``)
+     - Dependent MMAs into one region per chain, the first with C zero, in
+       four sets, each stored raw and compared byte for byte with the model.
+       Chains of 4 at N = 8, 16 and 24 over one to four passes. A chain of 8
+       that changes N and offset on three blocks, so that a block is read
+       again 8, 16 or 24 steps after its last write. One-pass N = 8 chains of
+       3 whose MMAs are accepted 1 to 20 cycles apart (the spacing is
+       checked), which moves the start of the next MMA from the cycle after
+       the last step to about 20 cycles later. Chains that alternate the two
+       tiles on one column block, or two neighbouring blocks of one tile.
+   * - ``chain_rate_fp16``, ``chain_rate_e4m3``, ``chain_rate_int8``
+       (``tb_formats.py``)
+     - Chains of 2 and 6 dependent MMAs for each of the 12 shapes above,
+       timed at the ports as ``step_rate_<a>``. The 4 extra MMAs must add
+       exactly their steps (Interface, MMA issue), and the one-pass N = 8
+       chain (K = 16 in FP16) also fails above one idle cycle per MMA. The
+       regions are stored and compared with the model.
    * - ``epilogue_formats_fp32_acc``, ``epilogue_formats_int32_acc``
      - Every output format with each combination of ReLU, scale and bias,
        from FP32 words and from INT32 words of INT8 MMAs above 2\ :sup:`24`
@@ -837,6 +855,9 @@ logical K, each loaded by a LOAD of its own.
    * - ``sparse_step_rate_<a>_n<N>``
      - One step per cycle in a long sparse MMA, FP16 and FP4 with scales at
        N = 8 and N = 256, measured at the ports as ``step_rate_<a>``
+   * - ``sparse_chain_sweep_fp16``, ``sparse_chain_rate_fp16``
+     - The cases of ``chain_sweep_<a>`` and ``chain_rate_<a>`` with a 2:4
+       sparse FP16 A, one pass being K = 32
    * - ``sparse_duplicate_second_pass``,
        ``sparse_duplicate_first_pass_c_zero``
      - Duplicate 2:4 indices: the log detail, the region left by the
@@ -919,7 +940,7 @@ commands, the vector core idles in 40% of the cycles at random
        refusal.
 
 Both FP16 rate cases measure one step per cycle, 8 cycles per sparse MMA
-and 16 per dense MMA, while the LOAD receives 52 to 391 R beats during a chain.
+and 16 per dense MMA, while the LOAD receives 60 to 393 R beats during a chain.
 
 The sparse FP4 chain loses cycles only with the LOAD in the banks of B
 (``make test``). Each case runs in about 11 to 14 s on one core.
@@ -935,11 +956,11 @@ The sparse FP4 chain loses cycles only with the LOAD in the banks of B
    * - ``mma_rate_fp4_load_other_banks``
      - 16.00
      - 20
-     - 93 and 309
+     - 94 and 310
    * - ``mma_rate_fp4_load_same_banks``
      - 16.71
      - 20
-     - 85 and 287
+     - 86 and 288
 
 Error paths
 ~~~~~~~~~~~
@@ -1720,7 +1741,7 @@ Targets
      - ``make test`` (``gemm_fp16_256_fp16_out``)
    * - GEMM utilization, FP8 (E4M3), FP16 output
      - ≥ 80%
-     - 83.1%
+     - 83.0%
      - ``make test`` (``gemm_fp8_256``)
    * - GEMM utilization, FP8 (E4M3), raw FP32 output
      - Reported only
@@ -1730,7 +1751,8 @@ Targets
      - ≤ 1
      - 0 (8 cycles per MMA)
      - ``make test`` (``chained_k16_n8`` in the seq unit test, and
-       ``chained_k16_n8_fp16`` and ``chained_k16_idle_cycles`` at the top level)
+       ``chained_k16_n8_fp16``, ``chained_k16_idle_cycles`` and
+       ``chain_rate_<format>`` at the top level)
    * - Array steps per cycle in a long MMA, every format and the mixed
        FP8 pair
      - 1

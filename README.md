@@ -251,10 +251,11 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 |---|---|---|---|
 | FP16 256 x 256 x 256 GEMM from memory, 160-cycle latency, store included, raw FP32 output | 87.8% of peak MAC slots | 85% | `make test` |
 | FP16 GEMM as above, FP16 output through the epilogue | 88.3% | 85% | `make test` |
-| E4M3 GEMM as above, FP16 output through the epilogue | 83.1% | 80% | `make test` |
+| E4M3 GEMM as above, FP16 output through the epilogue | 83.0% | 80% | `make test` |
 | E4M3 GEMM as above, raw FP32 output | 82.2% | reported only | `make test-top-long` |
 | Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test and top level) |
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
+| Dependent chains of 2 and 6 MMAs at N = 8, 16 and 24 over one to four passes, FP16, E4M3, INT8 and sparse FP16 | no idle array cycle in any of the 48 shapes (8 cycles per one-pass N = 8 MMA) | at most one idle cycle at K = 16, and none in every shape (Interface, MMA issue) | `make test` (top level) |
 | Long sparse MMA at N = 8 and N = 256, FP16 and FP4 | one array step per cycle | one per cycle | `make test` (top level) |
 | Chained MMAs at N = 8 and K = 32, sparse FP16 (one pass) and dense FP16 (two passes), beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | one array step per cycle in both cases (8 and 16 cycles per MMA) | one per cycle apart from B, at most 5 cycles per 4 steps in the banks of B | `make test` (top level) |
 | Chained two-pass sparse FP4 MMAs with scales at N = 8 and K = 256 beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | 16.00 and 16.71 cycles per MMA of 16 steps | at most 5 cycles per 4 steps in both cases | `make test` (top level) |
@@ -263,7 +264,7 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 | One operand read denied once, in turn each read of a sparse FP4 and a sparse FP16 MMA at N = 8 with 8 passes | no idle array cycle in any of the 108 runs | no idle array cycle | `make test` (seq unit test) |
 | One operand read denied once, in turn each read of four two-pass sparse FP4 MMAs at N = 8 and an 8-pass one chained behind them | no idle array cycle in any of the 124 runs | no idle array cycle | `make test` (seq unit test) |
 | The B read before a four-read A unit and then that unit's scale read denied, sparse FP4, N = 8, 8 passes | 65 cycles for 64 steps (known failure) | no idle array cycle | `make test` (seq unit test) |
-| One 64-byte LOAD beat into the banks of B, moved over 32 cycles of a sparse FP4 MMA at N = 8 with 8 passes | 100 cycles from the gate to the interrupt at every position, as without the LOAD | no lost array cycle | `make test` (top level) |
+| One 64-byte LOAD beat into the banks of B, moved over 32 cycles of a sparse FP4 MMA at N = 8 with 8 passes | 101 cycles from the gate to the interrupt at every position, as without the LOAD | no lost array cycle | `make test` (top level) |
 | FP16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | BF16 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | TF32 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
