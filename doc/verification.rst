@@ -783,7 +783,7 @@ log entry to a case file.
    * - ``chain_sweep_fp16``, ``chain_sweep_e4m3``, ``chain_sweep_int8``
        (``tb_formats.py``)
      - Dependent MMAs into one region per chain, the first with C zero, in
-       four sets, each stored raw and compared byte for byte with the model.
+       five sets, each stored raw and compared byte for byte with the model.
        Chains of 4 at N = 8, 16 and 24 over one to four passes. A chain of 8
        that changes N and offset on three blocks, so that a block is read
        again 8, 16 or 24 steps after its last write. One-pass N = 8 chains of
@@ -791,6 +791,12 @@ log entry to a case file.
        checked), which moves the start of the next MMA from the cycle after
        the last step to about 20 cycles later. Chains that alternate the two
        tiles on one column block, or two neighbouring blocks of one tile.
+       Chains of 6 at N = 8 and 16 over one and two passes while two raw
+       STORE_ACCs read a 64 × 192 region of the same tile, so that the
+       epilogue reads take turns with the C reads and hold steps. At least
+       one store burst must fall within the chains (78 of 128 in
+       ``make test``, with the chains taking about 826 cycles for their 432
+       steps).
    * - ``chain_rate_fp16``, ``chain_rate_e4m3``, ``chain_rate_int8``
        (``tb_formats.py``)
      - Chains of 2 and 6 dependent MMAs for each of the 12 shapes above,

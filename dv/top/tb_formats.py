@@ -304,8 +304,8 @@ async def chain_start(dut, fmt, seed):
 
 
 async def chain_sweep(dut, fmt, seed):
-    env, _, _, make_mma = await chain_start(dut, fmt, seed)
-    await watchdog(dependent_chain_sweep(env, make_mma, fmt == "int8"), 200000)
+    env, builder, gate, make_mma = await chain_start(dut, fmt, seed)
+    await watchdog(dependent_chain_sweep(env, make_mma, fmt == "int8", builder, gate), 200000)
 
 
 async def chain_rate(dut, fmt, seed, name):

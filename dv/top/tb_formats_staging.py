@@ -237,6 +237,11 @@ MIXED_CHAIN = [(24, 0), (8, 2), (16, 1), (8, 1), (8, 0), (24, 0), (16, 0), (8, 1
 GAP_CHAIN_LENGTH = 3
 CHAIN_GAPS = range(20)
 LOOKALIKE_LENGTH = 8
+# chains beside raw STORE_ACCs of a 64 x 192 region on their own tile
+SHARED_STORES = 2
+SHARED_FIRST_BLOCK = 8
+SHARED_CHAINS = [(8, 1, 0), (8, 2, 1), (16, 1, 2), (16, 2, 4)]  # N, passes, column block
+SHARED_LENGTH = 6
 TIMED_LENGTHS = (2, 6)
 CHAIN_OUT = 0x7800_0000
 
@@ -264,8 +269,8 @@ async def store_regions(env, regions, integer, first_output):
     return first_output + len(regions)
 
 
-async def dependent_chain_sweep(env, make_mma, integer):
-    """Chains of dependent MMAs, each into a region of its own, in four sets.
+async def dependent_chain_sweep(env, make_mma, integer, builder, gate):
+    """Chains of dependent MMAs, each into a region of its own, in five sets.
 
     make_mma(n, tile, col_block, c_zero, passes) gives one MMA. Each chain starts with C
     zero and every later MMA takes C from the one before. A set is stored raw once its MMAs
@@ -326,6 +331,33 @@ async def dependent_chain_sweep(env, make_mma, integer):
                    for index in range(LOOKALIKE_LENGTH)]
         regions.append((0, block, 16))
     await env.send(stream)
+    outputs = await store_regions(env, regions, integer, outputs)
+
+    # STORE_ACCs of another region of the tile take turns with the C reads of the chains
+    # (Interface, Accumulator read arbitration), which holds steps at random.
+    shared_n = 256 - 8 * SHARED_FIRST_BLOCK
+    await env.send([make_mma(24, 0, col_block, True, 1)
+                    for col_block in range(SHARED_FIRST_BLOCK, 32, 3)])
+    await env.wait_retired(env.model.retired_counts())
+    stores = st.Builder()
+    for number in range(SHARED_STORES):
+        store_region(stores, 0, CHAIN_OUT + (outputs + number) * 0x1_0000, 0,
+                     SHARED_FIRST_BLOCK, shared_n, integer)
+    outputs += SHARED_STORES
+    parity = builder.phase_wait(gate)
+    next(item for item in stores.stream if isinstance(item, cm.StoreAcc)).wait(gate, parity)
+    chains, regions = [], []
+    for n, passes, col_block in SHARED_CHAINS:
+        chains += [make_mma(n, 0, col_block, index == 0, passes) for index in range(SHARED_LENGTH)]
+        regions.append((0, col_block, n))
+    chains[0].wait(gate, parity)
+    chains[-1].irq = True
+    opened = len(env.checker.aw_cycles)
+    span = await gated_retire_time(env, gate, stores.stream + chains)
+    bursts = len(env.checker.aw_cycles) - opened
+    env.log.info("chains beside STORE_ACCs of their tile: %d cycles from the gate, %d AW bursts "
+                 "in them", span, bursts)
+    assert bursts > 0, "no STORE_ACC burst while the chains ran"
     await store_regions(env, regions, integer, outputs)
     await env.scoreboard()
     assert env.model.error_history == []

@@ -296,8 +296,8 @@ async def sparse_chain_start(dut, fmt, seed):
 
 @cocotb.test()
 async def sparse_chain_sweep_fp16(dut):
-    env, _, _, make_mma = await sparse_chain_start(dut, "fp16", 145)
-    await watchdog(dependent_chain_sweep(env, make_mma, False), 200000)
+    env, builder, gate, make_mma = await sparse_chain_start(dut, "fp16", 145)
+    await watchdog(dependent_chain_sweep(env, make_mma, False, builder, gate), 200000)
 
 
 @cocotb.test()
