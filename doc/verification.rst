@@ -794,7 +794,7 @@ log entry to a case file.
        Chains of 6 at N = 8 and 16 over one and two passes while two raw
        STORE_ACCs read a 64 × 192 region of the same tile, so that the
        epilogue reads take turns with the C reads and hold steps. At least
-       one store burst must fall within the chains (78 of 128 in
+       one store burst must fall within the chains (78 bursts in
        ``make test``, with the chains taking about 826 cycles for their 432
        steps).
    * - ``chain_rate_fp16``, ``chain_rate_e4m3``, ``chain_rate_int8``
