@@ -240,8 +240,8 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/top/test_sparse.py``
      - Sparse MMAs at the top level (``tb_sparse.py``) on the default build:
        every format and mixed FP8 pair, the sparse step rate of FP16 and FP4
-       at N = 8 and N = 256, duplicate indices, and two long random sparse
-       streams (see Sparsity)
+       at N = 8 and N = 256, dependent sparse FP16 chains, duplicate indices,
+       and two long random sparse streams (see Sparsity)
    * - ``dv/top/test_coverage.py``
      - Tests written to reach cover points that the others miss
        (``tb_coverage.py``, listed under Coverage closure)
