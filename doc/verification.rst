@@ -788,9 +788,14 @@ log entry to a case file.
        that changes N and offset on three blocks, so that a block is read
        again 8, 16 or 24 steps after its last write. One-pass N = 8 chains of
        3 whose MMAs are accepted 1 to 20 cycles apart (the spacing is
-       checked), which moves the start of the next MMA from the cycle after
-       the last step to about 20 cycles later. Chains that alternate the two
-       tiles on one column block, or two neighbouring blocks of one tile.
+       checked), each chain timed from its first acceptance to ``irq_o``.
+       The span stays at 51 cycles up to a spacing of 8 and then grows by 2
+       cycles per cycle of spacing, so a dependent MMA starts from 0 to 12
+       idle array cycles after the last step of the one before (8 to 20
+       cycles after the step it depends on). The case fails if the widest
+       spacing leaves fewer than 8 idle cycles before each MMA. Chains that
+       alternate the two tiles on one column block, or two neighbouring
+       blocks of one tile.
        Chains of 6 at N = 8 and 16 over one and two passes while two raw
        STORE_ACCs read a 64 × 192 region of the same tile, so that the
        epilogue reads take turns with the C reads and hold steps. At least

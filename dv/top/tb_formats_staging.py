@@ -6,7 +6,7 @@ import numpy as np
 from cocotb.triggers import RisingEdge
 
 import stimulus as st
-from env import REG_ERR_STATUS, REG_IRQ_ENABLE, REG_IRQ_STATUS, CheckFailure, Sync, watchdog
+from env import REG_ERR_STATUS, REG_IRQ_ENABLE, REG_IRQ_STATUS, CheckFailure, watchdog
 from model import commands as cm
 from model import stimulus as operands
 
@@ -299,23 +299,32 @@ async def dependent_chain_sweep(env, make_mma, integer, builder, gate):
     await env.send(stream)
     outputs = await store_regions(env, regions, integer, outputs)
 
-    # The vector core idles before each MMA of a one-pass N = 8 chain, so that the next
-    # MMA starts up to about 20 cycles after the last step of the one before.
-    stream, regions, gaps, chains = [], [], [], []
+    # The vector core idles before each MMA of a one-pass N = 8 chain, so that each MMA is
+    # handed over from well before the end of the one before to about a dozen cycles after
+    # it. The span from the first acceptance to irq_o shows where idle cycles appear.
+    regions, spans = [], []
+    await env.registers.write(REG_IRQ_ENABLE, 1 << (1 + cm.Q_MMA))
     for col_block, gap in enumerate(CHAIN_GAPS):
         chain = [make_mma(8, 1, col_block, index == 0, 1) for index in range(GAP_CHAIN_LENGTH)]
-        stream += [Sync(idle=True)] + chain
-        gaps += [gap] * GAP_CHAIN_LENGTH
-        chains.append(chain)
-        regions.append((1, col_block, 8))
-    env.command_gaps = gap_pattern(gaps)
-    await env.send(stream)
-    env.command_gaps = None
-    for gap, chain in zip(CHAIN_GAPS, chains):
+        chain[-1].irq = True
+        env.command_gaps = gap_pattern([gap] * GAP_CHAIN_LENGTH)
+        await env.send(chain)
+        while not int(env.dut.irq.value):
+            await RisingEdge(env.dut.clk)
+        env.command_gaps = None
         cycles = [env.accepted_at[id(command)] for command in chain]
+        spans.append(env.cycle - cycles[0])
         spacing = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
         assert spacing == [gap + 1] * (GAP_CHAIN_LENGTH - 1), \
             f"gap {gap}: MMAs accepted {spacing} cycles apart"
+        await env.registers.write(REG_IRQ_STATUS, 0x7F)
+        await env.wait_retired(env.model.retired_counts())
+        regions.append((1, col_block, 8))
+    await env.registers.write(REG_IRQ_ENABLE, 0)
+    env.log.info("chains with MMAs accepted 1 to %d cycles apart: %s cycles to irq_o",
+                 CHAIN_GAPS[-1] + 1, spans)
+    assert spans[-1] - min(spans) >= 8 * (GAP_CHAIN_LENGTH - 1), \
+        f"the widest spacing left fewer than 8 idle cycles before each MMA: {spans}"
     outputs = await store_regions(env, regions, integer, outputs)
 
     # Alternate tiles on one column block, and neighbouring column blocks on one tile. No
