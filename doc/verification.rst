@@ -789,8 +789,8 @@ log entry to a case file.
        again 8, 16 or 24 steps after its last write. One-pass N = 8 chains of
        3 whose MMAs are accepted 1 to 20 cycles apart (the spacing is
        checked), each chain timed from its first acceptance to ``irq_o``.
-       The span stays at 51 cycles up to a spacing of 8 and then grows by 2
-       cycles per cycle of spacing, so a dependent MMA starts from 0 to 12
+       The span stays flat up to a spacing of 8 (51 cycles in FP16, 54 in
+       sparse FP16) and then grows by 2 cycles per cycle of spacing, so a dependent MMA starts from 0 to 12
        idle array cycles after the last step of the one before (8 to 20
        cycles after the step it depends on). The case fails if the widest
        spacing leaves fewer than 8 idle cycles before each MMA. Chains that
