@@ -252,8 +252,8 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/top/test_sparse.py``
      - Sparse MMAs at the top level (``tb_sparse.py``) on the default build:
        every format and mixed FP8 pair, the sparse step rate of FP16 and FP4
-       at N = 8 and N = 256, duplicate indices, and two long random sparse
-       streams (see Sparsity)
+       at N = 8 and N = 256, dependent sparse FP16 chains, duplicate indices,
+       and two long random sparse streams (see Sparsity)
    * - ``dv/top/test_coverage.py``
      - Tests written to reach cover points that the others miss
        (``tb_coverage.py``, listed under Coverage closure)
@@ -824,6 +824,35 @@ log entry to a case file.
    * - ``chained_k16_n8_fp16`` (``tb_formats.py``)
      - Chained K = 16, N = 8 FP16 MMAs on one block, at most one idle array
        cycle between them, measured at the ports
+   * - ``chain_sweep_fp16``, ``chain_sweep_e4m3``, ``chain_sweep_int8``
+       (``tb_formats.py``)
+     - Dependent MMAs into one region per chain, the first with C zero, in
+       five sets, each stored raw and compared byte for byte with the model.
+       Chains of 4 at N = 8, 16 and 24 over one to four passes. A chain of 8
+       that changes N and offset on three blocks, so that a block is read
+       again 8, 16 or 24 steps after its last write. One-pass N = 8 chains of
+       3 whose MMAs are accepted 1 to 20 cycles apart (the spacing is
+       checked), each chain timed from its first acceptance to ``irq_o``.
+       The span stays flat up to a spacing of 8 (51 cycles in FP16, 54 in
+       sparse FP16) and then grows by 2 cycles per cycle of spacing, so a dependent MMA starts from 0 to 12
+       idle array cycles after the last step of the one before (8 to 20
+       cycles after the step it depends on). The case fails if the widest
+       spacing leaves fewer than 8 idle cycles before each MMA. Chains that
+       alternate the two tiles on one column block, or two neighbouring
+       blocks of one tile.
+       Chains of 6 at N = 8 and 16 over one and two passes while two raw
+       STORE_ACCs read a 64 × 192 region of the same tile, so that the
+       epilogue reads take turns with the C reads and hold steps. At least
+       one store burst must fall within the chains (78 bursts in
+       ``make test``, with the chains taking about 826 cycles for their 432
+       steps).
+   * - ``chain_rate_fp16``, ``chain_rate_e4m3``, ``chain_rate_int8``
+       (``tb_formats.py``)
+     - Chains of 2 and 6 dependent MMAs for each of the 12 shapes above,
+       timed at the ports as ``step_rate_<a>``. The 4 extra MMAs must add
+       exactly their steps (Interface, MMA issue), and the one-pass N = 8
+       chain (K = 16 in FP16) also fails above one idle cycle per MMA. The
+       regions are stored and compared with the model.
    * - ``epilogue_formats_fp32_acc``, ``epilogue_formats_int32_acc``
      - Every output format with each combination of ReLU, scale and bias,
        from FP32 words and from INT32 words of INT8 MMAs above 2\ :sup:`24`
@@ -881,6 +910,9 @@ logical K, each loaded by a LOAD of its own.
    * - ``sparse_step_rate_<a>_n<N>``
      - One step per cycle in a long sparse MMA, FP16 and FP4 with scales at
        N = 8 and N = 256, measured at the ports as ``step_rate_<a>``
+   * - ``sparse_chain_sweep_fp16``, ``sparse_chain_rate_fp16``
+     - The cases of ``chain_sweep_<a>`` and ``chain_rate_<a>`` with a 2:4
+       sparse FP16 A, one pass being K = 32
    * - ``sparse_duplicate_second_pass``,
        ``sparse_duplicate_first_pass_c_zero``
      - Duplicate 2:4 indices: the log detail, the region left by the
@@ -963,7 +995,7 @@ commands, the vector core idles in 40% of the cycles at random
        refusal.
 
 Both FP16 rate cases measure one step per cycle, 8 cycles per sparse MMA
-and 16 per dense MMA, while the LOAD receives 52 to 391 R beats during a chain.
+and 16 per dense MMA, while the LOAD receives 60 to 393 R beats during a chain.
 
 The sparse FP4 chain loses cycles only with the LOAD in the banks of B
 (``make test``). Each case runs in about 11 to 14 s on one core.
@@ -979,11 +1011,11 @@ The sparse FP4 chain loses cycles only with the LOAD in the banks of B
    * - ``mma_rate_fp4_load_other_banks``
      - 16.00
      - 20
-     - 93 and 309
+     - 94 and 310
    * - ``mma_rate_fp4_load_same_banks``
      - 16.71
      - 20
-     - 85 and 287
+     - 86 and 288
 
 Error paths
 ~~~~~~~~~~~
@@ -1776,7 +1808,7 @@ Targets
      - ``make test`` (``gemm_fp16_256_fp16_out``)
    * - GEMM utilization, FP8 (E4M3), FP16 output
      - ≥ 80%
-     - 83.1%
+     - 83.0%
      - ``make test`` (``gemm_fp8_256``)
    * - GEMM utilization, FP8 (E4M3), raw FP32 output
      - Reported only
@@ -1786,7 +1818,8 @@ Targets
      - ≤ 1
      - 0 (8 cycles per MMA)
      - ``make test`` (``chained_k16_n8`` in the seq unit test, and
-       ``chained_k16_n8_fp16`` and ``chained_k16_idle_cycles`` at the top level)
+       ``chained_k16_n8_fp16``, ``chained_k16_idle_cycles`` and
+       ``chain_rate_<format>`` at the top level)
    * - Array steps per cycle in a long MMA, every format and the mixed
        FP8 pair
      - 1

@@ -1,9 +1,11 @@
 import random
+from pathlib import Path
 
 import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
+import stimulus as st
 from env import REG_ERR_STATUS, REG_IRQ_ENABLE, REG_IRQ_STATUS, CheckFailure, watchdog
 from model import commands as cm
 from model import stimulus as operands
@@ -223,3 +225,200 @@ async def run_stream(env, stream, timeout_cycles):
                 await RisingEdge(env.dut.clk)
         await env.scoreboard()
     await watchdog(body(), timeout_cycles)
+
+
+# DEPENDENT CHAINS
+CHAIN_PASSES = (1, 2, 3, 4)
+CHAIN_WIDTHS = (8, 16, 24)
+CHAIN_LENGTH = 4
+# (N, first column block) of each MMA of a chain on three blocks. A block is read again 8, 16
+# or 24 steps after the last write to it.
+MIXED_CHAIN = [(24, 0), (8, 2), (16, 1), (8, 1), (8, 0), (24, 0), (16, 0), (8, 1)]
+GAP_CHAIN_LENGTH = 3
+CHAIN_GAPS = range(20)
+LOOKALIKE_LENGTH = 8
+# chains beside raw STORE_ACCs of a 64 x 192 region on their own tile
+SHARED_STORES = 2
+SHARED_FIRST_BLOCK = 8
+SHARED_CHAINS = [(8, 1, 0), (8, 2, 1), (16, 1, 2), (16, 2, 4)]  # N, passes, column block
+SHARED_LENGTH = 6
+TIMED_LENGTHS = (2, 6)
+CHAIN_OUT = 0x7800_0000
+
+
+def gap_pattern(gaps):
+    """Offer slots of the vector core: the given idle cycles before each command, then none."""
+    for gap in gaps:
+        yield from [True] * gap
+        yield False
+    while True:
+        yield False
+
+
+async def store_regions(env, regions, integer, first_output):
+    """Raw STORE_ACC of every (tile, column block, N) region, once the MMAs have retired."""
+    await env.wait_retired(env.model.retired_counts())
+    builder = st.Builder()
+    for number, (tile, col_block, n) in enumerate(regions):
+        store_region(builder, 0, CHAIN_OUT + (first_output + number) * 0x1_0000, tile,
+                     col_block, n, integer)
+    await env.send(builder.stream)
+    await env.wait_retired(env.model.retired_counts())
+    await check_no_new_faults(env)
+    env.check()
+    return first_output + len(regions)
+
+
+async def dependent_chain_sweep(env, make_mma, integer, builder, gate):
+    """Chains of dependent MMAs, each into a region of its own, in five sets.
+
+    make_mma(n, tile, col_block, c_zero, passes) gives one MMA. Each chain starts with C
+    zero and every later MMA takes C from the one before. A set is stored raw once its MMAs
+    have retired, and every byte is compared with the model at the end.
+    """
+    outputs = 0
+
+    # every N and pass count
+    stream, regions, col_block = [], [], 0
+    for passes in CHAIN_PASSES:
+        for n in CHAIN_WIDTHS:
+            stream += [make_mma(n, 0, col_block, index == 0, passes)
+                       for index in range(CHAIN_LENGTH)]
+            regions.append((0, col_block, n))
+            col_block += n // 8
+    await env.send(stream)
+    outputs = await store_regions(env, regions, integer, outputs)
+
+    # N and offset changing within a chain
+    stream, regions = [], []
+    for passes in CHAIN_PASSES:
+        base = 3 * (passes - 1)
+        stream += [make_mma(n, 1, base + offset, index == 0, passes)
+                   for index, (n, offset) in enumerate(MIXED_CHAIN)]
+        regions.append((1, base, 24))
+    await env.send(stream)
+    outputs = await store_regions(env, regions, integer, outputs)
+
+    # The vector core idles before each MMA of a one-pass N = 8 chain, so that each MMA is
+    # handed over from well before the end of the one before to about a dozen cycles after
+    # it. The span from the first acceptance to irq_o shows where idle cycles appear.
+    regions, spans = [], []
+    await env.registers.write(REG_IRQ_ENABLE, 1 << (1 + cm.Q_MMA))
+    for col_block, gap in enumerate(CHAIN_GAPS):
+        chain = [make_mma(8, 1, col_block, index == 0, 1) for index in range(GAP_CHAIN_LENGTH)]
+        chain[-1].irq = True
+        env.command_gaps = gap_pattern([gap] * GAP_CHAIN_LENGTH)
+        await env.send(chain)
+        while not int(env.dut.irq.value):
+            await RisingEdge(env.dut.clk)
+        env.command_gaps = None
+        cycles = [env.accepted_at[id(command)] for command in chain]
+        spans.append(env.cycle - cycles[0])
+        spacing = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
+        assert spacing == [gap + 1] * (GAP_CHAIN_LENGTH - 1), \
+            f"gap {gap}: MMAs accepted {spacing} cycles apart"
+        await env.registers.write(REG_IRQ_STATUS, 0x7F)
+        await env.wait_retired(env.model.retired_counts())
+        regions.append((1, col_block, 8))
+    await env.registers.write(REG_IRQ_ENABLE, 0)
+    env.log.info("chains with MMAs accepted 1 to %d cycles apart: %s cycles to irq_o",
+                 CHAIN_GAPS[-1] + 1, spans)
+    assert spans[-1] - min(spans) >= 8 * (GAP_CHAIN_LENGTH - 1), \
+        f"the widest spacing left fewer than 8 idle cycles before each MMA: {spans}"
+    outputs = await store_regions(env, regions, integer, outputs)
+
+    # Alternate tiles on one column block, and neighbouring column blocks on one tile. No
+    # MMA depends on the one just before it, only on the one before that.
+    stream, regions = [], []
+    for passes in (1, 2):
+        block = passes - 1
+        stream += [make_mma(8, index % 2, block, index < 2, passes)
+                   for index in range(LOOKALIKE_LENGTH)]
+        regions += [(0, block, 8), (1, block, 8)]
+        block = 4 + 2 * (passes - 1)
+        stream += [make_mma(8, 0, block + index % 2, index < 2, passes)
+                   for index in range(LOOKALIKE_LENGTH)]
+        regions.append((0, block, 16))
+    await env.send(stream)
+    outputs = await store_regions(env, regions, integer, outputs)
+
+    # STORE_ACCs of another region of the tile take turns with the C reads of the chains
+    # (Interface, Accumulator read arbitration), which holds steps at random.
+    shared_n = 256 - 8 * SHARED_FIRST_BLOCK
+    await env.send([make_mma(24, 0, col_block, True, 1)
+                    for col_block in range(SHARED_FIRST_BLOCK, 32, 3)])
+    await env.wait_retired(env.model.retired_counts())
+    stores = st.Builder()
+    for number in range(SHARED_STORES):
+        store_region(stores, 0, CHAIN_OUT + (outputs + number) * 0x1_0000, 0,
+                     SHARED_FIRST_BLOCK, shared_n, integer)
+    outputs += SHARED_STORES
+    parity = builder.phase_wait(gate)
+    next(item for item in stores.stream if isinstance(item, cm.StoreAcc)).wait(gate, parity)
+    chains, regions = [], []
+    for n, passes, col_block in SHARED_CHAINS:
+        chains += [make_mma(n, 0, col_block, index == 0, passes) for index in range(SHARED_LENGTH)]
+        regions.append((0, col_block, n))
+    chains[0].wait(gate, parity)
+    chains[-1].irq = True
+    opened = len(env.checker.aw_cycles)
+    span = await gated_retire_time(env, gate, stores.stream + chains)
+    bursts = len(env.checker.aw_cycles) - opened
+    env.log.info("chains beside STORE_ACCs of their tile: %d cycles from the gate, %d AW bursts "
+                 "in them", span, bursts)
+    assert bursts > 0, "no STORE_ACC burst while the chains ran"
+    await store_regions(env, regions, integer, outputs)
+    await env.scoreboard()
+    assert env.model.error_history == []
+
+
+async def dependent_chain_rate(env, make_mma, integer, builder, gate):
+    """Array cycles per MMA of dependent chains of every N and pass count, at the ports.
+
+    For every shape a chain of 2 and a chain of 6 MMAs wait on the gate with all their MMAs
+    queued, and each is timed from the NOP that opens the gate to irq_o. The 4 extra MMAs
+    must add exactly their steps (Interface, MMA issue). The chains write regions of their
+    own, which are stored raw and compared with the model. Returns the report lines and the
+    shapes that missed.
+    """
+    lines, misses, regions = [], [], []
+    col_blocks = [0, 0]
+    for passes in CHAIN_PASSES:
+        for n in CHAIN_WIDTHS:
+            times = []
+            for tile, length in enumerate(TIMED_LENGTHS):
+                chain = [make_mma(n, tile, col_blocks[tile], index == 0, passes)
+                         for index in range(length)]
+                chain[0].wait(gate, builder.phase_wait(gate))
+                chain[-1].irq = True
+                times.append(await gated_retire_time(env, gate, chain))
+                await env.wait_retired(env.model.retired_counts())
+                regions.append((tile, col_blocks[tile], n))
+                col_blocks[tile] += n // 8
+            extra_mmas = TIMED_LENGTHS[1] - TIMED_LENGTHS[0]
+            steps = n * passes
+            extra = times[1] - times[0]
+            idle = extra - steps * extra_mmas
+            lines.append(f"N = {n}, {passes} pass{'es' if passes > 1 else ''}: chains of "
+                         f"{TIMED_LENGTHS[0]} and {TIMED_LENGTHS[1]} retire {times[0]} and "
+                         f"{times[1]} cycles after the gate opens, {extra / extra_mmas:.2f} "
+                         f"cycles per MMA of {steps} steps, {idle} idle array cycles over "
+                         f"{extra_mmas} MMAs")
+            if idle > 0:
+                misses.append((n, passes, idle))
+    await store_regions(env, regions, integer, 0)
+    await env.scoreboard()
+    assert env.model.error_history == []
+    return lines, misses
+
+
+def chain_rate_verdict(dut, name, label, lines, misses):
+    """Write the report of dependent_chain_rate and fail on a shape that lost array cycles,
+    first on the one-pass N = 8 shape if it is above one idle cycle per MMA."""
+    text = "\n".join(f"{label} chains, {line}" for line in lines)
+    dut._log.info(text)
+    Path(f"{name}.txt").write_text(text + "\n")
+    extra_mmas = TIMED_LENGTHS[1] - TIMED_LENGTHS[0]
+    one_pass = [idle for n, passes, idle in misses if (n, passes) == (8, 1)]
+    assert not one_pass or one_pass[0] <= extra_mmas, f"above one idle cycle per MMA: {text}"
+    assert not misses, f"idle array cycles (N, passes, idle) {misses}"
