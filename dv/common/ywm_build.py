@@ -197,14 +197,16 @@ TOP_BUILDS = {
 
 def top(configuration="default", log_file=None):
     """The top-level testbench in one of the shipped builds, shared by every top-level test."""
-    # Each reduced build serves one test of a few seconds, so its model is compiled
-    # at -O0, which takes about a third off its compile time. It only removes logic
-    # of the default build, so it is not instrumented for coverage.
+    # A reduced build runs only its decode matrix and its build test, so its model is
+    # compiled at -Og. On two cores -Og compiles in about the time of -O0 and runs the
+    # decode matrix in 24 s instead of 350 s, and -O1 takes more compiler time than its
+    # faster run saves. A reduced build only removes logic of the default build, so it
+    # is not instrumented for coverage.
     default = configuration == "default"
     return build(f"top_{configuration}", TOP_TOPLEVEL, ["rtl/ywm_top.f"], ports_only=True,
                  extra_sources=[REPO / "dv" / "tb" / "ywm_tb_top.sv"],
                  parameters=TOP_BUILDS[configuration], log_file=log_file,
-                 fast_opt="-O1" if default else "-O0", coverage=COVERAGE and default)
+                 fast_opt="-O1" if default else "-Og", coverage=COVERAGE and default)
 
 
 def run_directory(name, test_module, testcase=None):
