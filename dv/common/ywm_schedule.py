@@ -8,7 +8,6 @@ from common import ywm_build
 # so that none of them starts last and holds up the end of the run.
 LATE = ("dv/top/",)
 LONGEST_FIRST = (
-    "decode_per_queue_no",
     "accuracy",
     "epilogue_widths",
     "epilogue_formats",
@@ -18,6 +17,7 @@ LONGEST_FIRST = (
     "random",
     "mixed_stream",
     "beside_traffic",
+    "decode_per_queue",
     "rate_load",
     "directed",
     "reset_in_mid",
