@@ -743,8 +743,8 @@ pair out.
 The decode matrix takes about 13,000 cycles. It is the slowest part of
 ``dv/top/test_port.py`` in ``make test``. Run alone with two workers on a
 shared machine (load average about 10), it took 30 s on the default build.
-The reduced builds are compiled at -O0, and there it took 162 s without
-sparsity, 496 s without FP8 output and 510 s without FP4.
+The reduced builds are compiled at ``-Og`` (see Run time), where it took
+22 s to 26 s without FP4 on two cores, against 345 s to 361 s at ``-O0``.
 
 Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1903,8 +1903,61 @@ failures), proofs 78 s and mutants 184 s (three copies), while the dot
 array layout ran on the other cores. The cases added since the four-core
 run took 1,240 s of wall time and 1,628 s of test time on two cores with
 two workers (``taskset -c 6,7``), which puts a two-core run at about
-73 minutes. The decode matrices of the three reduced builds take 1,504 s
-of that, because the model of a reduced build is compiled at ``-O0``.
+73 minutes. The decode matrices of the three reduced builds took 1,504 s
+of that, because the model of a reduced build was then compiled at
+``-O0``.
+
+The reduced builds are now compiled at ``-Og``. Each serves two cases,
+its decode matrix in ``dv/top/test_port.py`` and its build test in
+``dv/top/test_builds.py``. We built the build without FP4 on two cores
+(``taskset -c 6,7``, two compile jobs) from an empty compiler cache, four
+times at each of ``-O0``, ``-Og`` and ``-O1`` and once at ``-O2``, and ran
+both cases on it. Other work shared the two cores at times, so one
+level's compile time varied by up to 76 s, and the table gives the range.
+The compile CPU time is that of the two rounds in which the three levels
+took turns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 20 24 16
+
+   * - Level
+     - Compile, wall time
+     - Compile, CPU time
+     - Decode matrix
+     - Build test
+   * - ``-O0``
+     - 69 s to 94 s
+     - 140 s, 142 s
+     - 345 s, 361 s
+     - 43 s
+   * - ``-Og``
+     - 67 s to 143 s
+     - 116 s, 124 s
+     - 22 s to 26 s
+     - 4.5 s, 4.7 s
+   * - ``-O1``
+     - 81 s to 149 s
+     - 142 s, 148 s
+     - 14 s to 18 s
+     - 4.0 s, 5.0 s
+   * - ``-O2``
+     - 171 s
+     -
+     - 16 s
+     - 4.4 s
+
+``-O1`` runs the two cases about 8 s faster than ``-Og`` but takes about
+25 s more compiler time. A two-core run keeps both cores busy, so its
+length follows the CPU time.
+The six cases of the three reduced builds, each build compiled cold by
+the case that first needs it, took 654 s of wall time at ``-O0`` and
+243 s at ``-Og`` on two cores with two workers (``pytest -n 2`` on
+``dv/top/test_port.py::test_port_reduced_build`` and
+``dv/top/test_builds.py`` under ``taskset -c 6,7``). Run again with the
+cache kept, all 282 compiles of the three builds were served from it.
+That takes about 7 minutes off the estimate above, which puts a two-core
+run at about 66 minutes. A full two-core run has not been made since.
 
 Most of the time goes into the tests. Their simulator builds now take a
 small part of it, and the top-level cases are bound by the Python
@@ -1940,8 +1993,9 @@ short without dropping or weakening a check:
   default build first.
 * The code that runs once (Verilator's ``__Slow`` files with the
   constructors, initial blocks and settle) is compiled at ``-O0`` in every
-  build, and so is the whole model of each reduced build, which serves one
-  test.
+  build. The rest of a reduced build is compiled at ``-Og``, which
+  compiles in about the time of ``-O0`` and runs the decode matrix about
+  14 times as fast (table above).
 * Every C++ compile goes through ccache where it is installed (the CI
   script installs it). ccache keys each object on the generated file,
   its headers and the compiler options, so a file that a mutant changes

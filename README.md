@@ -298,7 +298,8 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 | Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
 | CI run as above on all eight cores, two of them still running synthesis | 1,466 s (24 minutes), passed: lint 93 s, tests 784 s, elaboration 275 s, coverage 9 s, proofs 82 s, mutants 200 s | half an hour (aim) | `.ci/run` |
 | CI run as above on six cores (`taskset -c 0-5`), with the dot array layout and the two-core measurement below on the other two | 1,714 s (29 minutes), passed: tests 1,055 s (590 passed, two known failures), proofs 78 s, mutants 184 s (three copies) | half an hour (aim) | `taskset -c 0-5 .ci/run` |
-| Top-level and unit cases added since the four-core run, on two cores with two workers, beside the dot array layout | 1,240 s wall time, 1,628 s of test time, about 14 minutes more for a two-core run, which makes it about 73 minutes. The decode matrices of the three reduced builds take 1,504 s of it, because a reduced top-level build is compiled at `-O0` | under 90 minutes | `make test` cases run with `taskset -c 6,7` |
+| Top-level and unit cases added since the four-core run, on two cores with two workers, beside the dot array layout | 1,240 s wall time, 1,628 s of test time, about 14 minutes more for a two-core run, which makes it about 73 minutes. The decode matrices of the three reduced builds took 1,504 s of it, because a reduced top-level build was then compiled at `-O0` | under 90 minutes | `make test` cases run with `taskset -c 6,7` |
+| The six cases of the three reduced builds (decode matrix and build test each), from cold builds and an empty compiler cache, on two cores with two workers | 654 s wall time with the reduced builds at `-O0`, 243 s at `-Og`, which takes about 7 minutes off the two-core estimate above (about 66 minutes, not run as a whole) | | `pytest -n 2 dv/top/test_port.py::test_port_reduced_build dv/top/test_builds.py` with `taskset -c 6,7` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
