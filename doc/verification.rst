@@ -1912,7 +1912,7 @@ its decode matrix in ``dv/top/test_port.py`` and its build test in
 ``dv/top/test_builds.py``. We built the build without FP4 on two cores
 (``taskset -c 6,7``, two compile jobs) from an empty compiler cache, four
 times at each of ``-O0``, ``-Og`` and ``-O1`` and once at ``-O2``, and ran
-both cases on it. Other work shared the two cores at times, so one
+the two cases on one to three of these builds per level. Other work shared the two cores at times, so one
 level's compile time varied by up to 76 s, and the table gives the range.
 The compile CPU time is that of the two rounds in which the three levels
 took turns.
@@ -1950,12 +1950,14 @@ took turns.
 ``-O1`` runs the two cases about 8 s faster than ``-Og`` but takes about
 25 s more compiler time. A two-core run keeps both cores busy, so its
 length follows the CPU time.
+
 The six cases of the three reduced builds, each build compiled cold by
 the case that first needs it, took 654 s of wall time at ``-O0`` and
 243 s at ``-Og`` on two cores with two workers (``pytest -n 2`` on
 ``dv/top/test_port.py::test_port_reduced_build`` and
-``dv/top/test_builds.py`` under ``taskset -c 6,7``). Run again with the
-cache kept, all 282 compiles of the three builds were served from it.
+``dv/top/test_builds.py`` under ``taskset -c 6,7``). Run again at
+``-Og`` with the cache kept, all 282 compiles of the three builds were
+served from it.
 That takes about 7 minutes off the estimate above, which puts a two-core
 run at about 66 minutes. A full two-core run has not been made since.
 
