@@ -506,10 +506,12 @@ covers half 0, quarter 0 and significand bits 3:0, select 1 bits 7:4, select 2 q
 bits 11:8, select 3 quarter 3 and bits 15:12, and select 4 the other fields of half 1 and
 quarter 1. One 4:1 AND-OR choice per bit thus serves all formats. The candidates and selects
 are registered once per column or row in opc, and only the choice is repeated in the 64 units.
-With one-hot selects the choice costs about 1,800 cells per unit (57,100 against 55,300 without
-the select stage), against about 6,900 with 2-bit selects, and the unit keeps a worst setup
-slack of +656 ps at 3,125 ps (``make -C syn synth-unit UNIT=ywm_dot_unit``). A dense step sends
-its B in candidate 0 and selects it in every slot.
+With one-hot selects the choice cost about 1,800 cells per unit (57,100 against 55,300 without
+the select stage, before the unit's pin registers were added), against about 6,900 with 2-bit
+selects. The choice sits ahead of the pin registers, so the unit registers one B operand instead
+of four candidates and the selects. With those registers the unit is 60,361 cells and keeps a
+worst setup slack of +659.3 ps at 3,125 ps (``make synth``). A dense step sends its B in
+candidate 0 and selects it in every slot.
 
 opc also checks every group of the step in the 8 rows of the block for a duplicate position and
 passes ``err``, the lowest failing row and that row's lowest failing group beside the step. The
