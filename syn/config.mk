@@ -83,12 +83,14 @@ export GDS_ALLOW_EMPTY = fake.*
 # The unit is a block of the array layout. It takes the platform's block
 # grid, whose M5 straps and ring are its power pins, and routes no higher
 # than M5, so that the array can run M6 straps over it and drop vias onto
-# those pins. Its signal pins use two layers on each edge.
+# those pins. Its signal pins use two layers on each edge, and each port
+# is held to the edge that faces its wires in the array.
 ifeq ($(DESIGN_NAME)-$(FLOW_VARIANT),ywm_dot_unit-pnr)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 export IO_PLACER_H = M2 M4
 export IO_PLACER_V = M3 M5
+export IO_CONSTRAINTS = $(REPO_ROOT)/syn/dot_unit_pins.tcl
 endif
 
 # DOT ARRAY LAYOUT

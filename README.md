@@ -120,6 +120,10 @@ The dot unit layout is a block of the array layout, so it leaves the top layers 
   leaves M6 and above free over the unit.
 - Its signal pins are placed on M2 and M4 on the left and right edges and on M3 and M5 on the
   top and bottom, two layers on each edge.
+- `syn/dot_unit_pins.tcl` places the A row ports and `mode_i` on the bottom edge, B slots 0 to 7
+  on the left and 8 to 15 on the right, and C, D, clock and reset on the top, so that with every
+  unit placed R0 each port faces its wires in the array. B takes two edges because its 3,617 pins
+  would fill nearly every slot of one, and neither layout has run with these constraints yet.
 - The array keeps the platform's standard-cell grid (`syn/pdn_array.tcl`), with M5 and M6
   straps every 5.4 um, and adds a grid per unit that puts an M5 to M6 via wherever an M6 strap
   of the array crosses a power pin of the unit. The array grid stays out of each unit and of a
@@ -127,7 +131,7 @@ The dot unit layout is a block of the array layout, so it leaves the top layers 
   can be reached from the channels. The array routes up to M7, over the units as well.
 
 The ports of `ywm_dot_array` follow `Rows` and `Cols` (Architecture, Dot array ports), so the
-2 x 2 array has 10,076 pins. The dot unit has 4,955, and its die is sized for 25% utilization
+2 x 2 array has 10,076 pins. The dot unit has 4,935, and its die is sized for 25% utilization
 instead of 40%. The lower figure gives the pins room on the edge and makes up for the two
 routing layers that the unit no longer uses. M6 and M7 held 23% of the routing capacity in the
 global route of the earlier unit layout at 30% (`make pnr-dot`), so at 25% M2 to M5 give each
