@@ -497,9 +497,9 @@ that no test reaches yet is listed, with its reason, in
 same way as a known test failure. It is reported but does not fail the
 run, and once a run hits it the script fails until the entry is removed.
 
-The table gives the figures of the ``make test`` run (590 passed, two
-known failures) of the six-core CI run on the final RTL in Run time, read
-by ``make coverage``: 298 runs of the unit and top-level testbenches, the full dot
+The table gives the figures of the ``make test`` run (612 passed, two
+known failures) of the four-core CI run with the dot unit's pin registers
+in Run time, read by ``make coverage``: 320 runs of the unit and top-level testbenches, the full dot
 array and the default top-level build included. The reduced top-level
 builds are built without coverage and add nothing. Every unit is above
 90% of lines and of branches, and every bin of the 50 cover points was
@@ -534,17 +534,17 @@ hit.
        full lane's ready held low
    * - seq
      - 123 of 133, 92.5%
-     - 175 of 180, 97.2%
-     - 8 case items that return from a function, two loops over the
-       stages of the hazard window, the hold for a block recurring inside
-       it, and forwarding of a result in the cycle it leaves the array
+     - 178 of 180, 98.9%
+     - 8 case items and 2 if branches that return from a function, and
+       two loops over the stages between the fire and the opc input, which
+       never run because that delay is one cycle
    * - opc
      - 78 of 78, 100%
      - 41 of 42, 97.6%
      - the branch of the build without FP4, which no coverage build
        contains
    * - dot
-     - 83 of 83, 100%
+     - 84 of 84, 100%
      - 48 of 48, 100%
      -
    * - acc
@@ -564,8 +564,8 @@ hit.
      - 26 of 26, 100%
      -
    * - all
-     - 775 of 788, 98.4%
-     - 1,052 of 1,066, 98.7%
+     - 776 of 789, 98.4%
+     - 1,055 of 1,066, 99.0%
      -
 
 Verilator 5.052 never counts a case item or an if branch whose statement
@@ -2049,6 +2049,15 @@ the case that first needs it, took 654 s of wall time at ``-O0`` and
 served from it.
 That takes about 7 minutes off the estimate above, which puts a two-core
 run at about 66 minutes. A full two-core run has not been made since.
+
+With the pin registers of the dot unit and the cases added for them
+(the dot unit timing cases, the forwarding-window and abort cases of seq
+and the top level, and the dependent-chain sweeps), ``.ci/run`` passed on
+four cores (``taskset -c 0-3``) in 1,494 s, with tests 827 s (612 passed,
+two known failures), proofs 69 s and mutants 222 s (two copies), while
+netlist simulation ran on the other cores. The added cases took about
+200 s of test time on two cores with two workers, measured case by case,
+so a two-core run should stay near 68 minutes.
 
 Most of the time goes into the tests. Their simulator builds now take a
 small part of it, and the top-level cases are bound by the Python

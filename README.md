@@ -334,6 +334,7 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
 | CI run as above on six cores (`taskset -c 0-5`), with the dot array layout and the two-core measurement below on the other two | 1,714 s (29 minutes), passed: tests 1,055 s (590 passed, two known failures), proofs 78 s, mutants 184 s (three copies) | half an hour (aim) | `taskset -c 0-5 .ci/run` |
 | Top-level and unit cases added since the four-core run, on two cores with two workers, beside the dot array layout | 1,240 s wall time, 1,628 s of test time, about 14 minutes more for a two-core run, which makes it about 73 minutes. The decode matrices of the three reduced builds took 1,504 s of it, because a reduced top-level build was then compiled at `-O0` | under 90 minutes | `make test` cases run with `taskset -c 6,7` |
 | The six cases of the three reduced builds (decode matrix and build test each), from cold builds and an empty compiler cache, on two cores with two workers | 654 s wall time with the reduced builds at `-O0`, 243 s at `-Og`, which takes about 7 minutes off the two-core estimate above (about 66 minutes, not run as a whole) | | `pytest -n 2 dv/top/test_port.py::test_port_reduced_build dv/top/test_builds.py` with `taskset -c 6,7` |
+| CI run as above on four cores (`taskset -c 0-3`), with the port registers of the dot unit and the cases added for them, beside netlist simulation on the other four | 1,494 s (25 minutes), passed: tests 827 s (612 passed, two known failures), proofs 69 s, mutants 222 s (two copies) | half an hour (aim) | `taskset -c 0-3 .ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
@@ -437,8 +438,8 @@ process. Both targets print them. The Icarus figures are per cell nearly the sam
   of no unit. The top-level case has not run with acc or tmem as netlist, whose libraries would
   need about 3.2 and 3.9 GiB to verilate by the same per-cell figure. Both targets fail until
   `make synth` has given a netlist of every unit.
-- `make coverage` over the runs of `make test` gives 98.4% of lines (775 of 788) and 98.7% of
-  branches (1,052 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
+- `make coverage` over the runs of `make test` gives 98.4% of lines (776 of 789) and 99.0% of
+  branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
   of the build without FP4, which no coverage build contains, are not tested. Verilator 5.052
   does not count 14 case items and if branches of seq and tdma functions that return from
