@@ -1624,7 +1624,7 @@ unknown, so that reset alone must clear the state, drives the inputs idle
 and releases reset. A control output that is unknown in the last cycle of
 reset or in any of the next eight cycles fails the run. The dot unit has no
 control output and no flop with reset, so its testbench checks ``d_o``
-from the sixth cycle after reset, the unit latency, through the sixteenth.
+from the seventh cycle after reset, the unit latency, through the sixteenth.
 The testbenches of cmd, tdma, seq, opc and epi have been elaborated by slang
 against the RTL ports but not yet run on a netlist of the current RTL.
 Icarus 13 cannot check them on the RTL, because it stops on the RTL of

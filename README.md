@@ -220,13 +220,13 @@ netlist fails its unit.
 | epi | request ready, accumulator read valid, tile memory lane enables, beat valid |
 | opc | step valid |
 | seq | MMA request ready and done valid, operand request valid, step and C valids, accumulator read and write valids |
-| dot unit | `d_o` from the sixth cycle after reset |
+| dot unit | `d_o` from the seventh cycle after reset |
 
 Data outputs and the fields that travel with a valid are not checked, because reset clears
 neither the RAMs nor the operand registers. opc's error flag is one of these fields. The dot unit
 has no control output and no flop with reset, because the array carries the step valid in its
 own pipeline. Its check is that idle operands clear every unknown from `d_o` within the unit's
-latency of six cycles.
+latency of seven cycles.
 
 `NETLIST_VARIANT=pnr` runs the layout builds of bar, cmd and tdma instead, which it synthesizes
 first with `make -C syn pnr-netlist-UNIT`. The tile memory and accumulator netlists instance the
