@@ -3,6 +3,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
@@ -60,6 +61,7 @@ DOT_CASES = [
 
 PEAK = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 WALL = re.compile(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)")
+UP_TO_DATE = re.compile(r"^- Verilator: Built from 0\.000 MB sources in 0 modules", re.MULTILINE)
 
 
 def say(text):
@@ -276,8 +278,12 @@ def library(module, source, build):
              "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"], log)
     else:
         compile_peak, compile_wall = float("nan"), "?"
-    say(f"block {module}: verilated at {verilate_peak:.2f} GiB in {verilate_wall}, compiled at "
-        f"{compile_peak:.2f} GiB in {compile_wall}{'' if made else ', FAILED, see ' + str(log)}")
+    # Verilator reports no module read when its output was already up to date.
+    if made and UP_TO_DATE.search(log.read_text()):
+        say(f"block {module}: library up to date, not rebuilt")
+    else:
+        say(f"block {module}: verilated at {verilate_peak:.2f} GiB in {verilate_wall}, compiled at "
+            f"{compile_peak:.2f} GiB in {compile_wall}{'' if made else ', FAILED, see ' + str(log)}")
     if not made:
         return None
     return folder / f"{name}.sv", folder / f"lib{name}.a", unit
@@ -334,12 +340,14 @@ def top_run(results, modules, build):
 
     runner, name = top_build(modules, build, log=build / f"top_{tag}_check.log")
     fresh_results(name, TOP_MODULE, TOP_CASE)
+    start = time.monotonic()
     directory = run(runner, name, TOP_TOPLEVEL, TOP_MODULE, REPO / "dv" / "top",
                     testcase=TOP_CASE, seed=1)
     results_xml = directory / "results.xml"
     tests, failed = get_results(results_xml) if results_xml.exists() else (0, 0)
     passed = tests > 0 and failed == 0
-    say(f"top-level test {TOP_CASE} with {tag} as netlist: {'pass' if passed else 'FAIL'}")
+    say(f"top-level test {TOP_CASE} with {tag} as netlist: {'pass' if passed else 'FAIL'} "
+        f"in {time.monotonic() - start:.0f} s")
     return passed
 
 
@@ -373,13 +381,14 @@ def dot_test(results, build):
     passed = True
     for module, testcase in DOT_CASES:
         fresh_results("dot_netlist", module, testcase)
+        start = time.monotonic()
         directory = run(runner, "dot_netlist", "ywm_dot_tb", module, REPO / "dv" / "unit" / "dot",
                         testcase=testcase, seed=1)
         results_xml = directory / "results.xml"
         tests, failed = get_results(results_xml) if results_xml.exists() else (0, 0)
         result = "pass" if tests > 0 and failed == 0 else "FAIL"
         passed = passed and result == "pass"
-        say(f"dot unit test on the dot unit netlist, {testcase}: {result}")
+        say(f"dot unit test on the dot unit netlist, {testcase}: {result} in {time.monotonic() - start:.0f} s")
     return passed
 
 
