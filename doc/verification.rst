@@ -1625,8 +1625,10 @@ and releases reset. A control output that is unknown in the last cycle of
 reset or in any of the next eight cycles fails the run. The dot unit has no
 control output and no flop with reset, so its testbench checks ``d_o``
 from the seventh cycle after reset, the unit latency, through the sixteenth.
-The testbenches of cmd, tdma, seq, opc and epi have been elaborated by slang
-against the RTL ports but not yet run on a netlist of the current RTL.
+The testbenches of opc, epi and seq have been elaborated by slang against
+the RTL ports but not yet run on a netlist of the current RTL, because
+their netlists need more memory in Icarus than was free beside
+``make synth`` (the README gives the figures).
 Icarus 13 cannot check them on the RTL, because it stops on the RTL of
 every unit (parse errors in epi, unsupported ``inside`` expressions in cmd,
 unsupported variable lifetimes in tmem and tdma, and variable indices in
@@ -1649,7 +1651,7 @@ the README and runs in Icarus only when it fits in ``NETLIST_MEMORY_GIB``.
 ``ywm_top_xcheck_tb`` then checks the outputs of every unit that reach the
 block ports, and also the values that Interface (Reset) gives while reset
 is held and in the first cycle after it. That branch has not run, because
-the block needs about 59 to 73 GiB.
+the block needs about 75 GiB.
 
 The top-level case is ``store_acc_n8_unaligned_start`` of the top-level
 test, on the unchanged environment of ``dv/top``. Each unit netlist is
