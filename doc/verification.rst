@@ -1622,17 +1622,17 @@ that some control output is unknown, which shows that the flops started
 unknown. It then asserts reset for four cycles with the inputs still
 unknown, so that reset alone must clear the state, drives the inputs idle
 and releases reset. A control output that is unknown in the last cycle of
-reset or in any of the next eight cycles fails the run. The dot unit has no
-control output and no flop with reset, so its testbench checks ``d_o``
-from the seventh cycle after reset, the unit latency, through the sixteenth.
-The testbenches of opc, epi and seq have been elaborated by slang against
-the RTL ports but not yet run on a netlist of the current RTL, because
-their netlists need more memory in Icarus than was free beside
-``make synth`` (the README gives the figures).
-Icarus 13 cannot check them on the RTL, because it stops on the RTL of
-every unit (parse errors in epi, unsupported ``inside`` expressions in cmd,
-unsupported variable lifetimes in tmem and tdma, and variable indices in
-constant expressions in acc, seq, opc, bar and the dot unit).
+reset or in any of the next eight cycles fails the run. seq's accumulator
+write valid is a gate of two seq inputs, so it is checked from the first
+cycle after reset. The dot unit has no control output and no flop with
+reset, so its testbench checks ``d_o`` from the seventh cycle after reset,
+the unit latency, through the sixteenth. A copy of that testbench checking
+from the first cycle found every bit of ``d_o`` unknown through the sixth.
+The testbenches run only on netlists. Icarus 13 cannot run them on the
+RTL, because it stops on the RTL of every unit (parse errors in epi,
+unsupported ``inside`` expressions in cmd, unsupported variable lifetimes
+in tmem and tdma, and variable indices in constant expressions in acc,
+seq, opc, bar and the dot unit).
 
 The RAM macro models are written from the port lists and timing arcs of the
 platform's Liberty files. The platform's own Verilog models cannot be used,

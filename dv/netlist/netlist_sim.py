@@ -27,9 +27,9 @@ UNITS = {
 DOT_INSTANCES = 64
 
 # Icarus Verilog 13 with the ASAP7 RVT cell models, per cell of a synthesized netlist,
-# measured on bar, the dot unit, acc, tdma and tmem: compile 10.0 to 12.3 KiB and run
-# 3.5 to 4.7 KiB. The larger figures are used.
-COMPILE_KIB_PER_CELL = 12.3
+# measured on every unit: compile 9.4 to 12.4 KiB and run 3.2 to 4.7 KiB. The larger
+# figures are used.
+COMPILE_KIB_PER_CELL = 12.4
 RUN_KIB_PER_CELL = 4.7
 
 CELL = re.compile(r"^\s+[A-Za-z0-9_]+_ASAP7_75t_R\s")
