@@ -269,7 +269,7 @@ We measured the figures below under `/usr/bin/time -v`, which gives the peak of 
 process, on the netlists of one `make synth` run. Both targets print them. Per cell the Icarus
 figures are nearly the same for every unit (9.4 to 12.4 KiB to compile and 3.2 to 4.7 KiB to
 run), and a Verilator library takes 17.6 to 21 KiB per cell to verilate. The C++ compile of a
-library at two jobs takes 0.30 to 0.42 GiB, and 1.36 GiB for opc. The last column is the whole
+library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last column is the whole
 `make netlist-top` run of one unit, which includes the ten dot unit cases.
 
 | Netlist | Cells | Icarus compile | Icarus run | Verilator library | Top level around it | `make netlist-top` |
@@ -281,8 +281,8 @@ library at two jobs takes 0.30 to 0.42 GiB, and 1.36 GiB for opc. The last colum
 | tmem with the 64 RAM macro models | 192,829 | 1.86 GiB, 29 s | 0.64 GiB, 10 s | 3.51 GiB, 380 s | 0.42 GiB, 66 s | 3.51 GiB, 561 s |
 | cmd | 234,634 | 2.45 GiB, 27 s | 0.87 GiB, 16 s | 3.95 GiB, 398 s | 0.43 GiB, 68 s | 3.95 GiB, 584 s |
 | opc | 357,244 | 3.43 GiB, 162 s | 1.21 GiB, 27 s | 6.96 GiB, 869 s | 0.40 GiB, 52 s | 6.96 GiB, 1,177 s |
-| epi | 463,695 | 4.50 GiB, 48 s | 1.59 GiB, 27 s | about 7.8 to 9.3 GiB, not built | | |
-| seq | 960,121 | 8.62 GiB, 133 s | 2.92 GiB, 66 s | about 16 to 19.2 GiB, not built | | |
+| epi | 463,695 | 4.50 GiB, 48 s | 1.59 GiB, 27 s | 8.06 GiB, 1,070 s | 0.31 GiB, 43 s | 8.06 GiB, 1,449 s |
+| seq | 960,121 | 8.62 GiB, 125 s | 2.92 GiB, 51 s | about 16 to 19.2 GiB, not built | | |
 | whole block, the sum of the unit runs | 6,399,366 | about 66 GiB, not run | about 24 GiB | one library at a time, seq the largest | | |
 
 ## Measured results
@@ -328,11 +328,11 @@ library at two jobs takes 0.30 to 0.42 GiB, and 1.36 GiB for opc. The last colum
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 91,349 cells, 12,262 um2, 106 s wall time and 1.02 GB on a shared machine. Before each queue's decode held only the checks of its own command kinds and lost the reset of its data registers, 116,845 cells and 14,869 um2 | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
 | tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
-| Synthesized cmd, bar, tdma, tmem, opc, epi, acc and dot unit (`make synth` netlists of the current RTL), each alone from unknown state through reset | every control output known from the last cycle of reset on, and the dot unit's `d_o` from the seventh cycle after it | every control output known | `make netlist-xcheck` |
+| Synthesized cmd, bar, tdma, tmem, seq, opc, epi, acc and dot unit (`make synth` netlists of the current RTL), each alone from unknown state through reset | every control output known from the last cycle of reset on, seq's accumulator write valid from the first cycle after it, and the dot unit's `d_o` from the seventh | every control output known | `make netlist-xcheck` |
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 66 GiB to compile its 6,399,366 cells | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
-| Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc and the 64 dot units each in turn as netlist, Verilator | all seven pass, each checked against the model | every result equal to the model | `make netlist-top` |
-| Top-level case as above with epi or seq as netlist | not run, their libraries need about 7.8 to 9.3 and 16 to 19.2 GiB to verilate | every result equal to the model | `make netlist-top` |
+| Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model | every result equal to the model | `make netlist-top` |
+| Top-level case as above with seq as netlist | not run, its library needs about 16 to 19.2 GiB to verilate | every result equal to the model | `make netlist-top NETLISTS=seq` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
 | CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
 | Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
@@ -442,11 +442,11 @@ library at two jobs takes 0.30 to 0.42 GiB, and 1.36 GiB for opc. The last colum
   builds its scopes, before any of the optimizations that the options turn off: `-fno-dfg` with
   `-fno-gate` and `--no-timing` left it at 1.21 GiB, and `-fno-inline` and `-O0` raised it to
   1.57 and 1.92 GiB.
-- Every unit netlist of the current RTL except seq passes `make netlist-xcheck`, and cmd, bar,
-  tdma, tmem, opc, acc and the dot units pass the top-level case of `make netlist-top`. The
-  top-level case has not run with epi or seq as netlist. The seq library needs about 16 to
-  19.2 GiB to verilate, which the machine did not have free beside the other work. Both targets
-  need the netlists of `make synth` and fail without them.
+- Every unit netlist of the current RTL passes `make netlist-xcheck`, and every one but seq
+  passes the top-level case of `make netlist-top`. The top-level case has not run with seq as
+  netlist, because its library needs about 16 to 19.2 GiB to verilate (Netlist simulation),
+  which the machine did not have free beside the other work. Both targets need the netlists of
+  `make synth` and fail without them.
 - `make coverage` over the runs of `make test` gives 98.4% of lines (776 of 789) and 99.0% of
   branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
