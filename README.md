@@ -283,7 +283,7 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | opc | 357,244 | 3.43 GiB, 162 s | 1.21 GiB, 27 s | 6.96 GiB, 869 s | 0.40 GiB, 52 s | 6.96 GiB, 1,177 s |
 | epi | 463,695 | 4.50 GiB, 48 s | 1.59 GiB, 27 s | 8.06 GiB, 1,070 s | 0.31 GiB, 43 s | 8.06 GiB, 1,449 s |
 | seq | 960,121 | 8.62 GiB, 125 s | 2.92 GiB, 51 s | about 16 to 19.2 GiB, not built | | |
-| whole block, the sum of the unit runs | 6,399,366 | about 66 GiB, not run | about 24 GiB | one library at a time, seq the largest | | |
+| whole block, the sum of the unit runs | 6,399,366 in the units | about 66 GiB, not run | about 24 GiB | one library at a time, seq the largest | | |
 
 ## Measured results
 
@@ -329,7 +329,7 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 91,349 cells, 12,262 um2, 106 s wall time and 1.02 GB on a shared machine. Before each queue's decode held only the checks of its own command kinds and lost the reset of its data registers, 116,845 cells and 14,869 um2 | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
 | tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
 | Synthesized cmd, bar, tdma, tmem, seq, opc, epi, acc and dot unit (`make synth` netlists of the current RTL), each alone from unknown state through reset | every control output known from the last cycle of reset on, seq's accumulator write valid from the first cycle after it, and the dot unit's `d_o` from the seventh | every control output known | `make netlist-xcheck` |
-| Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 66 GiB to compile its 6,399,366 cells | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
+| Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 66 GiB to compile the 6,399,366 cells of its units | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
 | Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model | every result equal to the model | `make netlist-top` |
 | Top-level case as above with seq as netlist | not run, its library needs about 16 to 19.2 GiB to verilate | every result equal to the model | `make netlist-top NETLISTS=seq` |
@@ -433,8 +433,8 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
   into acc. `make synth` times it in the assembled block, without wires. The architecture notes
   (Unit boundaries) give the reason and the cost of registering it.
 - The synthesized whole block has not been simulated, neither from unknown state nor in the
-  top-level case (Netlist simulation). Icarus would need about 66 GiB to compile its 6,399,366
-  cells, and in Verilator the library of seq alone needs about 16 to 19.2 GiB (960,121 cells at
+  top-level case (Netlist simulation). Icarus would need about 66 GiB to compile the 6,399,366
+  cells of its units, and in Verilator the library of seq alone needs about 16 to 19.2 GiB (960,121 cells at
   the 17.6 to 21 KiB per cell that the other libraries took), so
   `make netlist-top NETLIST_WHOLE=1` has not been run. The top level's own reset synchronizer
   and wiring are therefore not checked from unknown state. No Verilator option that we tried cuts
