@@ -332,7 +332,7 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 66 GiB to compile the 6,399,366 cells of its units | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
 | Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model | every result equal to the model | `make netlist-top` |
-| Top-level case as above with seq as netlist | not run, its library needs about 16 to 19.2 GiB to verilate | every result equal to the model | `make netlist-top NETLISTS=seq` |
+| Top-level case as above with seq as netlist | not run (Known issues), its library needs about 16 to 19.2 GiB to verilate | every result equal to the model | `make netlist-top NETLISTS=seq` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
 | CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
 | Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
@@ -434,19 +434,20 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
   (Unit boundaries) give the reason and the cost of registering it.
 - The synthesized whole block has not been simulated, neither from unknown state nor in the
   top-level case (Netlist simulation). Icarus would need about 66 GiB to compile the 6,399,366
-  cells of its units, and in Verilator the library of seq alone needs about 16 to 19.2 GiB (960,121 cells at
-  the 17.6 to 21 KiB per cell that the other libraries took), so
+  cells of its units, and in Verilator the library of seq alone needs about 16 to 19.2 GiB
+  (960,121 cells at the 17.6 to 21 KiB per cell of the other libraries), so
   `make netlist-top NETLIST_WHOLE=1` has not been run. The top level's own reset synchronizer
-  and wiring are therefore not checked from unknown state. No Verilator option that we tried cuts
-  the memory of a netlist library. On the dot unit netlist the peak is reached when Verilator
-  builds its scopes, before any of the optimizations that the options turn off: `-fno-dfg` with
-  `-fno-gate` and `--no-timing` left it at 1.21 GiB, and `-fno-inline` and `-O0` raised it to
-  1.57 and 1.92 GiB.
+  and wiring are therefore not checked from unknown state.
+- No Verilator option that we tried cuts the memory of a netlist library. We ran the library's
+  Verilator command by hand on the dot unit netlist with each option added. The peak is reached
+  when Verilator builds its scopes, before any of the optimizations that the options turn off:
+  `-fno-dfg` with `-fno-gate`, and `--no-timing`, left it at 1.21 GiB, and `-fno-inline` and
+  `-O0` raised it to 1.57 and 1.92 GiB.
 - Every unit netlist of the current RTL passes `make netlist-xcheck`, and every one but seq
-  passes the top-level case of `make netlist-top`. The top-level case has not run with seq as
-  netlist, because its library needs about 16 to 19.2 GiB to verilate (Netlist simulation),
-  which the machine did not have free beside the other work. Both targets need the netlists of
-  `make synth` and fail without them.
+  passes the top-level case of `make netlist-top`. `make netlist-top NETLISTS=seq` has not been
+  run. Its library needs about 16 to 19.2 GiB and, at the rate of opc and epi, about 40 minutes
+  to verilate, which is most of a 24 GB machine shared with other work. Both targets need the
+  netlists of `make synth` and fail without them.
 - `make coverage` over the runs of `make test` gives 98.4% of lines (776 of 789) and 99.0% of
   branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
