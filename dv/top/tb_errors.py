@@ -605,10 +605,8 @@ def faulting_mma_command(kind, a, b):
     return st.mma(a, b, FP16, 64, 64, tile=0, col_block=24, arrive=NEVER)
 
 
-async def younger_mmas_behind_fault(dut, seed, kind):
-    """MMAs queued behind an MMA-queue fault chain on regions written before it. After
-    HALT_CLEAR the regions must be unchanged after a decode error or a watchdog expiry, and
-    after a barrier error they must agree with one common cut of the younger MMAs' steps."""
+async def younger_regions(dut, seed):
+    """A and B loaded behind one barrier and the younger regions written by MMAs on it."""
     env = await start(dut, seed, MemoryTiming(read_latency=(5, 30)))
     rng = np.random.default_rng(seed)
     builder = st.Builder()
@@ -621,7 +619,14 @@ async def younger_mmas_behind_fault(dut, seed, kind):
     for tile, col_block, n in YOUNGER_REGIONS:
         builder.add(st.mma(a, b, FP16, n, 64, tile=tile, col_block=col_block, wait=(ready, 0)))
     builder.sync(idle=True)
-    model = begin(env)
+    return env, builder, a, b, ready, begin(env)
+
+
+async def younger_mmas_behind_fault(dut, seed, kind):
+    """MMAs queued behind an MMA-queue fault chain on regions written before it. After
+    HALT_CLEAR the regions must be unchanged after a decode error or a watchdog expiry, and
+    after a barrier error they must agree with one common cut of the younger MMAs' steps."""
+    env, builder, a, b, ready, model = await younger_regions(dut, seed)
 
     # the faulting command, two MMAs chained on one region and one on another
     faulting = faulting_mma_command(kind, a, b)
@@ -737,19 +742,7 @@ async def halt_clear_with_steps_in_array(dut, seed, lead_k):
     agree with one cut of their steps, and MMAs sent once the halted bit has cleared must run
     normally. Each train parity is run once, and lead_k sets the K of an N = 8 MMA ahead of
     the long younger one, which moves the MMA boundary among the steps in the array."""
-    env = await start(dut, seed, MemoryTiming(read_latency=(5, 30)))
-    rng = np.random.default_rng(seed)
-    builder = st.Builder()
-    a = operand(env, rng, 64, 64, 0x3000_0000, 0)
-    b = operand(env, rng, 64, 64, 0x3008_0000, 512)
-    ready = builder.barrier(2, a.box_bytes + b.box_bytes)
-    builder.sync(idle=True)
-    st.load_operand(builder, a, 0, arrive=ready)
-    st.load_operand(builder, b, 1, arrive=ready)
-    for tile, col_block, n in YOUNGER_REGIONS:
-        builder.add(st.mma(a, b, FP16, n, 64, tile=tile, col_block=col_block, wait=(ready, 0)))
-    builder.sync(idle=True)
-    model = begin(env)
+    env, builder, a, b, ready, model = await younger_regions(dut, seed)
 
     async def trial(number, parity):
         faulting = st.mma(a, b, FP16, 64, 64, tile=0, col_block=24, arrive=NEVER)
