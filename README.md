@@ -282,7 +282,7 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | cmd | 234,634 | 2.45 GiB, 27 s | 0.87 GiB, 16 s | 3.95 GiB, 398 s | 0.43 GiB, 68 s | 3.95 GiB, 584 s |
 | opc | 357,244 | 3.43 GiB, 162 s | 1.21 GiB, 27 s | 6.96 GiB, 869 s | 0.40 GiB, 52 s | 6.96 GiB, 1,177 s |
 | epi | 463,695 | 4.50 GiB, 48 s | 1.59 GiB, 27 s | 8.06 GiB, 1,070 s | 0.31 GiB, 43 s | 8.06 GiB, 1,449 s |
-| seq | 960,121 | 8.62 GiB, 125 s | 2.92 GiB, 51 s | about 16 to 19.2 GiB, not built | | |
+| seq | 960,121 | 8.62 GiB, 125 s | 2.92 GiB, 51 s | not finished, stopped after 60 minutes at 8.52 GiB | | |
 | whole block, the sum of the unit runs | 6,399,366 in the units | about 66 GiB, not run | about 24 GiB | one library at a time, seq the largest | | |
 
 ## Measured results
@@ -332,7 +332,7 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 66 GiB to compile the 6,399,366 cells of its units | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
 | Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model | every result equal to the model | `make netlist-top` |
-| Top-level case as above with seq as netlist | not run (Known issues), its library needs about 16 to 19.2 GiB to verilate | every result equal to the model | `make netlist-top NETLISTS=seq` |
+| Top-level case as above with seq as netlist | not run, because verilating the seq library had not finished after 60 minutes at 8.52 GiB and was stopped (Known issues) | every result equal to the model | `make netlist-top NETLISTS=seq` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
 | CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
 | Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
@@ -444,10 +444,12 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
   `-fno-dfg` with `-fno-gate`, and `--no-timing`, left it at 1.21 GiB, and `-fno-inline` and
   `-O0` raised it to 1.57 and 1.92 GiB.
 - Every unit netlist of the current RTL passes `make netlist-xcheck`, and every one but seq
-  passes the top-level case of `make netlist-top`. `make netlist-top NETLISTS=seq` has not been
-  run. Its library needs about 16 to 19.2 GiB and, at the rate of opc and epi, about 40 minutes
-  to verilate, which is most of a 24 GB machine shared with other work. Both targets need the
-  netlists of `make synth` and fail without them.
+  passes the top-level case of `make netlist-top`. `make netlist-top NETLISTS=seq` was run alone
+  on the machine and stopped after Verilator had worked on the seq library for 60 minutes. Its
+  memory had stayed at 8.52 GiB for the last 50 of them, so it was past the point where the
+  other libraries peak, but it had not finished. opc (357,244 cells) took 14 minutes and epi
+  (463,695) 18, so seq's 960,121 cells take Verilator far more than twice as long, and how long
+  is not known. Both targets need the netlists of `make synth` and fail without them.
 - `make coverage` over the runs of `make test` gives 98.4% of lines (776 of 789) and 99.0% of
   branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
