@@ -1383,11 +1383,11 @@ the stage it passes, which the invariants below rule out.
 The harness computes the box bytes and the in-bounds bytes from each
 request on its own, and the RTL assertions compute them the same way
 without the size limits. The RTL checks run in every Verilator test that
-includes the engines. The cases of the tdma unit test pass with them
-and with the ID range checks. The top-level tests have not been run again
-since the tag count became a parameter. The checks keep their own copies of the request order, the
-box bytes and the accepted chunks, which exist only for the checks and are
-left out of synthesis.
+includes the engines. The cases of the tdma unit test and the top-level
+tests of ``make test`` pass with them and with the ID range checks. The
+checks keep their own copies of the request order, the box bytes and the
+accepted chunks, which exist only for the checks and are left out of
+synthesis.
 
 Invariants
 """"""""""
@@ -1646,12 +1646,16 @@ An unknown enable, address or mask bit makes every bit that it might have
 written unknown, and an unknown read makes the output unknown, so an X that
 reaches a RAM is kept. The tmem and acc checks run on them.
 
-The whole block is sized from the unit netlists at the per-cell figures of
-the README and runs in Icarus only when it fits in ``NETLIST_MEMORY_GIB``.
-``ywm_top_xcheck_tb`` then checks the outputs of every unit that reach the
-block ports, and also the values that Interface (Reset) gives while reset
-is held and in the first cycle after it. That branch has not run, because
-the block needs about 75 GiB.
+The whole block is sized from the cells of the unit netlists at the
+largest per-cell Icarus figures of the README (12.4 KiB to compile and
+4.7 KiB to run) and runs in Icarus only when it fits in
+``NETLIST_MEMORY_GIB``. ``ywm_top_xcheck_tb`` then checks the outputs of
+every unit that reach the block ports, and also the values that Interface
+(Reset) gives while reset is held and in the first cycle after it. That
+branch has not run. At those figures the 6,399,366 cells of the units need
+about 76 GiB to compile, and the measured unit runs add up to about 66 GiB.
+The target prints that the block was not run and still passes, so the
+block stands among the known issues of the README.
 
 The top-level case is ``store_acc_n8_unaligned_start`` of the top-level
 test, on the unchanged environment of ``dv/top``. Each unit netlist is
@@ -1772,8 +1776,20 @@ Rows 22, 23 and 25 flipped the reset values of ``size3_stride_q``,
 ``acc_format_o`` and ``acc_feature_o`` in the command decoder. The decoder
 registers now have no reset, because the queue reads them only while the
 stage holds a command, so the three lines are gone. The rows left the table
-with their proofs, and the table holds 30 rows (27 killed, 3 proved
-equivalent).
+with their proofs. Eight earlier rows left because their lines are gone:
+
+* rows 16, 18 and 20, reset values in the tdma walker, the load engine and
+  the W register of the store engine, which left when those data
+  registers lost their reset;
+* row 27, a reset of the command queue payload, which left with the
+  payload resets;
+* rows 34 and 35, two conditions of seq's fetch, which left when the fetch
+  was rebuilt for full rate;
+* row 36, the reset of seq's 2:4 error detail, which had survived and left
+  when the detail became a data register without reset;
+* row 37, a condition of opc's unpack loop, which left with the loop.
+
+The table holds 30 rows (27 killed, 3 proved equivalent).
 
 To find the case that catches a new row, ``scripts/mutants.py run --ids N
 --tests CASES`` runs the fault against the given cases in turn until one
@@ -1978,7 +1994,7 @@ them, passed in 1,466 s (24 minutes): environment 23 s, lint
 93 s, tests 784 s (556 passed, one known failure), elaboration 275 s, coverage
 9 s, proofs 82 s and mutants 200 s (four copies). That is within the half-hour aim.
 
-On the final RTL, with the registered unit handshakes, ``.ci/run`` passed
+With the registered unit handshakes, ``.ci/run`` passed
 on four cores (``taskset -c 0-3``) in 1,908 s while a layout ran on the
 other four: environment 17 s, lint 708 s, tests 723 s (571 passed, one
 known failure), elaboration 211 s, coverage 9 s, proofs 59 s and mutants
@@ -2130,7 +2146,8 @@ Known issues
 
 A test that fails is kept in the suite with its reason in the
 ``KNOWN_ISSUES`` table of its pytest file, so it does not fail CI, and is
-listed here.
+listed here. The known issues of the README hold the whole list, with the
+missed targets and the sign-off runs not yet made.
 
 * ``sparse_fp4_one_pass_chain`` in the seq unit test. A one-pass sparse
   FP4 MMA at N = 8 needs nine operand-port accesses for its eight steps, so
@@ -2171,16 +2188,18 @@ Not covered yet
   ``store_acc_beside_traffic_seed_*`` overlaps the two in time but cannot
   show a same-cycle meeting.
 
-* ``make coverage`` has run on the unit tests only (see Line and branch
-  coverage). No top-level test has run with coverage, so ``ywm_top``, the
-  sparse dot paths and the top-level cover points have no figures. Each
-  top-level test writes its cover points only when it reaches the
-  scoreboard's final comparison, so ``registers_after_reset``, which ends
-  without it, adds none.
+* The reduced top-level builds are built without coverage counters, so
+  the lines and branches that only they contain (opc's branch without
+  FP4) have no figures. Each top-level test writes its cover points only
+  when it reaches the scoreboard's final comparison, so
+  ``registers_after_reset``, which ends without it, adds none.
 * One unit output reaches logic in the next unit without a register on
   either side (Architecture, Unit boundaries): seq's accumulator read
   request. The layouts of ``make pnr`` do not time this path whole, and no
-  test can show it, because the simulation has no wire delay.
+  test can show it, because the simulation has no wire delay. The
+  accumulator write crosses seq from the result registers of the dot
+  units to the acc banks without a register of its own, and ``make synth``
+  times it without wires only (Design review, D-P1).
 * The overflow count of the error log saturating at 0xFFFF (Interface,
   Registers) is not tested, because it needs 65,536 lost records.
 * Whether a block was forwarded into C is not seen at the ports, so the
@@ -2232,10 +2251,10 @@ Not covered yet
   the M5 routing limit that let the array power the units (README,
   Layout), and the array has no passing layout.
   The synthesized whole block has not been simulated (Netlist
-  simulation). bar, the dot unit, acc and tmem pass from unknown state
-  on netlists of the current RTL, each alone. cmd and tdma passed on
-  netlists of earlier RTL, and seq, opc and epi have no netlist yet. One
-  top-level case passes with bar and with the 64 dot units as netlists,
-  each in its own run. The dot unit netlist also passes ten cases of the
-  dot unit test, in Verilator with our flip-flop model, and its accuracy
-  cases have not been run on it.
+  simulation). Every unit netlist of the current RTL passes from unknown
+  state, each alone (``make netlist-xcheck``). The top-level case passes
+  with each unit but seq as its netlist, one unit per run, and the seq
+  library was stopped before Verilator had built it (``make netlist-top``).
+  The dot unit netlist also passes ten cases of the dot unit test, in
+  Verilator with our flip-flop model, and its accuracy cases have not been
+  run on it.
