@@ -806,7 +806,11 @@ the RTL's and has not been checked against a synthesized path.
    * - seq accumulator write (acc)
      - Yes
      - The dot array's result register, with the valid gated by seq's
-       flush register and the MMA queue's abort
+       flush register and the MMA queue's abort. The write has no register
+       in seq, so its path runs from the result registers of the dot units
+       across the array and seq into the acc banks in one cycle. It is the
+       worst path of ``make synth`` (228.8 ps without wires) and is likely
+       to fail with the wires of the array (Design review, D-P1)
    * - opc operands (dot)
      - Yes
      - B and the selects pass the 2:4 select of each dot unit before its pin

@@ -226,7 +226,8 @@ Data outputs and the fields that travel with a valid are not checked, because re
 neither the RAMs nor the operand registers. opc's error flag is one of these fields. The dot unit
 has no control output and no flop with reset, because the array carries the step valid in its
 own pipeline. Its check is that idle operands clear every unknown from `d_o` within the unit's
-latency of seven cycles. seq's accumulator write valid is the dot array's result valid gated by
+latency of seven cycles, its pin registers and six stages (`DotStages`, the step latency of 8
+less opc's cycle). seq's accumulator write valid is the dot array's result valid gated by
 the MMA queue's abort, both inputs of seq, so it stays unknown while they are, and it is checked
 from the first cycle after reset. In the block both come from flops with reset.
 
@@ -246,7 +247,7 @@ target then runs ten cases of the dot unit test on a 1 x 1 dot array whose unit 
 accuracy cases are left out, because each takes about 10 minutes on the netlist, and so are
 `c_zero_flag` and `fp4_block_masking`, which read unit (1,1). `NETLIST_WHOLE=1` runs the top-level
 case once with every unit as its netlist. The top level itself (`ywm_top`, the reset synchronizer
-and the step pipeline of the dot array, 258 cells after synthesis) stays RTL in every run.
+and the step pipeline of the dot array, 300 cells in `make synth`) stays RTL in every run.
 
 Each unit netlist is verilated and compiled alone into a library (Verilator's `--lib-create`), and
 the top level instances the wrapper that Verilator generates for it, inside a module that takes
@@ -339,7 +340,7 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | CI run as above on all eight cores, two of them still running synthesis | 1,466 s (24 minutes), passed: lint 93 s, tests 784 s, elaboration 275 s, coverage 9 s, proofs 82 s, mutants 200 s | half an hour (aim) | `.ci/run` |
 | CI run as above on six cores (`taskset -c 0-5`), with the dot array layout and the two-core measurement below on the other two | 1,714 s (29 minutes), passed: tests 1,055 s (590 passed, two known failures), proofs 78 s, mutants 184 s (three copies) | half an hour (aim) | `taskset -c 0-5 .ci/run` |
 | Top-level and unit cases added since the four-core run, on two cores with two workers, beside the dot array layout | 1,240 s wall time, 1,628 s of test time, about 14 minutes more for a two-core run, which makes it about 73 minutes. The decode matrices of the three reduced builds took 1,504 s of it, because a reduced top-level build was then compiled at `-O0` | under 90 minutes | `make test` cases run with `taskset -c 6,7` |
-| The six cases of the three reduced builds (decode matrix and build test each), from cold builds and an empty compiler cache, on two cores with two workers | 654 s wall time with the reduced builds at `-O0`, 243 s at `-Og`, which takes about 7 minutes off the two-core estimate above (about 66 minutes, not run as a whole) | | `pytest -n 2 dv/top/test_port.py::test_port_reduced_build dv/top/test_builds.py` with `taskset -c 6,7` |
+| The six cases of the three reduced builds (decode matrix and build test each), from cold builds and an empty compiler cache, on two cores with two workers | 654 s wall time with the reduced builds at `-O0`, 243 s at `-Og`, which takes about 7 minutes off the two-core estimate above (about 66 minutes, not run as a whole) | | `make test` cases `test_port_reduced_build` and `test_builds` alone, `pytest -n 2` with `taskset -c 6,7` |
 | CI run as above on four cores (`taskset -c 0-3`), with the port registers of the dot unit and the cases added for them, beside netlist simulation on the other four | 1,494 s (25 minutes), passed: tests 827 s (612 passed, two known failures), proofs 69 s, mutants 222 s (two copies) | half an hour (aim) | `taskset -c 0-3 .ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
@@ -414,6 +415,9 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
   grows by its input registers and its lower utilization, so the array die grows with it. Each
   of these can make the detailed route, which already took seven iterations and 22.8 GiB, harder
   to close. The unit's clock tree is also routed on M4 and M5 only.
+- `make pnr` lays out only the dot unit, the 2 x 2 dot array and bar. cmd, tdma, tmem, acc, epi,
+  opc and seq are not laid out at any size (Layout gives the reason), so their timing with wires,
+  clock trees and hold repair is known only from `make synth`, before placement.
 - cmd and tdma stay past 40,000 cells at their layout sizes: 91,349 and 110,347 cells after the
   flow's synthesis, against 234,634 and 131,806 at full size (`make synth`). Most of their cells do not follow
   the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
