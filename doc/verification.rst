@@ -1427,7 +1427,8 @@ burst-accounting proofs. The engines assert the range of the AXI IDs
 Proof tasks
 """""""""""
 
-With every invariant in one induction step the solvers did not finish.
+With every invariant in one induction step the solvers did not finish
+in the trials below, which were run by hand outside ``make formal``.
 On the earlier harness with 32 read tags, smtbmc with bitwuzla, yices and
 boolector was still undecided after 5 to 7 minutes. With four tags and
 the stage balances, yices was still undecided after 10 minutes, and after
@@ -1742,8 +1743,9 @@ first cycle. The miter asserts every output of the module and every one of
 its registers equal in both copies, in every cycle. Each proof is unbounded,
 so the faulty module can never be told apart from the original at its
 ports. These proofs stand in for eqy and mcy, which the requirements name.
-We use miters because eqy took about 758 s on row 1, whose multiplies
-defeat its partition proofs, against 198 s for the miter. The proofs are in
+We use miters because eqy, run by hand on row 1, took about 758 s, since
+the walker's multiplies defeat its partition proofs, against 198 s for the
+miter in ``make mutants``. The proofs are in
 ``dv/formal/mutants`` and run in the baseline of ``make mutants`` only.
 
 .. list-table::

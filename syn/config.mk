@@ -61,7 +61,7 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement for the layout builds. The dot unit has 4,955
+# Floorplan and placement for the layout builds. The dot unit has 4,935
 # ports, so its die is made larger than its cells need to give the pins room
 # on the edge.
 # At 25% the unit's M2 to M5 keep about the routing per cell of M2 to M7 at 30%.
