@@ -71,7 +71,7 @@ make lint test elab coverage formal mutants
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
-| `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA and step-rate targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
+| `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA, step-rate and accuracy targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. cmd is also elaborated alone at full size, with a proof that its command ready, free counts and interrupt depend on no input and its APB response on no input but the barrier status. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
 | `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting and of LOAD and STORE completion and byte counts, side by side, failing on any proof that is undecided or times out |
 | `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (30 deliberate test bugs: 27 killed, 3 proved equivalent by unbounded SymbiYosys miter proofs, see Verification, Mutation testing). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
@@ -340,7 +340,7 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | CI run as above on all eight cores, two of them still running synthesis | 1,466 s (24 minutes), passed: lint 93 s, tests 784 s, elaboration 275 s, coverage 9 s, proofs 82 s, mutants 200 s | half an hour (aim) | `.ci/run` |
 | CI run as above on six cores (`taskset -c 0-5`), with the dot array layout and the two-core measurement below on the other two | 1,714 s (29 minutes), passed: tests 1,055 s (590 passed, two known failures), proofs 78 s, mutants 184 s (three copies) | half an hour (aim) | `taskset -c 0-5 .ci/run` |
 | Top-level and unit cases added since the four-core run, on two cores with two workers, beside the dot array layout | 1,240 s wall time, 1,628 s of test time, about 14 minutes more for a two-core run, which makes it about 73 minutes. The decode matrices of the three reduced builds took 1,504 s of it, because a reduced top-level build was then compiled at `-O0` | under 90 minutes | `make test` cases run with `taskset -c 6,7` |
-| The six cases of the three reduced builds (decode matrix and build test each), from cold builds and an empty compiler cache, on two cores with two workers | 654 s wall time with the reduced builds at `-O0`, 243 s at `-Og`, which takes about 7 minutes off the two-core estimate above (about 66 minutes, not run as a whole) | | `make test` cases `test_port_reduced_build` and `test_builds` alone, `pytest -n 2` with `taskset -c 6,7` |
+| The six cases of the three reduced builds (decode matrix and build test each), from cold builds and an empty compiler cache, on two cores with two workers | 654 s wall time with the reduced builds at `-O0`, 243 s at `-Og`, which takes about 7 minutes off the two-core estimate above (about 66 minutes, not run as a whole) | | `make test` cases `test_port.py::test_port_reduced_build` and `test_builds.py` alone, `pytest -n 2` with `taskset -c 6,7` |
 | CI run as above on four cores (`taskset -c 0-3`), with the port registers of the dot unit and the cases added for them, beside netlist simulation on the other four | 1,494 s (25 minutes), passed: tests 827 s (612 passed, two known failures), proofs 69 s, mutants 222 s (two copies) | half an hour (aim) | `taskset -c 0-3 .ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
