@@ -90,8 +90,8 @@ asap7), from the one configuration in `syn/config.mk` and the one constraint fil
 `syn/constraint.sdc`: one dot unit, the 2 x 2 dot array built from it, and bar at 4 barriers (of
 32). `make pnr-dot`, `make pnr-array` and `make pnr-bar` run one of them, and `make pnr-UNIT`
 takes any other unit alone at the size in `syn/config.mk`. The block is far past the 40,000
-cells at which the requirements allow reduced sizes or a layout unit by unit. `make pnr` takes it
-unit by unit, but only these three parts of it (see below and Known issues).
+cells at which the requirements allow reduced sizes or a layout unit by unit. `make pnr` therefore
+lays out units alone, and only these three (see below and Known issues).
 
 The dot array is laid out hierarchically, with the unit laid out once:
 
