@@ -6,7 +6,7 @@ module ywm_dot_unit_xcheck_tb;
 
   localparam realtime HalfPeriod = 1.5625ns;
   localparam int unsigned ResetCycles = 4;
-  localparam int unsigned Latency = 7;
+  localparam int unsigned Latency = DotStages;
   localparam int unsigned CheckCycles = 16;
 
   logic clk = 1'b0;

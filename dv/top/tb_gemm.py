@@ -135,7 +135,7 @@ async def run_until_retired(env, target):
             await RisingEdge(env.dut.clk)
 
 
-async def gemm(dut, name, fmt, out_fmt, target):
+async def gemm(dut, name, fmt, out_fmt, target, make_target="make test"):
     """Utilization is MMA array-busy cycles at peak over cycles from the first LOAD accepted
     to the last B response of the last store. A target of None reports the figure only."""
     timing = MemoryTiming(read_latency=(LATENCY, LATENCY), write_latency=(LATENCY, LATENCY),
@@ -168,7 +168,7 @@ async def gemm(dut, name, fmt, out_fmt, target):
     goal = f"target {100 * target:.0f}%" if target else "no target"
     text = (f"{in_name} {SIZE}x{SIZE}x{SIZE} GEMM, {LATENCY}-cycle memory latency, {out_name} "
             f"stores: {busy} busy cycles at peak over {total} cycles = "
-            f"{100 * utilization:.1f}% ({goal}), measured by make test ({name})")
+            f"{100 * utilization:.1f}% ({goal}), measured by {make_target} ({name})")
     dut._log.info(text)
     Path(f"{name}.txt").write_text(text + "\n")
 
@@ -203,4 +203,4 @@ async def gemm_fp8_256(dut):
 
 @cocotb.test()
 async def gemm_fp8_256_fp32_out(dut):
-    await gemm(dut, "gemm_fp8_256_fp32_out", E4M3, cm.OUT_RAW, None)
+    await gemm(dut, "gemm_fp8_256_fp32_out", E4M3, cm.OUT_RAW, None, "make test-top-long")
