@@ -335,12 +335,12 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
 | Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model | every result equal to the model | `make netlist-top` |
 | Top-level case as above with seq as netlist | not run, because verilating the seq library had not finished after 60 minutes at 8.52 GiB and was stopped (Known issues) | every result equal to the model | `make netlist-top NETLISTS=seq` |
-| CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
+| CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | half an hour (aim) | `taskset -c 0,1 .ci/run` |
 | CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
 | Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
 | CI run as above on all eight cores, two of them still running synthesis | 1,466 s (24 minutes), passed: lint 93 s, tests 784 s, elaboration 275 s, coverage 9 s, proofs 82 s, mutants 200 s | half an hour (aim) | `.ci/run` |
 | CI run as above on six cores (`taskset -c 0-5`), with the dot array layout and the two-core measurement below on the other two | 1,714 s (29 minutes), passed: tests 1,055 s (590 passed, two known failures), proofs 78 s, mutants 184 s (three copies) | half an hour (aim) | `taskset -c 0-5 .ci/run` |
-| Top-level and unit cases added since the four-core run, on two cores with two workers, beside the dot array layout | 1,240 s wall time, 1,628 s of test time, about 14 minutes more for a two-core run, which makes it about 73 minutes. The decode matrices of the three reduced builds took 1,504 s of it, because a reduced top-level build was then compiled at `-O0` | under 90 minutes | `make test` cases run with `taskset -c 6,7` |
+| Top-level and unit cases added since the four-core run, on two cores with two workers, beside the dot array layout | 1,240 s wall time, 1,628 s of test time, about 14 minutes more for a two-core run, which makes it about 73 minutes. The decode matrices of the three reduced builds took 1,504 s of it, because a reduced top-level build was then compiled at `-O0` | half an hour (aim) | `make test` cases run with `taskset -c 6,7` |
 | The six cases of the three reduced builds (decode matrix and build test each), from cold builds and an empty compiler cache, on two cores with two workers | 654 s wall time with the reduced builds at `-O0`, 243 s at `-Og`, which takes about 7 minutes off the two-core estimate above (about 66 minutes, not run as a whole) | | `make test` cases `test_port.py::test_port_reduced_build` and `test_builds.py` alone, `pytest -n 2` with `taskset -c 6,7` |
 | CI run as above on four cores (`taskset -c 0-3`), with the port registers of the dot unit and the cases added for them, beside netlist simulation on the other four | 1,494 s (25 minutes), passed: tests 827 s (612 passed, two known failures), proofs 69 s, mutants 222 s (two copies) | half an hour (aim) | `taskset -c 0-3 .ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
@@ -476,3 +476,12 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
   `pipeline_empty_at_start`, `lane_held`), not on a check of the testbench. Row 9 is caught by
   the cycle watchdog of `load_fill_both_sides`, which is set to 1,000 cycles, about eight
   times the length of the case, because the load never finishes.
+- CI takes about twice its half-hour aim on two cores: 57 minutes in the last whole two-core run
+  (`taskset -c 0,1 .ci/run`), and about 66 minutes estimated for the current suite from the cases
+  added since. On four to eight cores it stays within the aim.
+- Survivors of `make mutants` are proved equivalent by SymbiYosys miter proofs instead of eqy or
+  mcy, which the requirements name. Verification (Mutation testing) gives the reason.
+- `ywm_dot_select` has no assertion macros, and six RTL files (`ywm_dot_unit`, `ywm_pkg`, `ywm_opc`
+  and the three tdma files) differ from the output of `verible-verilog-format` in alignment and
+  line breaks only. Both are left for the next change of the dot unit RTL, because any change to
+  its sources voids the laid-out unit abstract that `make pnr-array` checks by its digest.
