@@ -483,5 +483,6 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
   mcy, which the requirements name. Verification (Mutation testing) gives the reason.
 - `ywm_dot_select` has no assertion macros, and six RTL files (`ywm_dot_unit`, `ywm_pkg`, `ywm_opc`
   and the three tdma files) differ from the output of `verible-verilog-format` in alignment and
-  line breaks only. Both are left for the next change of the dot unit RTL, because any change to
-  its sources voids the laid-out unit abstract that `make pnr-array` checks by its digest.
+  line breaks only. Both are left for the next change of the RTL, so that the layouts and
+  netlists measured here stay of the RTL as it is. Any change to the dot unit or package sources
+  also voids the laid-out unit abstract, which `make pnr-array` checks by its digest.
