@@ -91,6 +91,16 @@ export MAX_ROUTING_LAYER = M5
 export IO_PLACER_H = M2 M4
 export IO_PLACER_V = M3 M5
 export IO_CONSTRAINTS = $(REPO_ROOT)/syn/dot_unit_pins.tcl
+# At the placer's default of two tracks the A pins packed into the middle
+# third of the bottom edge, and the global route overflowed above them on
+# M2 and M4. Four tracks apart they spread over most of each edge, and a
+# lower density spreads the registers behind them.
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+export PLACE_DENSITY = 0.50
+# A global route that still overflows in a few cells goes on to the
+# detailed route, which must clear it; the run passes only on a routed
+# layout without router DRC violations.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
 endif
 
 # DOT ARRAY LAYOUT
