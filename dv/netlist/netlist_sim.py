@@ -203,6 +203,24 @@ def run_xcheck(args):
 # netlist as a hierarchical block does not fit, because Verilator's top-level
 # pass still links every cell of every instance before it replaces the block
 # (it passed 2.4 GB at 16 dot units).
+
+# Verilator 5.052 decides whether to inline each cell instance after counting
+# every instance of the same cell model, so that stage takes time in the square
+# of the count. Each library therefore instances copies of the cell models under
+# other names, no more than MODEL_INSTANCES instances to a name.
+MODEL_INSTANCES = 1000
+
+# Netlists verilated as several libraries, because one would take more memory
+# than the machine has. Each flop goes to one part and each combinational cell
+# to the part of the first flop in its fan-out cone, so combinational paths
+# cross only from a lower part to a higher one.
+PARTS = {"ywm_seq": 8}
+ASYNC_PINS = {"SETN", "RESETN"}
+PIN = re.compile(r"^\s+\.(\w+)\((.*)\),?\s*$")
+CELL_START = re.compile(r"^\s+(\w+)\s+(\S+)\s*\($")
+NET = re.compile(r"(\\\S+|[A-Za-z_]\w*(?:\[\d+\])?)")
+
+
 def verilator_models(models, netlists):
     """The platform's cell models with its flip-flops replaced by ours.
 
@@ -226,28 +244,166 @@ def write_if_changed(path, text):
         path.write_text(text)
 
 
-def library(module, source, build):
-    """Build the netlist of module into a Verilator library of module_gates.
+def model_bodies(models):
+    """Text of every cell model module by name, and the names of its outputs."""
+    bodies, outputs = {}, {}
+    for path in models:
+        for match in re.finditer(r"^module (\w+)\b.*?^endmodule", path.read_text(), re.MULTILINE | re.DOTALL):
+            bodies[match.group(1)] = match.group(0)
+            names = set()
+            for line in match.group(0).splitlines():
+                declaration = re.match(r"\s*output\s+(?:reg\s+|wire\s+)?(.*?)[;,]?\s*$", line)
+                if declaration:
+                    names |= {name.strip() for name in declaration.group(1).split(",") if name.strip()}
+            outputs[match.group(1)] = names
+    return bodies, outputs
 
-    Returns the wrapper that the library generates, its archive and the module with
-    the unit's parameters that instances it, or None when a step failed.
+
+class Cell:
+    __slots__ = ("kind", "name", "pins")
+
+    def __init__(self, kind, name):
+        self.kind, self.name, self.pins = kind, name, []
+
+
+def read_cells(body):
+    """Cells of a netlist body, each with its pins in order."""
+    cells, cell = [], None
+    for line in body.splitlines():
+        if cell is None:
+            start = CELL_START.match(line)
+            if start and start.group(1) not in ("module", "input", "output", "wire"):
+                cell = Cell(start.group(1), start.group(2))
+        elif line.strip() == ");":
+            cells.append(cell)
+            cell = None
+        else:
+            pin = PIN.match(line)
+            if pin is None:
+                sys.exit(f"netlist: FAIL, unexpected line in cell {cell.name}: {line.strip()}")
+            cell.pins.append((pin.group(1), pin.group(2).strip()))
+    return cells
+
+
+def copies(kinds, bodies):
+    """Cell model of each instance renamed to one of its copies, and the text of the copies."""
+    used, renamed = {}, []
+    for kind in kinds:
+        if kind not in bodies:
+            renamed.append(kind)
+            continue
+        number = used.get(kind, 0)
+        used[kind] = number + 1
+        renamed.append(f"{kind}_copy{number // MODEL_INSTANCES}")
+    text = ["`timescale 1ns/10ps"]
+    for kind, number in sorted(used.items()):
+        for copy in range((number + MODEL_INSTANCES - 1) // MODEL_INSTANCES):
+            text.append(re.sub(rf"^module {kind}\b", f"module {kind}_copy{copy}", bodies[kind]))
+    return renamed, "\n".join(text) + "\n"
+
+
+def declare(kind, width, name):
+    return f"  {kind} {width} {name};" if width else f"  {kind} {name};"
+
+
+def cell_text(cell):
+    # a space ends every net, because an escaped name runs to the next white space
+    pins = ",\n".join(f"    .{pin}({net} )" for pin, net in cell.pins)
+    return f"  {cell.kind} {cell.name} (\n{pins}\n  );\n"
+
+
+def natural(name):
+    return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)]
+
+
+def partition(cells, outputs, flops, count):
+    """Part of every cell, and the nets that each part drives."""
+    driver, readers = {}, {}
+    for index, cell in enumerate(cells):
+        for pin, net in cell.pins:
+            if not net:
+                continue
+            if NET.fullmatch(net) is None:
+                sys.exit(f"netlist: FAIL, cell {cell.name} pin {pin} is connected to {net}, not to one net")
+            if pin in outputs[cell.kind]:
+                driver[net] = index
+            else:
+                readers.setdefault(net, []).append(index)
+
+    # Flops with asynchronous pins all go to the first part, with the tie cell on those pins
+    sequential = [index for index, cell in enumerate(cells) if cell.kind in flops]
+    sequential.sort(key=lambda index: (not any(pin in ASYNC_PINS for pin, _ in cells[index].pins),
+                                       natural(cells[index].name)))
+    asynchronous = sum(1 for index in sequential if any(pin in ASYNC_PINS for pin, _ in cells[index].pins))
+    last = len(sequential)
+    rank = [last] * len(cells)
+    for position, index in enumerate(sequential):
+        rank[index] = position
+
+    # Combinational cells in order from inputs to outputs
+    pending = [0] * len(cells)
+    for index, cell in enumerate(cells):
+        if cell.kind not in flops:
+            pending[index] = sum(1 for pin, net in cell.pins if pin not in outputs[cell.kind]
+                                 and net in driver and cells[driver[net]].kind not in flops)
+    order = [index for index, cell in enumerate(cells) if cell.kind not in flops and pending[index] == 0]
+    for index in order:
+        cell = cells[index]
+        for pin, net in cell.pins:
+            if pin in outputs[cell.kind]:
+                for reader in readers.get(net, ()):
+                    if cells[reader].kind not in flops:
+                        pending[reader] -= 1
+                        if pending[reader] == 0:
+                            order.append(reader)
+    if len(order) + len(sequential) != len(cells):
+        sys.exit("netlist: FAIL, the netlist has a combinational loop")
+
+    # First flop in the fan-out cone of each combinational cell
+    for index in reversed(order):
+        cell = cells[index]
+        for pin, net in cell.pins:
+            if pin in outputs[cell.kind]:
+                for reader in readers.get(net, ()):
+                    rank[index] = min(rank[index], rank[reader])
+
+    # Parts of about equal cell counts along the flop order
+    weight = [0] * (last + 1)
+    for index in range(len(cells)):
+        weight[rank[index]] += 1
+    part_of_rank, before = [], 0
+    for position in range(last + 1):
+        part_of_rank.append(0 if position < asynchronous else min(count - 1, before * count // len(cells)))
+        before += weight[position]
+    part_of_rank[last] = count - 1
+    part = [part_of_rank[rank[index]] for index in range(len(cells))]
+
+    for index in sequential:
+        for pin, net in cells[index].pins:
+            if pin != "D" and pin not in outputs[cells[index].kind] and net in driver \
+                    and part[driver[net]] != part[index]:
+                sys.exit(f"netlist: FAIL, pin {pin} of flop {cells[index].name} would cross between parts")
+    return part, {net: part[index] for net, index in driver.items()}, readers
+
+
+def prepare(module, source, folder, parts):
+    """Write the libraries of a unit netlist and the unit module around them.
+
+    Returns the file of the unit module, the other sources that the top level
+    reads and the names of the libraries.
     """
-    name = f"{module}_gates"
-    folder = build / "lib" / module
-    folder.mkdir(parents=True, exist_ok=True)
     text = source.read_text()
     header = re.search(rf"^module {module}\((.*?)\);", text, re.MULTILINE | re.DOTALL)
     if header is None or len(re.findall(r"^module ", text, re.MULTILINE)) != 1:
         sys.exit(f"netlist: FAIL, {source} does not hold exactly one module, {module}")
-    netlist = folder / f"{name}.v"
-    write_if_changed(netlist, text[:header.start()] + f"module {name}(" + text[header.start() + len(f"module {module}("):])
-
-    # Unit with the parameters that ywm_top sets, unused, around the library
+    name = f"{module}_gates"
     ports = [port.strip() for port in header.group(1).split(",")]
     body = text[header.end():]
     declarations = re.findall(r"^\s*((?:input|output)\s+(?:\[[^\]]+\]\s+)?[\w$]+)\s*;", body, re.MULTILINE)
     if len(declarations) != len(ports):
         sys.exit(f"netlist: FAIL, the ports of {source} are not all declared on one line each")
+
+    # Unit with the parameters that ywm_top sets, unused, around the libraries
     parameters = UNITS[module]
     lines = [f"module {module}"]
     if parameters:
@@ -263,35 +419,158 @@ def library(module, source, build):
     unit = folder / f"{module}_netlist.v"
     write_if_changed(unit, "\n".join(lines) + "\n")
 
+    models = verilator_models(cell_models(), [source])
+    bodies, outputs = model_bodies(models)
+    if parts == 1:
+        lines = body.splitlines(keepends=True)
+        starts = [number for number, line in enumerate(lines) if CELL.match(line)]
+        kinds, text = copies([lines[number].split()[0] for number in starts], bodies)
+        for number, kind in zip(starts, kinds):
+            lines[number] = lines[number].replace(lines[number].split()[0], kind, 1)
+        write_if_changed(folder / f"{name}_models.v", text)
+        write_if_changed(folder / f"{name}.v", f"module {name}({header.group(1)});" + "".join(lines))
+        return unit, [], [name]
+
+    cells = read_cells(body)
+    unknown = {cell.kind for cell in cells} - set(bodies)
+    if unknown:
+        sys.exit(f"netlist: FAIL, {module} is split but holds {', '.join(sorted(unknown))}")
+    flops = set(re.findall(r"^module (\w+)", VERILATOR_FLOPS.read_text(), re.MULTILINE))
+    part, owner, readers = partition(cells, outputs, flops, parts)
+    widths = {}
+    for declaration in declarations:
+        direction, *rest = declaration.split()
+        widths[rest[-1]] = (direction, " ".join(rest[:-1]))
+
+    # Nets that leave each part, and the nets that each part takes from the others
+    leaving = [[] for _ in range(parts)]
+    entering = [[] for _ in range(parts)]
+    for net, source_part in sorted(owner.items(), key=lambda item: natural(item[0])):
+        base = re.sub(r"\[\d+\]$", "", net)
+        taken = sorted({part[reader] for reader in readers.get(net, ())} - {source_part})
+        if taken or widths.get(base, ("",))[0] == "output":
+            leaving[source_part].append(net)
+        for other in taken:
+            entering[other].append(net)
+    position = [{net: bit for bit, net in enumerate(nets)} for nets in leaving]
+
+    names = []
+    for number in range(parts):
+        members = [cell for cell, member in zip(cells, part) if member == number]
+        used = {net for cell in members for _, net in cell.pins if net} | set(entering[number])
+        buses = {re.sub(r"\[\d+\]$", "", net) for net in used}
+        inputs = [port for port in ports if port in buses and widths[port][0] == "input"]
+        part_name = f"{name}_{number}"
+        lines = [f"module {part_name}({', '.join(inputs + ['cross_i', 'cross_o'])});"]
+        lines += [declare("input", widths[port][1], port) for port in inputs]
+        lines.append(f"  input [{max(len(entering[number]), 1) - 1}:0] cross_i;")
+        lines.append(f"  output [{max(len(leaving[number]), 1) - 1}:0] cross_o;")
+        lines += [declare("wire", widths[port][1], port) for port in ports
+                  if port in buses and widths[port][0] == "output"]
+        lines += [f"  wire {net} ;" for net in sorted(used, key=natural) if net not in ports
+                  and re.sub(r"\[\d+\]$", "", net) not in widths]
+        lines += [f"  assign {net} = cross_i[{bit}];" for bit, net in enumerate(entering[number])]
+        lines += [f"  assign cross_o[{bit}] = {net} ;" for bit, net in enumerate(leaving[number])]
+        kinds, text = copies([cell.kind for cell in members], bodies)
+        for cell, kind in zip(members, kinds):
+            cell.kind = kind
+        write_if_changed(folder / f"{part_name}_models.v", text)
+        netlist = "\n".join(lines) + "\n" + "".join(cell_text(cell) for cell in members) + "endmodule\n"
+        write_if_changed(folder / f"{part_name}.v", netlist)
+        names.append(part_name)
+        say(f"block {module}: part {number} has {len(members):,} cells, takes {len(entering[number]):,} nets "
+            f"from the other parts and gives {len(leaving[number]):,}")
+
+    # Unit netlist that joins the parts
+    lines = [f"module {name}({', '.join(ports)});"]
+    lines += [f"  {declaration};" for declaration in declarations]
+    for number in range(parts):
+        lines.append(f"  wire [{max(len(entering[number]), 1) - 1}:0] part{number}_i;")
+        lines.append(f"  wire [{max(len(leaving[number]), 1) - 1}:0] part{number}_o;")
+    for number in range(parts):
+        members = {re.sub(r"\[\d+\]$", "", net) for cell, member in zip(cells, part) if member == number
+                   for _, net in cell.pins if net} | {re.sub(r"\[\d+\]$", "", net) for net in entering[number]}
+        connections = [f".{port}({port})" for port in ports if port in members and widths[port][0] == "input"]
+        connections += [f".cross_i(part{number}_i)", f".cross_o(part{number}_o)"]
+        lines.append(f"  {name}_{number} u_part{number} ({', '.join(connections)});")
+    for number in range(parts):
+        for bit, net in enumerate(entering[number]):
+            lines.append(f"  assign part{number}_i[{bit}] = part{owner[net]}_o[{position[owner[net]][net]}];")
+        for bit, net in enumerate(leaving[number]):
+            if widths.get(re.sub(r"\[\d+\]$", "", net), ("",))[0] == "output":
+                lines.append(f"  assign {net} = part{number}_o[{bit}];")
+    lines.append("endmodule")
+    joined = folder / f"{name}.v"
+    write_if_changed(joined, "\n".join(lines) + "\n")
+    return unit, [joined], names
+
+
+def library(module, source, build, parts):
+    """Build the netlist of module into one or more Verilator libraries.
+
+    Returns the sources and archives that the top level takes, or None when a
+    step failed.
+    """
+    folder = build / "lib" / module
+    folder.mkdir(parents=True, exist_ok=True)
     log = build / f"lib_{module}.log"
     log.write_text("")
-    _, macros = count(netlist)
-    models = verilator_models(cell_models(), [netlist]) + (MACRO_MODELS if macros else [])
-    from common.ywm_build import build_jobs
-    made, verilate_peak, verilate_wall = timed(
-        ["verilator", "--cc", "--lib-create", name, "--top-module", name, "-Mdir", folder,
-         "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-         "--output-split", "20000", "--output-split-cfuncs", "2000", netlist, *models], log)
-    if made:
-        made, compile_peak, compile_wall = timed(
-            ["make", "-C", folder, "-f", f"V{name}.mk", f"-j{build_jobs()}", f"lib{name}.a",
-             "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"], log)
-    else:
-        compile_peak, compile_wall = float("nan"), "?"
-    # Verilator reports no module read when its output was already up to date.
-    if made and UP_TO_DATE.search(log.read_text()):
-        say(f"block {module}: library up to date, not rebuilt")
-    else:
-        say(f"block {module}: verilated at {verilate_peak:.2f} GiB in {verilate_wall}, compiled at "
-            f"{compile_peak:.2f} GiB in {compile_wall}{'' if made else ', FAILED, see ' + str(log)}")
-    if not made:
+    split, split_peak, split_wall = timed([sys.executable, __file__, "prepare", "--build", build,
+                                           "--units", module, "--source", source, "--parts", str(parts)], log)
+    if not split:
+        say(f"block {module}: netlist not prepared, FAILED, see {log}")
         return None
-    return folder / f"{name}.sv", folder / f"lib{name}.a", unit
+    for line in log.read_text().splitlines():
+        if line.startswith("netlist: "):
+            print(line, flush=True)
+    sources, archives = library_files(module, build)
+    say(f"block {module}: netlist prepared at {split_peak:.2f} GiB in {split_wall}")
+
+    _, macros = count(source)
+    models = verilator_models(cell_models(), [source]) + (MACRO_MODELS if macros else [])
+    from common.ywm_build import build_jobs
+    for archive in archives:
+        name = archive.parent.name
+        directory = archive.parent
+        made, verilate_peak, verilate_wall = timed(
+            ["verilator", "--cc", "--lib-create", name, "--top-module", name, "-Mdir", directory,
+             "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+             "--output-split", "20000", "--output-split-cfuncs", "2000", folder / f"{name}.v", *models,
+             folder / f"{name}_models.v"], log)
+        if made:
+            made, compile_peak, compile_wall = timed(
+                ["make", "-C", directory, "-f", f"V{name}.mk", f"-j{build_jobs()}", f"lib{name}.a",
+                 "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"], log)
+        else:
+            compile_peak, compile_wall = float("nan"), "?"
+        # Verilator reports no module read when its output was already up to date.
+        verilator_lines = [line for line in log.read_text().splitlines() if line.startswith("- Verilator: Built")]
+        if made and verilator_lines and UP_TO_DATE.search(verilator_lines[-1]):
+            say(f"block {name}: library up to date, not rebuilt")
+        else:
+            say(f"block {name}: verilated at {verilate_peak:.2f} GiB in {verilate_wall}, compiled at "
+                f"{compile_peak:.2f} GiB in {compile_wall}{'' if made else ', FAILED, see ' + str(log)}")
+        if not made:
+            return None
+    return sources, archives
+
+
+def run_prepare(args):
+    module = args.units
+    folder = args.build.resolve() / "lib" / module
+    unit, others, names = prepare(module, args.source.resolve(), folder, args.parts)
+    lines = [f"source {path}" for path in (unit, *others)] + [f"library {name}" for name in names]
+    write_if_changed(folder / "libraries.txt", "\n".join(lines) + "\n")
 
 
 def library_files(module, build):
+    """Sources and archives of the libraries of module that library() prepared."""
     folder = build / "lib" / module
-    return [folder / f"{module}_netlist.v", folder / f"{module}_gates.sv", folder / f"lib{module}_gates.a"]
+    entries = [line.split(" ", 1) for line in (folder / "libraries.txt").read_text().splitlines()]
+    names = [value for kind, value in entries if kind == "library"]
+    sources = [Path(value) for kind, value in entries if kind == "source"]
+    sources += [folder / name / f"{name}.sv" for name in names]
+    return sources, [folder / name / f"lib{name}.a" for name in names]
 
 
 def top_build(modules, build, log=None):
@@ -305,8 +584,9 @@ def top_build(modules, build, log=None):
     # The runner takes no archive as a source, so each goes to Verilator as an argument.
     runner = verilate(f"netlist_top_{tag}", TOP_TOPLEVEL, [],
                       extra_sources=[*rtl, REPO / "dv" / "tb" / "ywm_tb_top.sv",
-                                     *(path for unit in files for path in unit[:2])],
-                      extra_args=[f"-I{REPO / 'rtl' / 'include'}", *(str(unit[2]) for unit in files)],
+                                     *(path for sources, _ in files for path in sources)],
+                      extra_args=[f"-I{REPO / 'rtl' / 'include'}",
+                                  *(str(path) for _, archives in files for path in archives)],
                       ports_only=True, coverage=False, log_file=log)
     return runner, f"netlist_top_{tag}"
 
@@ -315,7 +595,7 @@ def run_tag(modules):
     return "all" if len(modules) == len(UNITS) else "_".join(m.removeprefix("ywm_") for m in modules)
 
 
-def top_run(results, modules, build):
+def top_run(results, modules, build, parts):
     """Build each netlist library, then the top level around them, then run the case."""
     tag = run_tag(modules)
     missing = [m for m in modules if not netlist_path(results, m, "base").exists()]
@@ -323,7 +603,7 @@ def top_run(results, modules, build):
         say(f"top-level test with {tag} FAIL, no netlist of {', '.join(missing)}")
         return False
     for module in modules:
-        if library(module, netlist_path(results, module, "base"), build) is None:
+        if library(module, netlist_path(results, module, "base"), build, parts.get(module, 1)) is None:
             return False
 
     log = build / f"top_{tag}_build.log"
@@ -358,7 +638,7 @@ def fresh_results(name, module, testcase):
     (run_directory(name, module, testcase) / "results.xml").unlink(missing_ok=True)
 
 
-def dot_test(results, build):
+def dot_test(results, build, parts):
     """Cases of the dot unit test on a 1 x 1 dot array whose unit is the dot unit netlist."""
     from cocotb_tools.runner import get_results
     from common.ywm_build import build as verilate
@@ -368,15 +648,15 @@ def dot_test(results, build):
     if not source.exists():
         say(f"dot unit test FAIL, {source} is missing")
         return False
-    if library("ywm_dot_unit", source, build) is None:
+    if library("ywm_dot_unit", source, build, parts.get("ywm_dot_unit", 1)) is None:
         return False
     sys.path.insert(0, str(REPO / "dv" / "unit" / "dot"))
-    unit, wrapper, archive = library_files("ywm_dot_unit", build)
+    netlist, archives = library_files("ywm_dot_unit", build)
     sources = [REPO / "rtl" / "dot" / "ywm_dot_array.sv", REPO / "dv" / "unit" / "dot" / "ywm_dot_tb.sv",
-               unit, wrapper]
+               *netlist]
     runner = verilate("dot_netlist", "ywm_dot_tb", ["rtl/pkg/ywm_pkg.f", "rtl/common/ywm_common.f",
                                                    "rtl/opc/ywm_opc.f"],
-                      extra_sources=sources, extra_args=[str(archive)], parameters={"Rows": 1, "Cols": 1},
+                      extra_sources=sources, extra_args=[str(path) for path in archives], parameters={"Rows": 1, "Cols": 1},
                       ports_only=True, coverage=False, log_file=build / "dot_netlist_build.log")
     passed = True
     for module, testcase in DOT_CASES:
@@ -403,10 +683,10 @@ def run_top(args):
     for modules in runs:
         if any(module not in UNITS for module in modules):
             sys.exit(f"netlist: FAIL, {' '.join(modules)} is not a unit")
-        passed = top_run(args.results, modules, build)
+        passed = top_run(args.results, modules, build, args.split)
         rows.append(("every unit" if args.whole else modules[0], passed))
     if args.dot_test:
-        rows.append(("dot unit test", dot_test(args.results, build)))
+        rows.append(("dot unit test", dot_test(args.results, build, args.split)))
 
     for label, passed in rows:
         say(f"{label:14} {'pass' if passed else 'FAIL'}")
@@ -417,7 +697,7 @@ def run_top(args):
 
 def main():
     parser = argparse.ArgumentParser(description="Synthesized unit netlists in simulation.")
-    parser.add_argument("step", choices=("xcheck", "top", "top-build"))
+    parser.add_argument("step", choices=("xcheck", "top", "top-build", "prepare"))
     parser.add_argument("--results", type=Path, default=REPO / "syn" / "work" / "results" / "asap7")
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("--units", default=" ".join(UNITS))
@@ -427,14 +707,26 @@ def main():
                         help="memory that Icarus may take for the whole block")
     parser.add_argument("--whole", action="store_true", help="one top-level run with every unit as netlist")
     parser.add_argument("--dot-test", action="store_true", help="also the dot unit test on its netlist")
+    parser.add_argument("--split", default="", help="UNIT=PARTS for each unit to verilate in parts, "
+                        f"instead of {' '.join(f'{key}={value}' for key, value in PARTS.items())}")
+    parser.add_argument("--source", type=Path, help="netlist to prepare")
+    parser.add_argument("--parts", type=int, default=1, help="libraries to prepare it as")
     args = parser.parse_args()
     args.results = args.results.resolve()
+    split = dict(PARTS)
+    for entry in args.split.split():
+        unit, _, count = entry.partition("=")
+        split[f"ywm_{unit}" if f"ywm_{unit}" in UNITS else unit] = int(count)
+    args.split = split
     sys.path[0:0] = [str(REPO / "dv")]
 
     if args.step == "xcheck":
         sys.exit(0 if run_xcheck(args) else 1)
     if args.step == "top":
         sys.exit(0 if run_top(args) else 1)
+    if args.step == "prepare":
+        run_prepare(args)
+        return
     top_build(args.units.split(), args.build.resolve())
 
 
