@@ -106,6 +106,7 @@ pnr-%:
 NETLIST_RESULTS ?= syn/work/results/asap7
 NETLIST_VARIANT ?= base
 NETLIST_MEMORY_GIB ?= 3
+NETLIST_LIBRARY_JOBS ?= 1
 NETLIST_LAYOUT_UNITS := bar cmd tdma
 NETLISTS ?= $(if $(filter pnr,$(NETLIST_VARIANT)),$(NETLIST_LAYOUT_UNITS),cmd bar tdma tmem seq opc dot_unit acc epi)
 NETLIST_BUILD := $(YWM_BUILD)/netlist
@@ -119,7 +120,8 @@ netlist-xcheck:
 
 netlist-top:
 	$(NETLIST_SIM) top --results $(NETLIST_RESULTS) --units "$(NETLISTS)" \
-	  $(if $(filter 1,$(NETLIST_WHOLE)),--whole) --dot-test --build $(NETLIST_BUILD)/top
+	  $(if $(filter 1,$(NETLIST_WHOLE)),--whole) --library-jobs $(NETLIST_LIBRARY_JOBS) --dot-test \
+	  --build $(NETLIST_BUILD)/top
 
 # The baseline runs with the coverage counters of make test, so that it finds
 # its builds ready and the copies find their objects in the compiler cache.

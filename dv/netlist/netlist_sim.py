@@ -4,6 +4,7 @@ import re
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
@@ -367,15 +368,25 @@ def partition(cells, outputs, flops, count):
                 for reader in readers.get(net, ()):
                     rank[index] = min(rank[index], rank[reader])
 
-    # Parts of about equal cell counts along the flop order
+    # Parts of about equal cell counts along the flop order. When the flops with
+    # asynchronous pins take more than a part, the other parts share the rest.
     weight = [0] * (last + 1)
     for index in range(len(cells)):
         weight[rank[index]] += 1
+    first = sum(weight[:asynchronous])
+    rest = count if first * count < len(cells) else count - 1
     part_of_rank, before = [], 0
     for position in range(last + 1):
-        part_of_rank.append(0 if position < asynchronous else min(count - 1, before * count // len(cells)))
+        if position < asynchronous:
+            part_of_rank.append(0)
+        elif rest == count:
+            part_of_rank.append(min(count - 1, before * count // len(cells)))
+        else:
+            part_of_rank.append(1 + min(count - 2, (before - first) * rest // (len(cells) - first)))
         before += weight[position]
     part_of_rank[last] = count - 1
+    if len(set(part_of_rank)) < count:
+        sys.exit(f"netlist: FAIL, the netlist does not fill {count} parts")
     part = [part_of_rank[rank[index]] for index in range(len(cells))]
 
     for index in sequential:
@@ -442,22 +453,23 @@ def prepare(module, source, folder, parts):
         direction, *rest = declaration.split()
         widths[rest[-1]] = (direction, " ".join(rest[:-1]))
 
-    # Nets that leave each part, and the nets that each part takes from the others
+    # Nets that leave each part, grouped by the part that takes them, with the output ports last.
+    # A part takes its nets in the same order, so that each pair of parts is joined by one range.
     leaving = [[] for _ in range(parts)]
     entering = [[] for _ in range(parts)]
     for net, source_part in sorted(owner.items(), key=lambda item: natural(item[0])):
-        base = re.sub(r"\[\d+\]$", "", net)
-        taken = sorted({part[reader] for reader in readers.get(net, ())} - {source_part})
-        if taken or widths.get(base, ("",))[0] == "output":
-            leaving[source_part].append(net)
-        for other in taken:
-            entering[other].append(net)
-    position = [{net: bit for bit, net in enumerate(nets)} for nets in leaving]
+        for other in sorted({part[reader] for reader in readers.get(net, ())} - {source_part}):
+            leaving[source_part].append((other, net))
+            entering[other].append((source_part, net))
+        if widths.get(re.sub(r"\[\d+\]$", "", net), ("",))[0] == "output":
+            leaving[source_part].append((parts, net))
+    for nets in leaving + entering:
+        nets.sort(key=lambda entry: entry[0])
 
     names = []
     for number in range(parts):
         members = [cell for cell, member in zip(cells, part) if member == number]
-        used = {net for cell in members for _, net in cell.pins if net} | set(entering[number])
+        used = {net for cell in members for _, net in cell.pins if net} | {net for _, net in entering[number]}
         buses = {re.sub(r"\[\d+\]$", "", net) for net in used}
         inputs = [port for port in ports if port in buses and widths[port][0] == "input"]
         part_name = f"{name}_{number}"
@@ -469,8 +481,8 @@ def prepare(module, source, folder, parts):
                   if port in buses and widths[port][0] == "output"]
         lines += [f"  wire {net} ;" for net in sorted(used, key=natural) if net not in ports
                   and re.sub(r"\[\d+\]$", "", net) not in widths]
-        lines += [f"  assign {net} = cross_i[{bit}];" for bit, net in enumerate(entering[number])]
-        lines += [f"  assign cross_o[{bit}] = {net} ;" for bit, net in enumerate(leaving[number])]
+        lines += [f"  assign {net} = cross_i[{bit}];" for bit, (_, net) in enumerate(entering[number])]
+        lines += [f"  assign cross_o[{bit}] = {net} ;" for bit, (_, net) in enumerate(leaving[number])]
         kinds, text = copies([cell.kind for cell in members], bodies)
         for cell, kind in zip(members, kinds):
             cell.kind = kind
@@ -489,27 +501,45 @@ def prepare(module, source, folder, parts):
         lines.append(f"  wire [{max(len(leaving[number]), 1) - 1}:0] part{number}_o;")
     for number in range(parts):
         members = {re.sub(r"\[\d+\]$", "", net) for cell, member in zip(cells, part) if member == number
-                   for _, net in cell.pins if net} | {re.sub(r"\[\d+\]$", "", net) for net in entering[number]}
+                   for _, net in cell.pins if net}
         connections = [f".{port}({port})" for port in ports if port in members and widths[port][0] == "input"]
         connections += [f".cross_i(part{number}_i)", f".cross_o(part{number}_o)"]
         lines.append(f"  {name}_{number} u_part{number} ({', '.join(connections)});")
     for number in range(parts):
-        for bit, net in enumerate(entering[number]):
-            lines.append(f"  assign part{number}_i[{bit}] = part{owner[net]}_o[{position[owner[net]][net]}];")
-        for bit, net in enumerate(leaving[number]):
-            if widths.get(re.sub(r"\[\d+\]$", "", net), ("",))[0] == "output":
-                lines.append(f"  assign {net} = part{number}_o[{bit}];")
+        for other in range(parts + 1):
+            given = [bit for bit, (taker, _) in enumerate(leaving[number]) if taker == other]
+            if not given:
+                continue
+            if other < parts:
+                taken = [bit for bit, (giver, _) in enumerate(entering[other]) if giver == number]
+                lines.append(f"  assign part{other}_i[{taken[-1]}:{taken[0]}] = "
+                             f"part{number}_o[{given[-1]}:{given[0]}];")
+                continue
+            # Output bits in runs of one bus
+            runs = []
+            for bit in given:
+                bus = re.fullmatch(r"(\w+)\[(\d+)\]", leaving[number][bit][1])
+                key = (bus.group(1), int(bus.group(2))) if bus else (leaving[number][bit][1], None)
+                last = runs[-1] if runs else None
+                if last and key[1] is not None and last[0] == key[0] and last[2] == key[1] - 1 \
+                        and last[4] == bit - 1:
+                    last[2], last[4] = key[1], bit
+                else:
+                    runs.append([key[0], key[1], key[1], bit, bit])
+            for bus, low, high, first, final in runs:
+                target = bus if low is None else f"{bus}[{high}:{low}]"
+                lines.append(f"  assign {target} = part{number}_o[{final}:{first}];")
     lines.append("endmodule")
     joined = folder / f"{name}.v"
     write_if_changed(joined, "\n".join(lines) + "\n")
     return unit, [joined], names
 
 
-def library(module, source, build, parts):
+def library(module, source, build, parts, jobs=1):
     """Build the netlist of module into one or more Verilator libraries.
 
-    Returns the sources and archives that the top level takes, or None when a
-    step failed.
+    Up to jobs libraries are built at once. Returns the sources and archives that
+    the top level takes, or None when a step failed.
     """
     folder = build / "lib" / module
     folder.mkdir(parents=True, exist_ok=True)
@@ -528,31 +558,36 @@ def library(module, source, build, parts):
 
     _, macros = count(source)
     models = verilator_models(cell_models(), [source]) + (MACRO_MODELS if macros else [])
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        made = list(pool.map(lambda archive: verilate_library(archive, folder, models, build), archives))
+    return (sources, archives) if all(made) else None
+
+
+def verilate_library(archive, folder, models, build):
+    """Verilate and compile one library, True when both passed."""
     from common.ywm_build import build_jobs
-    for archive in archives:
-        name = archive.parent.name
-        directory = archive.parent
-        made, verilate_peak, verilate_wall = timed(
-            ["verilator", "--cc", "--lib-create", name, "--top-module", name, "-Mdir", directory,
-             "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-             "--output-split", "20000", "--output-split-cfuncs", "2000", folder / f"{name}.v", *models,
-             folder / f"{name}_models.v"], log)
-        if made:
-            made, compile_peak, compile_wall = timed(
-                ["make", "-C", directory, "-f", f"V{name}.mk", f"-j{build_jobs()}", f"lib{name}.a",
-                 "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"], log)
-        else:
-            compile_peak, compile_wall = float("nan"), "?"
-        # Verilator reports no module read when its output was already up to date.
-        verilator_lines = [line for line in log.read_text().splitlines() if line.startswith("- Verilator: Built")]
-        if made and verilator_lines and UP_TO_DATE.search(verilator_lines[-1]):
-            say(f"block {name}: library up to date, not rebuilt")
-        else:
-            say(f"block {name}: verilated at {verilate_peak:.2f} GiB in {verilate_wall}, compiled at "
-                f"{compile_peak:.2f} GiB in {compile_wall}{'' if made else ', FAILED, see ' + str(log)}")
-        if not made:
-            return None
-    return sources, archives
+
+    name, directory = archive.parent.name, archive.parent
+    log = build / f"lib_{name}.log"
+    log.write_text("")
+    made, verilate_peak, verilate_wall = timed(
+        ["verilator", "--cc", "--lib-create", name, "--top-module", name, "-Mdir", directory,
+         "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+         "--output-split", "20000", "--output-split-cfuncs", "2000", folder / f"{name}.v", *models,
+         folder / f"{name}_models.v"], log)
+    if made:
+        made, compile_peak, compile_wall = timed(
+            ["make", "-C", directory, "-f", f"V{name}.mk", f"-j{build_jobs()}", f"lib{name}.a",
+             "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"], log)
+    else:
+        compile_peak, compile_wall = float("nan"), "?"
+    # Verilator reports no module read when its output was already up to date.
+    if made and UP_TO_DATE.search(log.read_text()):
+        say(f"block {name}: library up to date, not rebuilt")
+    else:
+        say(f"block {name}: verilated at {verilate_peak:.2f} GiB in {verilate_wall}, compiled at "
+            f"{compile_peak:.2f} GiB in {compile_wall}{'' if made else ', FAILED, see ' + str(log)}")
+    return made
 
 
 def run_prepare(args):
@@ -595,7 +630,7 @@ def run_tag(modules):
     return "all" if len(modules) == len(UNITS) else "_".join(m.removeprefix("ywm_") for m in modules)
 
 
-def top_run(results, modules, build, parts):
+def top_run(results, modules, build, parts, jobs):
     """Build each netlist library, then the top level around them, then run the case."""
     tag = run_tag(modules)
     missing = [m for m in modules if not netlist_path(results, m, "base").exists()]
@@ -603,7 +638,7 @@ def top_run(results, modules, build, parts):
         say(f"top-level test with {tag} FAIL, no netlist of {', '.join(missing)}")
         return False
     for module in modules:
-        if library(module, netlist_path(results, module, "base"), build, parts.get(module, 1)) is None:
+        if library(module, netlist_path(results, module, "base"), build, parts.get(module, 1), jobs) is None:
             return False
 
     log = build / f"top_{tag}_build.log"
@@ -683,7 +718,7 @@ def run_top(args):
     for modules in runs:
         if any(module not in UNITS for module in modules):
             sys.exit(f"netlist: FAIL, {' '.join(modules)} is not a unit")
-        passed = top_run(args.results, modules, build, args.split)
+        passed = top_run(args.results, modules, build, args.split, args.library_jobs)
         rows.append(("every unit" if args.whole else modules[0], passed))
     if args.dot_test:
         rows.append(("dot unit test", dot_test(args.results, build, args.split)))
@@ -709,6 +744,7 @@ def main():
     parser.add_argument("--dot-test", action="store_true", help="also the dot unit test on its netlist")
     parser.add_argument("--split", default="", help="UNIT=PARTS for each unit to verilate in parts, "
                         f"instead of {' '.join(f'{key}={value}' for key, value in PARTS.items())}")
+    parser.add_argument("--library-jobs", type=int, default=1, help="libraries of one unit built at once")
     parser.add_argument("--source", type=Path, help="netlist to prepare")
     parser.add_argument("--parts", type=int, default=1, help="libraries to prepare it as")
     args = parser.parse_args()
