@@ -258,6 +258,27 @@ hierarchical block uses underneath, and each one is built and measured on its ow
 are kept in the build folder, so a run with `NETLIST_WHOLE=1` after the unit runs builds only the
 top level around them.
 
+Verilator 5.052 decides whether to inline each cell instance after counting every instance of the
+same cell model, so its inline stage takes time in the square of that count. Each library
+therefore instances copies of the platform's cell models, which the script writes to the build
+folder under the model's name with a `_copyN` suffix, at most 1,000 instances to a copy. A copy is
+the platform's module text under another name, so the simulated logic does not change.
+
+seq is verilated as eight libraries, because its 960,121 cells would take one library about 16 to
+19 GiB at the per-cell figures below. The script orders the flops by name, with the flops that
+have an asynchronous set or reset first, and gives each combinational cell the place of the first
+flop in its fan-out cone. It cuts that order into eight parts of equal cell counts and writes
+each part as a module whose nets to and from the other parts are port bits, and `ywm_seq_gates`
+joins the parts. Every cell and net of the synthesized netlist is kept. A combinational path can
+only cross from a lower part to a higher one, but flop outputs cross both ways, so Verilator
+reports the wrappers of the parts as a combinational loop (UNOPTFLAT) and evaluates them until
+they settle. The flops with asynchronous pins all go to the first part, with the tie cell that
+drives those pins. The script fails if a clock, set or reset pin would take a net from another
+part, because the Verilator manual warns that a clock passed from one hierarchical block to
+another may not simulate correctly. `--split UNIT=N` on the script splits any unit for a trial.
+`NETLIST_LIBRARY_JOBS` sets how many libraries of one unit are built at once (1 by default), each
+with the C++ compile jobs of `YWM_BUILD_JOBS`.
+
 Verilator 5.052 updates the platform's UDP flip-flops with blocking assignments, which lets data
 pass two flops on one edge. The two flip-flop cells that the netlists use (`DFFHQx4_ASAP7_75t_R`
 and `DFFASRHQNx1_ASAP7_75t_R`) are therefore replaced by nonblocking models in
@@ -282,8 +303,11 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | cmd | 234,634 | 2.45 GiB, 27 s | 0.87 GiB, 16 s | 3.95 GiB, 398 s | 0.43 GiB, 68 s | 3.95 GiB, 584 s |
 | opc | 357,244 | 3.43 GiB, 162 s | 1.21 GiB, 27 s | 6.96 GiB, 869 s | 0.40 GiB, 52 s | 6.96 GiB, 1,177 s |
 | epi | 463,695 | 4.50 GiB, 48 s | 1.59 GiB, 27 s | 8.06 GiB, 1,070 s | 0.31 GiB, 43 s | 8.06 GiB, 1,449 s |
-| seq | 960,121 | 8.62 GiB, 125 s | 2.92 GiB, 51 s | not finished, stopped after 60 minutes at 8.52 GiB | | |
-| whole block, the sum of the unit runs | 6,399,366 in the units | about 66 GiB, not run | about 24 GiB | one library at a time, seq the largest | | |
+| seq as one library | 960,121 | 8.62 GiB, 125 s | 2.92 GiB, 51 s | not finished, stopped after 60 minutes at 8.52 GiB | | |
+| whole block, the sum of the unit runs | 6,399,366 in the units | about 66 GiB, not run | about 24 GiB | one library at a time, epi the largest | | |
+
+The Verilator figures in the table were measured before the libraries took copies of the cell
+models.
 
 ## Measured results
 
@@ -332,7 +356,7 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 66 GiB to compile the 6,399,366 cells of its units | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
 | Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model | every result equal to the model | `make netlist-top` |
-| Top-level case as above with seq as netlist | not run, because verilating the seq library had not finished after 60 minutes at 8.52 GiB and was stopped (Known issues) | every result equal to the model | `make netlist-top NETLISTS=seq` |
+| Top-level case as above with seq as netlist | not run with seq in eight libraries. As one library, verilating seq had not finished after 60 minutes at 8.52 GiB and was stopped (Known issues) | every result equal to the model | `make netlist-top NETLISTS=seq` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | under 90 minutes | `taskset -c 0,1 .ci/run` |
 | CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
 | Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
@@ -434,22 +458,27 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
   (Unit boundaries) give the reason and the cost of registering it.
 - The synthesized whole block has not been simulated, neither from unknown state nor in the
   top-level case (Netlist simulation). Icarus would need about 66 GiB to compile the 6,399,366
-  cells of its units, and in Verilator the library of seq alone needs about 16 to 19.2 GiB
-  (960,121 cells at the 17.6 to 21 KiB per cell of the other libraries), so
-  `make netlist-top NETLIST_WHOLE=1` has not been run. The top level's own reset synchronizer
-  and wiring are therefore not checked from unknown state.
+  cells of its units. `make netlist-top NETLIST_WHOLE=1` builds one Verilator library at a
+  time, epi's at 8.06 GiB the largest, but it has not been run. The top level's own reset
+  synchronizer and wiring are therefore not checked from unknown state.
 - No Verilator option that we tried cuts the memory of a netlist library. We ran the library's
   Verilator command by hand on the dot unit netlist with each option added. The peak is reached
   when Verilator builds its scopes, before any of the optimizations that the options turn off:
   `-fno-dfg` with `-fno-gate`, and `--no-timing`, left it at 1.21 GiB, and `-fno-inline` and
   `-O0` raised it to 1.57 and 1.92 GiB.
 - Every unit netlist of the current RTL passes `make netlist-xcheck`, and every one but seq
-  passes the top-level case of `make netlist-top`. `make netlist-top NETLISTS=seq` was run alone
-  on the machine and stopped after Verilator had worked on the seq library for 60 minutes. Its
-  memory had stayed at 8.52 GiB for the last 50 of them, so it was past the point where the
-  other libraries peak, but it had not finished. opc (357,244 cells) took 14 minutes and epi
-  (463,695) 18, so seq's 960,121 cells take Verilator far more than twice as long, and how long
-  is not known. Both targets need the netlists of `make synth` and fail without them.
+  passes the top-level case of `make netlist-top`. The case with seq as netlist has not been run
+  since seq is verilated in eight parts with copied cell models (Netlist simulation). As one
+  library, seq was stopped after Verilator had worked on it for 60 minutes. Its memory had
+  stopped at 8.52 GiB, where the other libraries enter the inline stage, and that stage grows with
+  the square of the instances of each cell model (201,062 AO21x1 cells in seq against 19,894 in
+  tdma). `--stats` on the library's Verilator command, run by hand
+  on a shared machine, gave that stage 18 s of 68 s on the dot unit netlist and 125 s of 236 s on
+  tdma, and 14 s of 119 s on tdma with the copies. At the rate measured on tdma, seq would have
+  spent two to three hours in that stage alone. One of the eight parts (119,981 cells), verilated
+  by hand in the same way, took 2.09 GiB and 136 s, and its C++ compile at two jobs 1.14 GiB and
+  212 s. Splitting the netlist took 1.58 GiB and 52 s.
+  Both targets need the netlists of `make synth` and fail without them.
 - `make coverage` over the runs of `make test` gives 98.4% of lines (776 of 789) and 99.0% of
   branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
