@@ -275,7 +275,9 @@ reports the wrappers of the parts as a combinational loop (UNOPTFLAT) and evalua
 they settle. The flops with asynchronous pins all go to the first part, with the tie cell that
 drives those pins. The script fails if a clock, set or reset pin would take a net from another
 part, because the Verilator manual warns that a clock passed from one hierarchical block to
-another may not simulate correctly. `--split UNIT=N` on the script splits any unit for a trial.
+another may not simulate correctly. `--split UNIT=N` on the script splits any unit for a trial,
+and tdma in three and in eight libraries passed the top-level case
+(`dv/netlist/netlist_sim.py top --units tdma --split tdma=8`).
 `NETLIST_LIBRARY_JOBS` sets how many libraries of one unit are built at once (1 by default), each
 with the C++ compile jobs of `YWM_BUILD_JOBS`.
 
