@@ -19,7 +19,8 @@ def prove(folder, sby_file, name, time_limit, task=None):
 
     The proof runs in a process group of its own, so a time-out ends the solvers too. A
     time-out, an undecided or failed proof and a crash all fail the test. A task named bmc is
-    a bounded proof to the depth of its file, any other must close by k-induction.
+    a bounded proof to the depth of its file, a task named cover must reach every cover
+    statement within that depth, and any other must close by k-induction.
     """
     sby = shutil.which("sby")
     assert sby, "sby is not installed"
@@ -42,6 +43,9 @@ def prove(folder, sby_file, name, time_limit, task=None):
     if task == "bmc":
         # smtbmc reports "pass", abc "PASS"
         assert "returned pass" in log.lower(), log[-4000:]
+    elif task == "cover":
+        assert "Reached cover statement" in log, log[-4000:]
+        assert "Unreached cover statement" not in log, log[-4000:]
     else:
         assert "successful proof by k-induction" in log, log[-4000:]
     cpu = re.search(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", log)

@@ -1,4 +1,4 @@
-"""SymbiYosys proofs of burst accounting and completion in the tile DMA."""
+"""SymbiYosys proofs of burst accounting, completion and the LOAD progress bound in the tile DMA."""
 
 from pathlib import Path
 
@@ -21,6 +21,8 @@ PROOFS = {
     "store": ("ywm_tdma_store", None, 600),
     **{f"load_done_{group}": ("ywm_tdma_load_done", group, 300) for group in LOAD_DONE_GROUPS},
     **{f"store_done_{group}": ("ywm_tdma_store_done", group, 300) for group in STORE_DONE_GROUPS},
+    "load_progress": ("ywm_tdma_load_progress", "bmc", 300),
+    "load_progress_cover": ("ywm_tdma_load_progress", "cover", 300),
 }
 
 KNOWN_ISSUES = {}

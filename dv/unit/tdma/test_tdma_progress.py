@@ -1,0 +1,16 @@
+"""Builds the LOAD progress harness with its random driver and runs it in Verilator."""
+
+from pathlib import Path
+
+from common.ywm_build import REPO, build, run
+
+HERE = Path(__file__).resolve().parent
+TOP = "ywm_tdma_progress_tb"
+NAME = "tdma_progress"
+
+
+def test_tdma_progress():
+    runner = build(NAME, TOP, ["rtl/pkg/ywm_pkg.f", "rtl/tdma/ywm_tdma.f"],
+                   extra_sources=[REPO / "dv/formal/burst/ywm_tdma_load_progress_formal.sv",
+                                  HERE / "ywm_tdma_progress_tb.sv"])
+    run(runner, NAME, TOP, "tb_tdma_progress", HERE, seed=1)
