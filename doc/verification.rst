@@ -197,6 +197,9 @@ the same file. The top-level test files get the shipped builds from
        mid-traffic, and load, store and STORE_ACC
        bandwidth. Five of the cases run again on the tile memory of the
        design.
+   * - ``dv/unit/tdma/test_tdma_progress.py``
+     - The LOAD progress harness in Verilator with a random fair driver
+       (see LOAD progress)
    * - ``dv/unit/seq/test_seq.py``
      - Single and chained MMAs with forwarding, two tiles, backpressure,
        abort, reset in mid-traffic, the K walk of every format, FP4 scale
@@ -263,9 +266,9 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/test_formal_burst.py``
-     - SymbiYosys proofs of read and write burst accounting, and of LOAD
-       and STORE completion and byte counts, in the load and store engines
-       of the tile DMA (see Formal proofs)
+     - SymbiYosys proofs of read and write burst accounting, of LOAD and
+       STORE completion and byte counts, and of LOAD progress, in the load
+       and store engines of the tile DMA (see Formal proofs)
    * - ``dv/formal/mutants``
      - Equivalence proofs of mutants that no simulation can kill
 
@@ -1199,10 +1202,13 @@ Formal proofs
 ``make formal`` runs the proofs in ``dv/formal`` with SymbiYosys, side by
 side, one per core that the process may use (``FORMAL_JOBS``). The
 equivalence proofs of mutants in ``dv/formal/mutants`` are left to
-``make mutants``. Every proof is a k-induction with the smtbmc engine,
-using bitwuzla for the barrier and burst-accounting proofs and yices for
-the completion proofs, whose invariants were developed with yices. A proof
-passes only on the k-induction success line of sby. A failed step, an
+``make mutants``. Every proof but LOAD progress is a k-induction with the
+smtbmc engine, using bitwuzla for the barrier and burst-accounting proofs
+and yices for the completion proofs, whose invariants were developed with
+yices. Such a proof passes only on the k-induction success line of sby.
+LOAD progress is a bounded proof with yices, which passes only when smtbmc
+returns pass at its full depth, and its cover task passes only when every
+cover statement is reached. A failed step, an
 undecided result, a crash and a time-out all fail the test, and a time-out
 also ends the solvers.
 Each harness resets the design in the first cycle and drives every other
@@ -1243,6 +1249,16 @@ below.
      - 2
      - 300 s a task
      - 48 s
+   * - LOAD progress (``ywm_tdma_load_progress``, task ``bmc``)
+     - Bounded
+     - 29
+     - 300 s
+     - 82 s
+   * - LOAD progress covers (``ywm_tdma_load_progress``, task ``cover``)
+     - Cover
+     - 28
+     - 300 s
+     - 23 s
 
 The process times are the CPU times that sby reported for its Yosys and
 solver processes, from one run of ``make formal`` with ``FORMAL_JOBS=6``
@@ -1251,7 +1267,12 @@ beside other jobs on the 8-core machine (a load average of about 20). All
 included, which is about 6.5 CPU-minutes, so two cores need at least
 three and a half minutes for it. The barrier proof is the longest, at 179 s
 of wall time. In an earlier run of the same proofs the process time of a
-single task differed by up to 40%.
+single task differed by up to 40%. The two LOAD progress tasks were added
+later and measured on their own, with two workers on two cores
+(``make formal`` cases run with ``taskset -c 0,1``) beside other jobs (a
+load average of about 10). Both passed in 131 s of wall time, with the
+process times in the table, so they add about 53 CPU-seconds a core, or
+one minute, to a two-core run.
 
 The barrier proof (``dv/formal/bar``) runs ``ywm_bar`` with two barriers
 against a reference of INIT and arrivals.
@@ -1502,9 +1523,10 @@ for the LOAD, ``done_after_b`` and ``done_box_bytes`` for the STORE).
 
 The proofs do not cover the following:
 
-* Progress. The proofs show that a done comes at most once and only after
-  the work has landed, not that it comes. The cycle watchdogs of the
-  simulations cover that.
+* Progress. The completion proofs show that a done comes at most once and
+  only after the work has landed, not that it comes. LOAD progress below
+  bounds the stages of a LOAD up to its read bursts, and the cycle
+  watchdogs of the simulations cover the rest.
 * STORE_ACC completion, boxes larger than the limits above, and more than
   two tags in the completion proofs. The burst-accounting proofs take all
   32 read and 16 write tags.
@@ -1543,6 +1565,140 @@ each fault failed the test on its own assertion: WLAST dropped on 16-beat
 bursts (``w_last_on_len``), W beats sent for a burst whose AW was dropped
 after a kill (``w_after_aw``) and a burst queue two entries deeper
 (``open_bursts_max``).
+
+LOAD progress
+^^^^^^^^^^^^^
+
+The progress proof (``ywm_tdma_load_progress`` in ``dv/formal/burst``)
+shows that a LOAD at the head of the load engine moves through the walker,
+the merge register, the cutter, AR and its read bursts within a bound of
+cycles, when the subordinate and tile memory are fair. It keeps the whole
+load engine, built with two read tags, and models the subordinate and tile
+memory in the harness with these assumptions:
+
+* an AR is accepted within 2 cycles of the cycle it is first presented
+  (``ArBound``);
+* the RLAST beat of every read burst is taken within 6 cycles with RREADY
+  high after its AR handshake (``RBound``), with bursts of different IDs
+  answered in any order, those of one ID in order, and a presented beat
+  held until it is taken;
+* a presented tile-memory lane is accepted within 2 cycles (``LaneBound``),
+  and every write that tile memory holds is reported done in the next
+  cycle;
+* the load queue follows its halt rule (Interface, Faults). It sends no
+  request while it asserts the abort, and it holds the abort until the
+  engine has reported every LOAD done.
+
+Error responses may come on any beat, and aborts at any time the halt rule
+allows. RBound is the smallest window that two bursts of the box can share
+without the assumption ruling out an engine behaviour, because a burst of
+this box has at most 3 beats and the engine has two tags.
+
+The box is small, so the proof stays within its time:
+
+* one row of 16 to 64 bytes (box sizes 1 in dimensions 1 to 3), with the
+  alignment rules of decode;
+* a tensor in the first 4 KiB, with extents below 256 elements in
+  dimension 0 and below 4 in the others, and small start coordinates, so
+  the row may lie partly or wholly out of bounds and its bursts may meet
+  the 4 KiB boundary;
+* at most two LOADs in the engine at a time.
+
+The script also replaces the serial multipliers of the walker that compute
+the row base and the tile-memory range (``coord_acc_q``, ``range_acc_q``,
+``range_mcand_q`` and ``range_mplier_q``) with free values. This only adds
+behaviour, so a bound proved this way holds for the real walker.
+
+The harness counts the cycles in which the current head context has been
+valid without retiring, from 0 in its first cycle as the head. Each bound
+is the number of cycles, that first cycle included, after which a live
+head holds no work in the stage. A head that is killed drops its work
+instead, so the bounds are stated for live heads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - The head's work
+     - Bound (cycles)
+     - Budget
+   * - Row left the walker (``walk_in_bound``)
+     - 13
+     - The LOAD is accepted the cycle before, and the walker is idle then
+       (``req_ready_o`` waits for it). Setup takes cycles 0 to 9, the start
+       gate opens in cycle 10 because no older LOAD is left, the row is
+       loaded in cycle 11 and taken from the row register in cycle 12.
+   * - Bytes left the merge register and the cutter (``cut_in_bound``)
+     - 17
+     - The row is closed in the merge register in cycle 13, and the cutter
+       loads its first burst into the AR register in cycle 14. The second
+       burst is loaded in the cycle the first AR is accepted, by cycle 16.
+   * - Last AR accepted (``addr_in_bound``)
+     - 19
+     - The second AR is presented by cycle 17 and accepted by cycle 18.
+   * - Every read burst ended and its tag freed (``bursts_in_bound``)
+     - 26
+     - The RLAST beat of the burst accepted in cycle 18 is taken by cycle
+       24, because the head's beats fit the beat buffer and RREADY stays
+       high. It enters the R register in cycle 25, which frees the tag.
+
+The proof is bounded. smtbmc with yices checks every trace of 29 cycles
+from reset, which covers the 26 cycles of a first LOAD that is accepted in
+the first cycle after reset, with a second LOAD behind it. A cover for each
+bound reaches a live head that still holds work in the stage one cycle
+before the bound, so every bound is exact. We argue, but have not
+proved, that later LOADs meet the same bounds: a LOAD becomes the head only
+when every older one has retired, the completion proofs show that a live
+LOAD retires only after its bursts have ended, and a younger LOAD's rows
+and bursts follow the head's through the walker, the merge register and
+the cutter.
+
+The same properties are written as concurrent assertions in the harness,
+and the assumptions as concurrent assumptions.
+``dv/unit/tdma/test_tdma_progress.py`` runs the harness in Verilator for
+40,000 cycles with a random driver (``ywm_tdma_progress_tb.sv``) that keeps
+every assumption, so the assumptions check the driver and the properties
+check the engine. The run fails unless more than 2,000 LOADs complete, with
+more than 20 AXI errors, 20 aborts and 1,000 zero-fill writes.
+
+We checked that the checks can fail, on copies with one fault each. With a
+walker setup one cycle longer, the proof failed ``walk_in_bound`` at step
+15. With an AR register that takes a new burst only when it was empty in
+the cycle before, it failed ``cut_in_bound`` at step 19. With a burst bound
+of 20 cycles in the harness, the Verilator run failed ``bursts_in_bound``.
+
+The proof does not show that a LOAD reports done within a bound. The
+simulation run checks a budget of 55 cycles for the retire of the head
+(``retire_in_bound``), which we derive from the bounds above:
+
+* A live head retires in the cycle tile memory reports its last write
+  done. Its last beat is in the beat buffer from cycle 26, behind at most
+  three entries. The write stage takes at most one fill write between two
+  beat writes, and the head and the one younger LOAD have at most four
+  fill writes, so at most nine writes, the one in the write register
+  included, hold the write register for up to 2 cycles (LaneBound) each.
+  The last write is accepted by cycle 44 and reported done in cycle 45.
+* A head that is killed in cycle 44 or earlier retires only when the engine
+  holds no work (``pipe_empty``), the read bursts of the younger LOAD
+  included. No AR is loaded after the kill cycle, so the last AR is
+  accepted by the kill cycle plus 2 (ArBound), its RLAST beat is taken 6
+  cycles (RBound) later, and its tag is freed 2 cycles after that. The
+  head retires by cycle 54.
+
+The bound is not proved. A bounded run of this harness to a depth of 43
+cycles, with the four stage bounds assumed and a bound of 40 cycles, took
+210 s of process time on one core (6 minutes of wall time) and found a head
+that retired after 41 cycles. The head was aborted in its 32nd cycle,
+while its writes still waited on the lanes and the younger LOAD had two
+read bursts under way, and it then waited for both of them. Bounded runs of
+earlier versions of the harness that asserted bounds of 39 to 46 cycles
+were still undecided when we stopped them after 5 to 10 minutes, far past
+the time of ``make formal``, and no run has asserted the budget itself.
+
+STORE progress is not proved, and neither is the release of a waiting
+command within a bound once the phase of its barrier flips. That release is
+made by the dispatch stage of each queue in cmd (``head_wait_met``), which
+the barrier proof does not include.
 
 Elaboration check
 ~~~~~~~~~~~~~~~~~

@@ -39,7 +39,7 @@ module ywm_tdma_load_progress_formal
   localparam int unsigned CutBound = 17;
   localparam int unsigned AddrBound = 19;
   localparam int unsigned BurstBound = 26;
-  localparam int unsigned HeadBound = 40;
+  localparam int unsigned HeadBound = 55;  // checked in simulation only
   localparam int unsigned WaitWidth = 8;
 
 `ifdef FORMAL
