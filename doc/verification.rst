@@ -1598,16 +1598,17 @@ The box is small, so the proof stays within its time:
 
 * one row of 16 to 64 bytes (box sizes 1 in dimensions 1 to 3), with the
   alignment rules of decode;
-* a tensor in the first 4 KiB, with extents below 256 elements in
+* a tensor base in the first 4 KiB, extents below 256 elements in
   dimension 0 and below 4 in the others, and small start coordinates, so
-  the row may lie partly or wholly out of bounds and its bursts may meet
-  the 4 KiB boundary;
+  the row may lie partly or wholly out of bounds;
 * at most two LOADs in the engine at a time.
 
 The script also replaces the serial multipliers of the walker that compute
 the row base and the tile-memory range (``coord_acc_q``, ``range_acc_q``,
 ``range_mcand_q`` and ``range_mplier_q``) with free values. This only adds
-behaviour, so a bound proved this way holds for the real walker.
+behaviour, so a bound proved this way holds for the real walker. It also
+leaves the row base free, so the row may start at any 16-byte address and
+its bursts may meet a 4 KiB boundary.
 
 The harness counts the cycles in which the current head context has been
 valid without retiring, from 0 in its first cycle as the head. Each bound

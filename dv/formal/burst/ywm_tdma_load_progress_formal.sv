@@ -91,8 +91,8 @@ module ywm_tdma_load_progress_formal
            && (box.size[3] == BoxSizeWidth'(1)) && small_tensor(tensor, box);
   endfunction
 
-  // A tensor in the first 4 KiB, with small coordinates, keeps the solver's adders narrow. The
-  // box still meets the tensor edges and the 4 KiB boundary.
+  // A small tensor keeps the solver's comparisons narrow. The row base is a cutpoint of the
+  // proof, so the row may still start at any 16-byte address.
   function automatic logic small_tensor(input tensor_desc_t tensor, input box_t box);
     logic ok;
     ok = (tensor.base[AxiAddrWidth-5:8] == '0) && (tensor.stride == '0)
