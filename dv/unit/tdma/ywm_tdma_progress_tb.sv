@@ -122,9 +122,10 @@ module ywm_tdma_progress_tb
   logic pick_valid;
 
   always_comb begin
-    int beats, least;
+    int beats, least, slack;
     beats = 0;
     least = 1000;
+    slack = 0;
     urgent = 1'b0;
     pick = '0;
     pick_valid = 1'b0;
@@ -133,7 +134,6 @@ module ywm_tdma_progress_tb
     end
     for (int t = 0; t < Tags; t++) begin
       if (u_harness.open_q[t]) begin
-        int slack;
         slack = int'(u_harness.RBound) - 1 - int'(u_harness.r_age_q[t]);
         if (slack <= beats) urgent = 1'b1;
         if (slack < least || (slack == least && coin_q[1])) begin
