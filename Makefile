@@ -28,7 +28,7 @@ PARAMS_no_sparse := -GEnSparse=0
 PARAMS_no_fp4 := -GEnFp4=0
 PARAMS_no_fp8_out := -GEnFp8Out=0
 
-.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm coverage formal elab synth pnr netlist-xcheck netlist-top mutants clean
+.PHONY: all lint test test-model test-unit test-top test-top-long test-gemm coverage formal formal-long elab synth pnr netlist-xcheck netlist-top mutants clean
 
 all: lint test elab
 
@@ -82,7 +82,11 @@ FORMAL_JOBS ?= $(CORES)
 
 formal:
 	$(PYTHON) -m pytest -q -n $(FORMAL_JOBS) --dist load --durations=0 \
-	  --ignore=dv/formal/mutants dv/formal
+	  --ignore=dv/formal/mutants --ignore=dv/formal/test_formal_long.py dv/formal
+
+# Proofs too long for CI, such as the LOAD retire bound
+formal-long:
+	$(PYTHON) -m pytest -q --durations=0 dv/formal/test_formal_long.py
 
 # Job counts of elab and mutants follow the cores and memory of the machine
 # unless ELAB_JOBS or MUTANT_JOBS is given.

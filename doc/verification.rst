@@ -269,6 +269,9 @@ the same file. The top-level test files get the shipped builds from
      - SymbiYosys proofs of read and write burst accounting, of LOAD and
        STORE completion and byte counts, and of LOAD progress, in the load
        and store engines of the tile DMA (see Formal proofs)
+   * - ``dv/formal/test_formal_long.py``
+     - The retire bound of LOAD progress, run by ``make formal-long``
+       instead of ``make formal``
    * - ``dv/formal/mutants``
      - Equivalence proofs of mutants that no simulation can kill
 
@@ -1208,7 +1211,8 @@ and yices for the completion proofs, whose invariants were developed with
 yices. Such a proof passes only on the k-induction success line of sby.
 LOAD progress is a bounded proof with yices, which passes only when smtbmc
 returns pass at its full depth, and its cover task passes only when every
-cover statement is reached. A failed step, an
+cover statement is reached. Its retire bound is left to
+``make formal-long``. A failed step, an
 undecided result, a crash and a time-out all fail the test, and a time-out
 also ends the solvers.
 Each harness resets the design in the first cycle and drives every other
@@ -1270,9 +1274,9 @@ of wall time. In an earlier run of the same proofs the process time of a
 single task differed by up to 40%. The two LOAD progress tasks were added
 later and measured on their own, with two workers on two cores
 (``make formal`` cases run with ``taskset -c 0,1``) beside other jobs (a
-load average of about 10). Both passed in 131 s of wall time, with the
-process times in the table, so they add about 53 CPU-seconds a core, or
-one minute, to a two-core run.
+load average of about 9 to 11). Both passed in 131 s of wall time with the
+process times in the table, and in 68 s with 67 s and 19 s in a second
+run, so they add at most about a minute to a two-core run.
 
 The barrier proof (``dv/formal/bar``) runs ``ywm_bar`` with two barriers
 against a reference of INIT and arrivals.
@@ -1525,7 +1529,7 @@ The proofs do not cover the following:
 
 * Progress. The completion proofs show that a done comes at most once and
   only after the work has landed, not that it comes. LOAD progress below
-  bounds the stages of a LOAD up to its read bursts, and the cycle
+  bounds the first LOAD after reset at small sizes, and the cycle
   watchdogs of the simulations cover the rest.
 * STORE_ACC completion, boxes larger than the limits above, and more than
   two tags in the completion proofs. The burst-accounting proofs take all
@@ -1654,7 +1658,7 @@ LOAD retires only after its bursts have ended, and a younger LOAD's rows
 and bursts follow the head's through the walker, the merge register and
 the cutter.
 
-The same properties are written as concurrent assertions in the harness,
+The properties are also written as concurrent assertions in the harness,
 and the assumptions as concurrent assumptions.
 ``dv/unit/tdma/test_tdma_progress.py`` runs the harness in Verilator for
 40,000 cycles with a random driver (``ywm_tdma_progress_tb.sv``) that keeps
@@ -1668,9 +1672,12 @@ walker setup one cycle longer, the proof failed ``walk_in_bound`` at step
 the cycle before, it failed ``cut_in_bound`` at step 19. With a burst bound
 of 20 cycles in the harness, the Verilator run failed ``bursts_in_bound``.
 
-The proof does not show that a LOAD reports done within a bound. The
-simulation run checks a budget of 55 cycles for the retire of the head
-(``retire_in_bound``), which we derive from the bounds above:
+Retire bound
+""""""""""""
+
+A third task of the same file (``bmc_retire``) proves that the head
+retires within 55 cycles (``retire_in_bound``), a budget that we derive
+from the stage bounds:
 
 * A live head retires in the cycle tile memory reports its last write
   done. Its last beat is in the beat buffer from cycle 26, behind at most
@@ -1686,15 +1693,28 @@ simulation run checks a budget of 55 cycles for the retire of the head
   cycles (RBound) later, and its tag is freed 2 cycles after that. The
   head retires by cycle 54.
 
-The bound is not proved. A bounded run of this harness to a depth of 43
-cycles, with the four stage bounds assumed and a bound of 40 cycles, took
-210 s of process time on one core (6 minutes of wall time) and found a head
-that retired after 41 cycles. The head was aborted in its 32nd cycle,
-while its writes still waited on the lanes and the younger LOAD had two
-read bursts under way, and it then waited for both of them. Bounded runs of
-earlier versions of the harness that asserted bounds of 39 to 46 cycles
-were still undecided when we stopped them after 5 to 10 minutes, far past
-the time of ``make formal``, and no run has asserted the budget itself.
+The task assumes the four stage bounds and checks every trace of 58 cycles
+from reset, enough for the first LOAD to wait 55 cycles as the head. Only
+the last step can break the bound, so the earlier ones are skipped. The
+``bmc`` task proves the stage bounds to a depth of 29 cycles, by which the
+first LOAD has left every stage, and its work never comes back to a stage
+it has left, so the assumptions hold for it in the later cycles too. For a
+later head they can only remove traces in which the first LOAD has already
+retired, and in those the bound cannot fail. It passed in two runs on one core beside other jobs,
+with 370 s and 458 s of process time (the second run by
+``make formal-long``, 502 s of wall time). That does not fit the time of
+``make formal``, so ``make formal-long`` runs it
+(``dv/formal/test_formal_long.py``, with a limit of 1,800 s).
+
+The budget is not exact. With a bound of 40 cycles in place of 55, the same
+task took 210 s of process time on one core and found a head that retired
+after 41 cycles. The head was aborted in its 32nd cycle, while its writes
+still waited on the lanes and the younger LOAD had two read bursts under
+way, and it then waited for both of them. No bound between 41 and 55 cycles
+has been tried on this harness. Bounded runs of earlier versions of the
+harness, without the stage bounds, that asserted bounds of 39 to 46 cycles
+were still undecided when we stopped them after 5 to 10 minutes. The
+Verilator run checks the same budget.
 
 STORE progress is not proved, and neither is the release of a waiting
 command within a bound once the phase of its barrier flips. That release is

@@ -18,9 +18,9 @@ def prove(folder, sby_file, name, time_limit, task=None):
     """Run sby_file, or one task of it, in folder and return its wall time in seconds.
 
     The proof runs in a process group of its own, so a time-out ends the solvers too. A
-    time-out, an undecided or failed proof and a crash all fail the test. A task named bmc is
-    a bounded proof to the depth of its file, a task named cover must reach every cover
-    statement within that depth, and any other must close by k-induction.
+    time-out, an undecided or failed proof and a crash all fail the test. A task whose name
+    starts with bmc is a bounded proof to the depth of its file, a task named cover must reach
+    every cover statement within that depth, and any other must close by k-induction.
     """
     sby = shutil.which("sby")
     assert sby, "sby is not installed"
@@ -40,7 +40,7 @@ def prove(folder, sby_file, name, time_limit, task=None):
     seconds = time.monotonic() - start
     assert process.returncode == 0, log[-4000:]
     assert "DONE (PASS, rc=0)" in log, log[-4000:]
-    if task == "bmc":
+    if task and task.startswith("bmc"):
         # smtbmc reports "pass", abc "PASS"
         assert "returned pass" in log.lower(), log[-4000:]
     elif task == "cover":

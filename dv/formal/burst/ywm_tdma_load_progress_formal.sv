@@ -39,7 +39,7 @@ module ywm_tdma_load_progress_formal
   localparam int unsigned CutBound = 17;
   localparam int unsigned AddrBound = 19;
   localparam int unsigned BurstBound = 26;
-  localparam int unsigned HeadBound = 55;  // checked in simulation only
+  localparam int unsigned HeadBound = 55;
   localparam int unsigned WaitWidth = 8;
 
 `ifdef FORMAL
@@ -249,6 +249,14 @@ module ywm_tdma_load_progress_formal
       assume (ar_fair);
       assume (r_fair);
       assume (lanes_ok);
+`ifdef YWM_PROOF_RETIRE
+      // the stage bounds, proved by the other tasks, narrow the search for the retire bound
+      assume (walk_ok);
+      assume (cut_ok);
+      assume (addr_ok);
+      assume (bursts_ok);
+      assert (retire_ok);
+`else
       assert (walk_ok);
       assert (cut_ok);
       assert (addr_ok);
@@ -257,6 +265,7 @@ module ywm_tdma_load_progress_formal
       cover (head_live && head_wait_q == WaitWidth'(CutBound - 1) && in_cut);
       cover (head_live && head_wait_q == WaitWidth'(AddrBound - 1) && on_ar);
       cover (head_live && head_wait_q == WaitWidth'(BurstBound - 1) && in_tags);
+`endif
     end
   end
 `endif

@@ -75,6 +75,7 @@ make lint test elab coverage formal mutants
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. cmd is also elaborated alone at full size, with a proof that its command ready, free counts and interrupt depend on no input and its APB response on no input but the barrier status. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
 | `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting, of LOAD and STORE completion and byte counts, and of the stage bounds of LOAD progress, side by side, failing on any proof that is undecided or times out |
 | `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (30 deliberate test bugs: 27 killed, 3 proved equivalent by unbounded SymbiYosys miter proofs, see Verification, Mutation testing). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
+| `make formal-long` | the SymbiYosys proofs too long for CI: the retire bound of LOAD progress (six to eight CPU-minutes) |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, and a breakdown of seq's cells |
@@ -461,15 +462,15 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
   (at most 64 elements a row and 1 or 2 in each outer dimension) and for engines built with two
   read or write tags, leave STORE_ACC out, and show that a command completes at most once and
   only after its work has landed, not that it completes.
-- The LOAD progress proof of `make formal` is bounded, to a depth of 29 cycles from reset, and
-  holds for a box of one row, two read tags, at most two LOADs in the engine and a fair
-  subordinate and tile memory (Verification, LOAD progress). It shows that a live LOAD at the
-  head has left the walker, the cutter and AR and ended its read bursts within 13, 17, 19 and
-  26 cycles, not that it reports done within a bound. The simulation of the harness checks a
-  derived budget of 55 cycles for that, and a bounded run found a head that retired after 41
-  cycles, an aborted head that waited for the read bursts of the LOAD behind it. Bounded runs
-  that would show the retire bound were undecided after 5 to 10 minutes. STORE progress and
-  the release of a waiting command once its barrier's phase flips are not proved.
+- The LOAD progress proofs are bounded and hold for a box of one row, two read tags, at most two
+  LOADs in the engine and a fair subordinate and tile memory (Verification, LOAD progress).
+  `make formal` proves, to a depth of 29 cycles from reset, that a live LOAD at the head has
+  left the walker, the cutter and AR and ended its read bursts within 13, 17, 19 and 26 cycles.
+  That the first LOAD after reset retires within 55 cycles is proved to a depth of 58 cycles by
+  `make formal-long` only, because it takes six to eight CPU-minutes. That budget is not exact, and
+  the longest retire found is 41 cycles, an aborted head that waited for the read bursts of the
+  LOAD behind it. Later LOADs are argued, not proved, to meet the same bounds. STORE progress
+  and the release of a waiting command once its barrier's phase flips are not proved.
 - The epilogue's scale and bias buffer is 16 Kbit of flops, because every cycle reads a whole
   32-word group.
 - softfloatpy has no FP8 formats, so the model's E4M3 and E5M2 conversions are checked through
