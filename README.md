@@ -73,8 +73,9 @@ make lint test elab coverage formal mutants
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds |
 | `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA, step-rate and accuracy targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. cmd is also elaborated alone at full size, with a proof that its command ready, free counts and interrupt depend on no input and its APB response on no input but the barrier status. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
-| `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting and of LOAD and STORE completion and byte counts, side by side, failing on any proof that is undecided or times out |
+| `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting, of LOAD and STORE completion and byte counts, and of the stage bounds of LOAD progress, side by side, failing on any proof that is undecided or times out |
 | `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (30 deliberate test bugs: 27 killed, 3 proved equivalent by unbounded SymbiYosys miter proofs, see Verification, Mutation testing). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
+| `make formal-long` | the SymbiYosys proofs too long for CI: the retire bound of LOAD progress (six to eight CPU-minutes) |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, and a breakdown of seq's cells |
@@ -363,6 +364,7 @@ models.
 | Top-level case as above with seq as netlist | not run with seq in eight libraries. As one library, verilating seq had not finished after 60 minutes at 8.52 GiB and was stopped (Known issues) | every result equal to the model | `make netlist-top NETLISTS=seq` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | half an hour (aim) | `taskset -c 0,1 .ci/run` |
 | CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
+| LOAD progress proof and its covers, added since the CI runs above, on two cores with two workers beside other jobs | 131 s wall time, passed, 82 s and 23 s of process time | | `make formal` cases run with `taskset -c 0,1` |
 | Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
 | CI run as above on all eight cores, two of them still running synthesis | 1,466 s (24 minutes), passed: lint 93 s, tests 784 s, elaboration 275 s, coverage 9 s, proofs 82 s, mutants 200 s | half an hour (aim) | `.ci/run` |
 | CI run as above on six cores (`taskset -c 0-5`), with the dot array layout and the two-core measurement below on the other two | 1,714 s (29 minutes), passed: tests 1,055 s (590 passed, two known failures), proofs 78 s, mutants 184 s (three copies) | half an hour (aim) | `taskset -c 0-5 .ci/run` |
@@ -496,6 +498,15 @@ models.
   (at most 64 elements a row and 1 or 2 in each outer dimension) and for engines built with two
   read or write tags, leave STORE_ACC out, and show that a command completes at most once and
   only after its work has landed, not that it completes.
+- The LOAD progress proofs are bounded and hold for a box of one row, two read tags, at most two
+  LOADs in the engine and a fair subordinate and tile memory (Verification, LOAD progress).
+  `make formal` proves, to a depth of 29 cycles from reset, that a live LOAD at the head has
+  left the walker, the cutter and AR and ended its read bursts within 13, 17, 19 and 26 cycles.
+  That the first LOAD after reset retires within 55 cycles is proved to a depth of 58 cycles by
+  `make formal-long` only, because it takes six to eight CPU-minutes. That budget is not exact, and
+  the longest retire found is 41 cycles, an aborted head that waited for the read bursts of the
+  LOAD behind it. Later LOADs are argued, not proved, to meet the same bounds. STORE progress
+  and the release of a waiting command once its barrier's phase flips are not proved.
 - The epilogue's scale and bias buffer is 16 Kbit of flops, because every cycle reads a whole
   32-word group.
 - softfloatpy has no FP8 formats, so the model's E4M3 and E5M2 conversions are checked through
