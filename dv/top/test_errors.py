@@ -1,3 +1,4 @@
+import os
 import sys
 from pathlib import Path
 
@@ -115,3 +116,29 @@ def test_decode_errors(top_runner, testcase):
 @pytest.mark.parametrize("testcase", [case(name) for name in SPARSE_TESTS])
 def test_sparse_errors(top_runner, testcase):
     run(top_runner, BUILD_NAME, TOPLEVEL, "tb_errors_sparse", TOP_DIR, testcase=testcase, seed=1)
+
+
+SOAK_TESTS = [
+    "error_soak_seed_1",
+    "error_soak_seed_2",
+    "error_soak_seed_3",
+]
+# Seeds of the long soak (YWM_TOP_LONG=1) that fail, each with its reason.
+SOAK_KNOWN_ISSUES = {}
+SOAK_SEEDS = int(os.environ.get("YWM_SOAK_SEEDS", "100"))
+SOAK_FIRST = 1000
+
+
+@pytest.mark.parametrize("testcase", [case(name) for name in SOAK_TESTS])
+def test_error_soak(top_runner, testcase):
+    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_errors_soak", TOP_DIR, testcase=testcase, seed=1)
+
+
+@pytest.mark.top_long
+@pytest.mark.parametrize("soak_seed", [
+    case(SOAK_FIRST + index, SOAK_KNOWN_ISSUES) for index in range(SOAK_SEEDS)])
+def test_error_soak_long(top_runner, soak_seed):
+    # each seed runs in a folder of its own, so workers never share one
+    run(top_runner, f"{BUILD_NAME}_soak_{soak_seed}", TOPLEVEL, "tb_errors_soak", TOP_DIR,
+        testcase="error_soak_seed_from_environment", seed=1,
+        extra_env={"YWM_SOAK_SEED": str(soak_seed)})
