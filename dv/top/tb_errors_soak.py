@@ -304,51 +304,64 @@ def interleave(rng, queues):
 # PIN CHECKS AFTER AN AXI ERROR
 class AxiFence:
     """After the first error response of a read (write) burst the engine issues no new AR
-    (AW). An address already presented at that edge may still be taken, and so may one W
-    beat already presented, with its strobes. Every later W beat must carry WSTRB zero.
-    The fence lifts when the halt of the queue is cleared."""
+    (AW), and every W beat not yet presented when the error arrived carries WSTRB zero.
+
+    Interface gives no reaction time for the address channels, so an address first
+    presented in the cycle right after the error edge, whose valid was loaded at that edge,
+    is let through and counted. An address presented later fails. The fence lifts when the
+    halt of the queue is cleared.
+    """
 
     def __init__(self, env):
         self.env = env
-        self.read = self.write = False
-        self.ar_pending = self.aw_pending = self.w_kept = False
+        self.fenced = {"AR": None, "AW": None}  # edge of the first error response
+        self.presented = {"AR": 0, "AW": 0}  # edge at which the current address appeared
+        self.w_kept = False
         self.errors = Counter()
+        self.late = Counter()  # addresses presented in the cycle after the error edge
         self.task = cocotb.start_soon(self._run())
 
     def lift(self, queue):
         if queue == cm.Q_LOAD:
-            self.read = self.ar_pending = False
+            self.fenced["AR"] = None
         elif queue == cm.Q_STORE:
-            self.write = self.aw_pending = self.w_kept = False
+            self.fenced["AW"] = None
+            self.w_kept = False
+
+    def _address(self, channel, address):
+        error = self.fenced[channel]
+        if error is not None:
+            late = self.presented[channel] - error
+            if late == 1:
+                self.late[channel] += 1
+            elif late > 1:
+                self.env.fail(f"{channel} {address:#x} presented {late} cycles after the "
+                              f"{'read' if channel == 'AR' else 'write'} error response")
 
     async def _run(self):
         dut = self.env.dut
+        edge = 0
+        before = {"AR": (0, 0), "AW": (0, 0)}  # (valid, taken) at the edge before
         while True:
             await RisingEdge(dut.clk)
+            edge += 1
             if not int(dut.rst_n.value):
-                self.read = self.write = False
+                self.fenced = {"AR": None, "AW": None}
+                self.w_kept = False
+                before = {"AR": (0, 0), "AW": (0, 0)}
                 continue
-            arvalid, awvalid, wvalid = (int(dut.m_axi_arvalid.value),
-                                        int(dut.m_axi_awvalid.value),
-                                        int(dut.m_axi_wvalid.value))
-            ar = arvalid and int(dut.m_axi_arready.value)
-            aw = awvalid and int(dut.m_axi_awready.value)
+            wvalid = int(dut.m_axi_wvalid.value)
             w = wvalid and int(dut.m_axi_wready.value)
+            for channel, prefix in (("AR", "m_axi_ar"), ("AW", "m_axi_aw")):
+                valid = int(getattr(dut, prefix + "valid").value)
+                taken = valid and int(getattr(dut, prefix + "ready").value)
+                if valid and (not before[channel][0] or before[channel][1]):
+                    self.presented[channel] = edge
+                if taken:
+                    self._address(channel, int(getattr(dut, prefix + "addr").value))
+                before[channel] = (valid, taken)
 
-            # handshakes under the fence raised at an earlier edge
-            if ar and self.read:
-                if self.ar_pending:
-                    self.ar_pending = False
-                else:
-                    self.env.fail(f"AR {int(dut.m_axi_araddr.value):#x} issued after a read "
-                                  "error response")
-            if aw and self.write:
-                if self.aw_pending:
-                    self.aw_pending = False
-                else:
-                    self.env.fail(f"AW {int(dut.m_axi_awaddr.value):#x} issued after a write "
-                                  "error response")
-            if w and self.write:
+            if w and self.fenced["AW"] is not None:
                 strobe = int(dut.m_axi_wstrb.value)
                 if self.w_kept:
                     self.w_kept = False
@@ -359,15 +372,13 @@ class AxiFence:
             if (int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value)
                     and int(dut.m_axi_rresp.value)):
                 self.errors["R"] += 1
-                if not self.read:
-                    self.read = True
-                    self.ar_pending = bool(arvalid and not ar)
+                if self.fenced["AR"] is None:
+                    self.fenced["AR"] = edge
             if (int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value)
                     and int(dut.m_axi_bresp.value)):
                 self.errors["B"] += 1
-                if not self.write:
-                    self.write = True
-                    self.aw_pending = bool(awvalid and not aw)
+                if self.fenced["AW"] is None:
+                    self.fenced["AW"] = edge
                     self.w_kept = bool(wvalid and not w)
 
 
@@ -695,13 +706,14 @@ async def error_soak(dut, seed, episodes=4):
         env.check()
     summary["cycles"] = env.cycle - start_cycle
     summary["axi_errors"] = dict(soak.fence.errors)
+    summary["late_addresses"] = dict(soak.fence.late)
     Path(f"soak_seed{seed}.txt").write_text(
         f"seed {seed} episodes {episodes} limit {limit} cycles {summary['cycles']}\n"
         f"kinds {dict(summary['kinds'])}\ncodes {dict(summary['codes'])}\n"
         f"early_clear {summary['early_clear']} close {summary['early_clear_close']} "
         f"noise_clears {summary['noise_clears']} reset_busy {summary['reset_busy']} "
         f"readbacks {summary['readbacks']} "
-        f"axi_errors {summary['axi_errors']}\n")
+        f"axi_errors {summary['axi_errors']} late_addresses {summary['late_addresses']}\n")
 
 
 def soak_test(seed):
