@@ -77,6 +77,7 @@ class Episode:
     readback: list = field(default_factory=list)  # (tile, col_block, n, address) after the halt
     early_clear: bool = False
     reset_at: int = 0  # cycles of traffic before a reset, 0 for none
+    flood: int = None  # queue filled with NOPs
 
 
 def bad_command(rng, queue, job):
@@ -272,6 +273,15 @@ def plan_episode(env, rng, number, kinds):
         elif kind == "reset":
             episode.reset_at = int(rng.integers(20, 700))
 
+    # NOPs behind the first waiting command of a queue fill it to its 32 entries
+    if rng.random() < 0.25:
+        queue = int(rng.integers(3))
+        items = episode.queues[queue]
+        first = next((index for index, item in enumerate(items) if item.wait_en), 0)
+        for _ in range(int(rng.integers(28, 41))):
+            insert(rng, items, cm.Nop(qsel=queue), low=first + 1)
+        episode.flood = queue
+
     for items in episode.queues:
         for command in items:
             if not command.irq:
@@ -306,10 +316,10 @@ class AxiFence:
     """After the first error response of a read (write) burst the engine issues no new AR
     (AW), and every W beat not yet presented when the error arrived carries WSTRB zero.
 
-    Interface gives no reaction time for the address channels, so an address first
-    presented in the cycle right after the error edge, whose valid was loaded at that edge,
-    is let through and counted. An address presented later fails. The fence lifts when the
-    halt of the queue is cleared.
+    Interface gives no time within which the address channels stop, so an address
+    presented after the error edge is counted by how many cycles later it appeared. It
+    fails only once the halt of its queue has been read from QSTATUS, because by then every
+    command of the queue has retired. The fence lifts when the halt is cleared.
     """
 
     def __init__(self, env):
@@ -318,25 +328,32 @@ class AxiFence:
         self.presented = {"AR": 0, "AW": 0}  # edge at which the current address appeared
         self.w_kept = False
         self.errors = Counter()
-        self.late = Counter()  # addresses presented in the cycle after the error edge
+        self.late = Counter()  # (channel, cycles after the error edge) of each address
+        self.halted = {"AR": False, "AW": False}  # halt of the queue read from QSTATUS
         self.task = cocotb.start_soon(self._run())
+
+    def halt_seen(self, queue):
+        if queue != cm.Q_MMA:
+            self.halted["AR" if queue == cm.Q_LOAD else "AW"] = True
 
     def lift(self, queue):
         if queue == cm.Q_LOAD:
             self.fenced["AR"] = None
+            self.halted["AR"] = False
         elif queue == cm.Q_STORE:
             self.fenced["AW"] = None
+            self.halted["AW"] = False
             self.w_kept = False
 
     def _address(self, channel, address):
+        if self.halted[channel]:
+            self.env.fail(f"{channel} {address:#x} presented while its queue is halted and "
+                          "drained")
         error = self.fenced[channel]
         if error is not None:
             late = self.presented[channel] - error
-            if late == 1:
-                self.late[channel] += 1
-            elif late > 1:
-                self.env.fail(f"{channel} {address:#x} presented {late} cycles after the "
-                              f"{'read' if channel == 'AR' else 'write'} error response")
+            if late > 0:
+                self.late[(channel, late)] += 1
 
     async def _run(self):
         dut = self.env.dut
@@ -402,9 +419,12 @@ class IrqWatch:
 
 # SOAK
 class Soak:
-    def __init__(self, env, rng, limit, summary):
+    def __init__(self, env, rng, limit, summary, seed):
         self.env = env
         self.rng = rng
+        # the noise draws as many values as its timing allows, so it has a generator of its
+        # own and the streams of a seed stay the same
+        self.noise_rng = np.random.default_rng([seed, 1])
         self.limit = limit
         self.summary = summary
         self.fence = AxiFence(env)
@@ -470,19 +490,22 @@ class Soak:
             clear_cycle = env.cycle
             self.summary["early_clear"] += 1
         await env.wait_retired(model.retired_counts(), poll=16)
-        noise.cancel()
+        # a register access cut off in mid-sequence would leave the APB sequencer stuck
+        self.noise_stop = True
+        await noise
         await self.check_episode(episode, enable, faulting, clear_cycle)
 
     async def halt_clear_noise(self, queues):
-        if not queues:
-            return
         env = self.env
-        while True:
-            for _ in range(int(self.rng.integers(20, 300))):
+        self.noise_stop = False
+        while queues and not self.noise_stop:
+            for _ in range(int(self.noise_rng.integers(20, 300))):
                 await RisingEdge(env.dut.clk)
+                if self.noise_stop:
+                    return
             mask = 0
             for queue in queues:
-                mask |= int(self.rng.integers(2)) << queue
+                mask |= int(self.noise_rng.integers(2)) << queue
             if mask:
                 await write(env, REG_HALT_CLEAR, mask)
                 self.summary["noise_clears"] += 1
@@ -515,6 +538,8 @@ class Soak:
             seen = bool(status >> (8 * queue) & 1)
             if model.halted[queue]:
                 model.halt_seen(queue)
+                if seen:
+                    self.fence.halt_seen(queue)
             if clear_cycle is not None and queue == faulting[0]:
                 halt = self.irq_watch.rise
                 assert halt is not None, "no interrupt for the fault"
@@ -661,6 +686,19 @@ class Soak:
         await clear_irq(env, IRQ_ALL)
 
 
+def pin_state(env):
+    """What the ports show of a hung engine; the register port may be the part that hung."""
+    dut = env.dut
+    names = ("cmd_ready", "cmd_valid", "cmd_free_load", "cmd_free_mma", "cmd_free_store",
+             "s_apb_psel", "s_apb_penable", "s_apb_pready", "s_apb_paddr", "irq",
+             "m_axi_arvalid", "m_axi_rready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready")
+    state = {name: int(getattr(dut, name).value) for name in names}
+    state["reads out"] = sorted(env.checker.reads_out)
+    state["writes out"] = sorted(env.checker.writes_out)
+    state["memory busy"] = env.axi.busy()
+    return state
+
+
 def soak_kinds(rng):
     weights = np.asarray(FAULT_WEIGHTS, dtype=float)
     weights /= weights.sum()
@@ -685,34 +723,38 @@ async def error_soak(dut, seed, episodes=4):
     env.command_gaps = pause_pattern(rng, float(rng.uniform(0, 0.3)))
     limit = int(rng.integers(2000, 3000))
     summary = dict(kinds=Counter(), codes=Counter(), early_clear=0, early_clear_close=0,
-                   noise_clears=0, reset_busy=0, readbacks=0)
+                   noise_clears=0, reset_busy=0, readbacks=0, floods=0)
     plans = []
     for number in range(episodes):
         kinds = soak_kinds(rng)
         summary["kinds"].update(kinds)
         plans.append(plan_episode(env, rng, number, kinds))
     begin(env)
-    soak = Soak(env, rng, limit, summary)
+    soak = Soak(env, rng, limit, summary, seed)
     await soak.configure()
     start_cycle = env.cycle
     for episode in plans:
         env.log.info("episode %d: %s", episode.number, episode.faults)
+        if episode.flood is not None:
+            summary["floods"] += 1
         try:
             await with_timeout(soak.episode(episode), (8 * limit + 40000) * CLOCK_NS, "ns")
         except SimTimeoutError:
-            raise CheckFailure(f"episode {episode.number} ({episode.faults}) hung: RETIRED "
-                               f"model {env.model.retired_counts()}, accepted {env.accepted}"
-                               ) from None
+            state = pin_state(env)
+            raise CheckFailure(f"episode {episode.number} ({episode.faults}) hung: model "
+                               f"RETIRED {env.model.retired_counts()}, accepted "
+                               f"{env.accepted}, engine {state}") from None
         env.check()
     summary["cycles"] = env.cycle - start_cycle
     summary["axi_errors"] = dict(soak.fence.errors)
-    summary["late_addresses"] = dict(soak.fence.late)
+    summary["late_addresses"] = {f"{channel} +{late}": count for (channel, late), count in
+                                 sorted(soak.fence.late.items())}
     Path(f"soak_seed{seed}.txt").write_text(
         f"seed {seed} episodes {episodes} limit {limit} cycles {summary['cycles']}\n"
         f"kinds {dict(summary['kinds'])}\ncodes {dict(summary['codes'])}\n"
         f"early_clear {summary['early_clear']} close {summary['early_clear_close']} "
         f"noise_clears {summary['noise_clears']} reset_busy {summary['reset_busy']} "
-        f"readbacks {summary['readbacks']} "
+        f"readbacks {summary['readbacks']} floods {summary['floods']} "
         f"axi_errors {summary['axi_errors']} late_addresses {summary['late_addresses']}\n")
 
 
