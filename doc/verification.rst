@@ -241,7 +241,8 @@ the same file. The top-level test files get the shipped builds from
        and the epilogue
    * - ``dv/top/test_errors.py``
      - The error-path tests listed below (``tb_errors.py``,
-       ``tb_errors_decode.py``, ``tb_errors_sparse.py``) on the default build
+       ``tb_errors_decode.py``, ``tb_errors_sparse.py``) and the random error
+       soak (``tb_errors_soak.py``) on the default build
    * - ``dv/top/test_builds.py``
      - One short test per reduced build (``tb_builds.py``), each on its own
        Verilator build
@@ -1142,6 +1143,92 @@ The reduced-build tests check BUILD, that the left-out feature's commands
 fault with ``ERR_FEATURE`` after the format and shape rules and ahead of the
 descriptor rules (the metadata descriptor included), and that a small FP16
 and BF16 job matches the model.
+
+Random error soak
+~~~~~~~~~~~~~~~~~
+
+``tb_errors_soak.py`` runs random streams of four episodes each, with faults
+placed at random points. An episode first initializes its barriers and
+writes its tensor entries with the queues idle, so no TENSOR sits behind a
+fault. It then sends a mixed stream over the three queues:
+
+* a dense FP16 job of two LOADs, one or two chained MMAs and a raw
+  STORE_ACC, ordered by barriers;
+* a LOAD that a STORE copies out, and a LOAD that nothing reads;
+* in some episodes a sparse FP16 job (K = 128), a load-queue NOP that waits
+  on both stores, and 28 to 40 NOPs behind the first waiting command of one
+  queue, which fill it to 32 entries.
+
+Memory latency, channel stalls, gaps between commands, the interrupt
+enables and the ``irq`` flags are random, and the watchdog limit of every
+queue is lowered to between 2,000 and 3,000 cycles for the whole stream.
+Each episode gets one fault, or two with a chance of 0.3, drawn from:
+
+* SLVERR or DECERR on a random 16-byte chunk of the box of a LOAD, a STORE
+  or a STORE_ACC;
+* a command that breaks one validation rule, placed anywhere in any queue,
+  half of them with an arrival that must not be applied;
+* a legal command, or a NOP, waiting on a barrier that is never initialized;
+* an arrival on a barrier never initialized, from a NOP or from a command of
+  the job;
+* a second arrival on a barrier whose arrival count ran out with bytes
+  still expected;
+* a LOAD that brings more bytes than its barrier expects;
+* duplicate 2:4 indices in the sparse job;
+* a reset after 20 to 700 cycles of traffic.
+
+The model takes the episode's stream before the port does and settles it,
+so the testbench knows which queues fault. HALT_CLEAR is written to random
+queues before the stream and at random times during it to the queues that
+do not fault, and none of these writes may change anything. In some
+episodes with one faulting queue, HALT_CLEAR of that queue is written at a
+random time once all its commands are in, with only the error interrupt
+enabled. ``irq_o`` then gives the halt cycle, and a write more than two
+cycles after it must end the halt, while one more than one cycle before it
+must leave the queue halted.
+
+At the end of an episode we compare with the model the halted bits,
+IRQ_STATUS and ``irq_o``, the error log word for word (the detail of an AXI
+error is the beat or burst that the memory answered with the error), every
+barrier of the episode and BAR_PHASES, RETIRED, POINTERS (both pointers
+equal to RETIRED modulo 32), QSTATUS, FREE and memory. The halts are then
+cleared, and the region of an MMA that faulted on a duplicate index is read
+back raw where it held data before. A monitor on the AXI pins checks that
+every W beat not yet presented when the first write error response arrives
+carries WSTRB zero, and that no AR or AW is presented while its queue's halt
+has been read and not yet cleared. Interface gives no time within which the
+engine stops issuing AR or AW after an error response, so the monitor counts
+the addresses presented after the error edge and by how many cycles. A reset
+episode holds a BARRIER_INIT and a WDOG_LIMIT write through the release,
+checks that both complete at the fourth edge, checks the reset values and
+starts a fresh model, with the boxes of every earlier store left open in
+memory. Each episode runs under a cycle watchdog of 8·WDOG_LIMIT + 40,000
+cycles, so a stream that hangs the engine fails.
+
+Three fixed seeds (``error_soak_seed_1`` to ``error_soak_seed_3``) run in
+``make test``. ``make test-top-long`` adds ``test_error_soak_long``, which
+runs ``YWM_SOAK_SEEDS`` seeds from 1000 up (100 unless set). Each run writes
+the faults it placed and the codes it logged to ``soak_seed*.txt`` in its run
+folder. The soak does not check the writes of started stores aborted behind
+a barrier error at the pins, because Interface leaves their bytes either old
+or new, and it does not fill the error log, which ``error_log_full`` covers.
+
+We ran seeds 1000 to 1099 (400 episodes, 931,495 cycles of traffic) with
+``YWM_TOP_LONG=1 YWM_SOAK_SEEDS=100 pytest -n 2 -k error_soak_long
+dv/top/test_errors.py`` on two cores (``taskset -c 0,1``) of a loaded
+machine. All 100 passed in 1,281 s, 25 s per seed on average. They placed
+86 write errors, 77 read errors, 90 decode errors, 55 duplicate-index
+faults, 49 watchdog commands, 49 byte overshoots, 45 count overruns, 44
+arrivals on uninitialized barriers and 28 resets, and filled a queue with
+NOPs in 100 episodes. Outside the reset episodes the engine logged 452
+``ERR_WATCHDOG`` (most of them waits on a queue that had faulted), 71
+``ERR_AXI_SLVERR``, 64 ``ERR_AXI_DECERR``, 43 ``ERR_BAR_BYTES``, 35
+``ERR_SPARSE_IDX``, 33 ``ERR_BAR_COUNT``, 30 ``ERR_BAR_UNINIT`` and 78
+decode errors of every code, each as the model predicted. HALT_CLEAR was
+written 1,104 times to queues that were not halted and 43 times to a
+faulting queue in mid-traffic. 14 of the resets hit AXI bursts in flight.
+Two AR were presented in the cycle after a read error response. The three
+fixed seeds take 21, 13 and 15 s on two cores (``taskset -c 0,1``).
 
 Coverage closure
 ~~~~~~~~~~~~~~~~
