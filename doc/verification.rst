@@ -1224,7 +1224,7 @@ NOPs in 100 episodes. Outside the reset episodes the engine logged 452
 ``ERR_WATCHDOG`` (most of them waits on a queue that had faulted), 71
 ``ERR_AXI_SLVERR``, 64 ``ERR_AXI_DECERR``, 43 ``ERR_BAR_BYTES``, 35
 ``ERR_SPARSE_IDX``, 33 ``ERR_BAR_COUNT``, 30 ``ERR_BAR_UNINIT`` and 78
-decode errors of every code, each as the model predicted. HALT_CLEAR was
+decode errors of eight codes, each as the model predicted. HALT_CLEAR was
 written 1,104 times to queues that were not halted and 43 times to a
 faulting queue in mid-traffic. 14 of the resets hit AXI bursts in flight.
 Two AR were presented in the cycle after a read error response. The three
