@@ -126,7 +126,7 @@ SOAK_TESTS = [
 # Seeds of the long soak (YWM_TOP_LONG=1) that fail, each with its reason.
 SOAK_KNOWN_ISSUES = {}
 SOAK_SEEDS = int(os.environ.get("YWM_SOAK_SEEDS", "100"))
-SOAK_FIRST = 1000
+SOAK_FIRST = int(os.environ.get("YWM_SOAK_FIRST", "1000"))
 
 
 @pytest.mark.parametrize("testcase", [case(name) for name in SOAK_TESTS])
