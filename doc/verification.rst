@@ -1207,7 +1207,8 @@ cycles, so a stream that hangs the engine fails.
 
 Three fixed seeds (``error_soak_seed_1`` to ``error_soak_seed_3``) run in
 ``make test``. ``make test-top-long`` adds ``test_error_soak_long``, which
-runs ``YWM_SOAK_SEEDS`` seeds from 1000 up (100 unless set). Each run writes
+runs ``YWM_SOAK_SEEDS`` seeds (100 unless set) from ``YWM_SOAK_FIRST`` (1000
+unless set) up, with ``YWM_SOAK_EPISODES`` episodes each (4 unless set). Each run writes
 the faults it placed and the codes it logged to ``soak_seed*.txt`` in its run
 folder. The soak does not check the writes of started stores aborted behind
 a barrier error at the pins, because Interface leaves their bytes either old
@@ -1227,8 +1228,19 @@ NOPs in 100 episodes. Outside the reset episodes the engine logged 452
 decode errors of eight codes, each as the model predicted. HALT_CLEAR was
 written 1,104 times to queues that were not halted and 43 times to a
 faulting queue in mid-traffic. 14 of the resets hit AXI bursts in flight.
-Two AR were presented in the cycle after a read error response. The three
-fixed seeds take 21, 13 and 15 s on two cores (``taskset -c 0,1``).
+Two AR were presented in the cycle after a read error response.
+
+A second run took seeds 2000 to 2099 with six episodes each
+(``YWM_SOAK_FIRST=2000 YWM_SOAK_EPISODES=6``, 600 episodes, 1,393,673 cycles),
+and all 100 passed in 1,263 s on the same two cores. It placed 139 write
+errors, 112 read errors, 106 decode errors, 81 arrivals on uninitialized
+barriers, 79 byte overshoots, 76 count overruns, 71 duplicate-index faults,
+71 watchdog commands and 41 resets, and filled a queue in 149 episodes.
+After a read error response, five AR were presented one cycle later and two
+(seeds 2009 and 2087) two cycles later. No AW was presented after a write
+error response.
+
+The three fixed seeds take 21, 13 and 15 s on two cores (``taskset -c 0,1``).
 
 Coverage closure
 ~~~~~~~~~~~~~~~~

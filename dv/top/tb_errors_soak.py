@@ -61,8 +61,9 @@ def flagged(rng, command, chance=0.2):
 
 
 def insert(rng, items, command, low=0):
-    items.insert(int(rng.integers(low, len(items) + 1)), command)
-    return items.index(command)
+    position = int(rng.integers(low, len(items) + 1))
+    items.insert(position, command)
+    return position
 
 
 # EPISODE PLAN
@@ -75,7 +76,6 @@ class Episode:
     reads: list = field(default_factory=list)  # (low, high, resp) answered with an error
     writes: list = field(default_factory=list)
     readback: list = field(default_factory=list)  # (tile, col_block, n, address) after the halt
-    early_clear: bool = False
     reset_at: int = 0  # cycles of traffic before a reset, 0 for none
     flood: int = None  # queue filled with NOPs
 
@@ -83,7 +83,6 @@ class Episode:
 def bad_command(rng, queue, job):
     """A command of the queue that breaks exactly one validation rule."""
     a, b = job["a"], job["b"]
-    good_mma = st.mma(a, b, FP16, 16, DENSE_K)
     choices = [lambda: cm.RawCommand(raw_opcode=int(rng.integers(7, 16)), qsel=queue,
                                      payload=int(rng.integers(1 << 62))),
                lambda: cm.BarrierInit(bar=BAR_OUT, arrivals=0, qsel=queue)]
@@ -110,7 +109,7 @@ def bad_command(rng, queue, job):
             lambda: changed(k=24),
             lambda: changed(col_block=31),
             lambda: changed(b_fmt=cm.FMT_BF16),
-            lambda: changed(a=cm.TmemDesc(good_mma.a.base, 1, cm.SWZ_NONE)),
+            lambda: changed(a=cm.TmemDesc(a.tmem_base, 1, cm.SWZ_NONE)),
         ]
     else:
         choices += [
@@ -273,7 +272,7 @@ def plan_episode(env, rng, number, kinds):
         elif kind == "reset":
             episode.reset_at = int(rng.integers(20, 700))
 
-    # NOPs behind the first waiting command of a queue fill it to its 32 entries
+    # NOPs behind the first waiting command of a queue, which can fill it
     if rng.random() < 0.25:
         queue = int(rng.integers(3))
         items = episode.queues[queue]
