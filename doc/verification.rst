@@ -1205,8 +1205,8 @@ starts a fresh model, with the boxes of every earlier store left open in
 memory. Each episode runs under a cycle watchdog of 8·WDOG_LIMIT + 40,000
 cycles, so a stream that hangs the engine fails.
 
-Three fixed seeds (``error_soak_seed_1`` to ``error_soak_seed_3``) run in
-``make test``. ``make test-top-long`` adds ``test_error_soak_long``, which
+Three fixed seeds (``error_soak_seed_1`` to ``error_soak_seed_3``) and
+``read_error_ar_reaction`` (below) run in ``make test``. ``make test-top-long`` adds ``test_error_soak_long``, which
 runs ``YWM_SOAK_SEEDS`` seeds (100 unless set) from ``YWM_SOAK_FIRST`` (1000
 unless set) up, with ``YWM_SOAK_EPISODES`` episodes each (4 unless set). Each run writes
 the faults it placed and the codes it logged to ``soak_seed*.txt`` in its run
@@ -1240,7 +1240,19 @@ After a read error response, five AR were presented one cycle later and two
 (seeds 2009 and 2087) two cycles later. No AW was presented after a write
 error response.
 
-The three fixed seeds take 21, 13 and 15 s on two cores (``taskset -c 0,1``).
+``read_error_ar_reaction`` reproduces these addresses in a short case. A
+LOAD of 32 rows of 1 KiB is followed by a younger one at two to three cycles
+of read latency, and six trials put SLVERR on a beat of the older LOAD's
+rows 0 to 8. Every trial must match the model, and the case writes the
+cycles after the error edge at which AR were presented. In four of the six
+trials the engine presented one or two more AR, one and two cycles after the
+error edge. Their beats were dropped and every result matched the model.
+Interface says that the load engine issues no new AR after a read error but
+not from which cycle, so the case reports the figures and does not judge
+them.
+
+The three fixed seeds take 21, 13 and 15 s on two cores (``taskset -c 0,1``),
+and ``read_error_ar_reaction`` 9 s.
 
 Coverage closure
 ~~~~~~~~~~~~~~~~

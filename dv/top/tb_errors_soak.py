@@ -775,3 +775,51 @@ async def error_soak_seed_from_environment(dut):
     """The soak with the seed and episode count of YWM_SOAK_SEED and YWM_SOAK_EPISODES."""
     await error_soak(dut, int(os.environ["YWM_SOAK_SEED"]),
                      int(os.environ.get("YWM_SOAK_EPISODES", "4")))
+
+
+# ADDRESS CHANNEL AFTER A READ ERROR
+@cocotb.test()
+async def read_error_ar_reaction(dut):
+    """SLVERR on an early beat of a 32 KiB LOAD with a younger LOAD behind it, at two or three
+    cycles of read latency, so ARs are still being issued when the error returns. Each trial
+    must match the model, and the cycles after the error edge at which ARs were presented
+    are written to read_error_ar_reaction.txt."""
+    env = await start(dut, 5, MemoryTiming(read_latency=(2, 3)), AxiFaults())
+    rng = np.random.default_rng(5)
+    older = operand(env, rng, 32, 512, 0x7000_0000, 0)
+    younger = operand(env, rng, 32, 512, 0x7100_0000, 4096)
+    begin(env)
+    fence = AxiFence(env)
+    lines = []
+
+    async def body():
+        for trial, row in enumerate((0, 1, 2, 3, 5, 8)):
+            builder = st.Builder()
+            load_tensor_for(builder, older, 0)
+            load_tensor_for(builder, younger, 1)
+            builder.sync(idle=True)
+            st.load_operand(builder, older, 0)
+            st.load_operand(builder, younger, 1)
+            beat = older.address + row * older.row_stride + 64 * (trial % 3)
+            env.faults.reads[:] = [(beat, beat + 16, 2)]
+            env.axi.error_events.clear()
+            fence.late.clear()
+            await env.send(builder.stream)
+            await env.wait_retired(env.model.retired_counts(), poll=8)
+            assert await halted(env, cm.Q_LOAD)
+            fence.halt_seen(cm.Q_LOAD)
+            late = sorted(late for (_, late), count in fence.late.items() for _ in range(count))
+            lines.append(f"error beat {beat:#x} (row {row}): AR presented {late} cycles after "
+                         "the error edge")
+            await check_irq(env, env.model.irq_status, 0)
+            details = {(record.queue, record.seq): env.axi.error_events[0][2]
+                       for record in env.model.error_log}
+            await check_log(env, details)
+            await env.scoreboard()
+            await clear_irq(env, IRQ_ALL)
+            await write(env, REG_HALT_CLEAR, 1 << cm.Q_LOAD)
+            assert not await halted(env, cm.Q_LOAD)
+            env.model.clear_halt(cm.Q_LOAD)
+            fence.lift(cm.Q_LOAD)
+        Path("read_error_ar_reaction.txt").write_text("\n".join(lines) + "\n")
+    await with_timeout(body(), 100000 * CLOCK_NS, "ns")

@@ -122,6 +122,7 @@ SOAK_TESTS = [
     "error_soak_seed_1",
     "error_soak_seed_2",
     "error_soak_seed_3",
+    "read_error_ar_reaction",
 ]
 # Seeds of the long soak (YWM_TOP_LONG=1) that fail, each with its reason.
 SOAK_KNOWN_ISSUES = {}
@@ -130,8 +131,13 @@ SOAK_FIRST = int(os.environ.get("YWM_SOAK_FIRST", "1000"))
 
 
 @pytest.mark.parametrize("testcase", [case(name) for name in SOAK_TESTS])
-def test_error_soak(top_runner, testcase):
-    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_errors_soak", TOP_DIR, testcase=testcase, seed=1)
+def test_error_soak(top_runner, testcase, capsys):
+    directory = run(top_runner, BUILD_NAME, TOPLEVEL, "tb_errors_soak", TOP_DIR,
+                    testcase=testcase, seed=1)
+    found = directory / f"{testcase}.txt"
+    if found.exists():
+        with capsys.disabled():
+            print("\n" + found.read_text().strip())
 
 
 @pytest.mark.top_long
