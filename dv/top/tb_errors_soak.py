@@ -363,6 +363,7 @@ class AxiFence:
             edge += 1
             if not int(dut.rst_n.value):
                 self.fenced = {"AR": None, "AW": None}
+                self.halted = {"AR": False, "AW": False}
                 self.w_kept = False
                 before = {"AR": (0, 0), "AW": (0, 0)}
                 continue
@@ -399,7 +400,7 @@ class AxiFence:
 
 
 class IrqWatch:
-    """Edges at which irq_o is first seen high since the last arm()."""
+    """The edge at which irq_o is first seen high since the last arm()."""
 
     def __init__(self, dut):
         self.dut = dut
