@@ -1206,10 +1206,10 @@ memory. Each episode runs under a cycle watchdog of 8·WDOG_LIMIT + 40,000
 cycles, so a stream that hangs the engine fails.
 
 Three fixed seeds (``error_soak_seed_1`` to ``error_soak_seed_3``) and
-``read_error_ar_reaction`` (below) run in ``make test``. ``make
-test-top-long`` adds ``test_error_soak_long``, which runs ``YWM_SOAK_SEEDS``
-seeds (100 unless set) from ``YWM_SOAK_FIRST`` (1000 unless set) up, with
-``YWM_SOAK_EPISODES`` episodes each (4 unless set). Each run writes the
+``read_error_ar_reaction`` (below) run in ``make test``.
+``make test-top-long`` adds ``test_error_soak_long``, which runs
+``YWM_SOAK_SEEDS`` seeds (100 unless set) from ``YWM_SOAK_FIRST`` (1000
+unless set) up, with ``YWM_SOAK_EPISODES`` episodes each (4 unless set). Each run writes the
 faults it placed and the codes it logged to ``soak_seed*.txt`` in its run
 folder. The soak does not check the writes of started stores aborted behind
 a barrier error at the pins, because Interface leaves their bytes either old
