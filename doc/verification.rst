@@ -1241,6 +1241,15 @@ After a read error response, five AR were presented one cycle later and two
 (seeds 2009 and 2087) two cycles later. No AW was presented after a write
 error response.
 
+A third run took seeds 3000 to 3099 with four episodes each
+(``YWM_SOAK_FIRST=3000``, 942,037 cycles), and all 100 passed in 706 s on
+the same two cores. It placed 76 decode errors, 74 write errors, 67 read
+errors, 64 byte overshoots, 59 duplicate-index faults, 53 arrivals on
+uninitialized barriers, 46 count overruns, 46 watchdog commands and 31
+resets. One HALT_CLEAR of a faulting queue fell within a cycle of the halt,
+where either outcome is accepted. Two AR were presented one cycle and one
+(seed 3052) two cycles after a read error response.
+
 ``read_error_ar_reaction`` reproduces these addresses in a short case. A
 LOAD of 32 rows of 1 KiB is followed by a younger one at two to three cycles
 of read latency, and six trials put SLVERR on a beat of the older LOAD's
