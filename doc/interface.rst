@@ -1709,6 +1709,10 @@ the beat size times the beat index for a later one) and the AWADDR of the
 burst for a B error.
 
 After a read error the load engine issues no new AR for the load queue.
+R is registered before its response is decoded, so an AR that the engine
+had already prepared can still be presented, with ARVALID rising at most two
+cycles after the edge at which the R beat with the error is taken. No AR
+rises later. Its beats are dropped like those of younger LOADs.
 Beats of the faulting LOAD and of younger LOADs are accepted and dropped,
 without using the beat buffer and without writing tmem. Beats of older
 LOADs keep the normal RREADY backpressure and are written, so older LOADs

@@ -311,14 +311,18 @@ def interleave(rng, queues):
 
 
 # PIN CHECKS AFTER AN AXI ERROR
+AR_AFTER_ERROR = 2
+
+
 class AxiFence:
     """After the first error response of a read (write) burst the engine issues no new AR
     (AW), and every W beat not yet presented when the error arrived carries WSTRB zero.
 
-    Interface gives no time within which the address channels stop, so an address
-    presented after the error edge is counted by how many cycles later it appeared. It
-    fails only once the halt of its queue has been read from QSTATUS, because by then every
-    command of the queue has retired. The fence lifts when the halt is cleared.
+    An address presented after the error edge is counted by how many cycles later it
+    appeared. An AR may rise up to AR_AFTER_ERROR cycles after the edge (Interface, AXI
+    errors), and any address fails once the halt of its queue has been read from QSTATUS,
+    because by then every command of the queue has retired. The fence lifts when the halt
+    is cleared.
     """
 
     def __init__(self, env):
@@ -353,6 +357,8 @@ class AxiFence:
             late = self.presented[channel] - error
             if late > 0:
                 self.late[(channel, late)] += 1
+            if channel == "AR" and late > AR_AFTER_ERROR:
+                self.env.fail(f"AR {address:#x} presented {late} cycles after the read error edge")
 
     async def _run(self):
         dut = self.env.dut
@@ -783,8 +789,8 @@ async def error_soak_seed_from_environment(dut):
 async def read_error_ar_reaction(dut):
     """SLVERR on an early beat of a 32 KiB LOAD with a younger LOAD behind it, at two or three
     cycles of read latency, so ARs are still being issued when the error returns. Each trial
-    must match the model, and the cycles after the error edge at which ARs were presented
-    are written to read_error_ar_reaction.txt."""
+    must match the model and present no AR later than Interface allows, and the cycles after
+    the error edge at which ARs were presented are written to read_error_ar_reaction.txt."""
     env = await start(dut, 5, MemoryTiming(read_latency=(2, 3)), AxiFaults())
     rng = np.random.default_rng(5)
     older = operand(env, rng, 32, 512, 0x7000_0000, 0)
