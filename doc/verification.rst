@@ -1202,9 +1202,9 @@ cleared, and the region of an MMA that faulted on a duplicate index is read
 back raw where it held data before. A monitor on the AXI pins checks that
 every W beat not yet presented when the first write error response arrives
 carries WSTRB zero, and that no AR or AW is presented while its queue's halt
-has been read and not yet cleared. Interface gives no time within which the
-engine stops issuing AR or AW after an error response, so the monitor counts
-the addresses presented after the error edge and by how many cycles. A reset
+has been read and not yet cleared. It counts the addresses presented after
+the error edge and by how many cycles, and fails on an AR that rises more
+than two cycles after a read error edge (Interface, AXI errors). A reset
 episode holds a BARRIER_INIT and a WDOG_LIMIT write through the release,
 checks that both complete at the fourth edge, checks the reset values and
 starts a fresh model, with the boxes of every earlier store left open in
@@ -1263,9 +1263,8 @@ rows 0 to 8. Every trial must match the model, and the case writes the
 cycles after the error edge at which AR were presented. In four of the six
 trials the engine presented one or two more AR, one and two cycles after the
 error edge. Their beats were dropped and every result matched the model.
-Interface says that the load engine issues no new AR after a read error but
-not from which cycle, so the case reports the figures and does not judge
-them.
+Interface now gives that bound of two cycles, which the monitor checks in
+this case and in the soak.
 
 The three fixed seeds take 21, 13 and 15 s on two cores (``taskset -c 0,1``),
 and ``read_error_ar_reaction`` 9 s.
