@@ -1319,6 +1319,12 @@ parity 0 is met once the first phase has completed, and a wait with parity
 1 right after an INIT is met at once. A wait on a barrier that is never
 initialized is never met, and the watchdog ends it.
 
+The condition is the level of the phase bit while the command waits, not a
+count of completions. If the barrier completes twice before the command
+reaches it, the phase bit is back at ``wait_parity`` and the command waits
+for the next completion or for its watchdog. Software must therefore not
+let a barrier complete twice ahead of a wait on it.
+
 
 Execution and retirement
 ------------------------
