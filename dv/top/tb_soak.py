@@ -1,0 +1,182 @@
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+from env import (REG_IRQ_STATUS, REG_POINTERS0, REG_RETIRED0, CheckFailure, Env, MemoryTiming,
+                 Sync, pause_pattern, watchdog)
+from model import commands as cm
+from model.engine import NUM_BARRIERS, QUEUE_DEPTH
+from soak_stream import SoakStream
+from tb_formats_staging import FULL_BUILD, check_no_new_faults
+from tb_traffic import w_ready_stretches
+
+# cycles without a retirement, while commands are outstanding, that count as a hang
+PROGRESS_CYCLES = 60000
+POLL_CYCLES = 256
+
+
+def soak_timing(rng):
+    """Memory latency, reordering and backpressure of one stream."""
+    read_high = int(rng.choice([8, 40, 120, 250]))
+    write_high = int(rng.choice([4, 30, 100]))
+
+    def stall():
+        return float(rng.choice([0.0, 0.1, 0.3, 0.5]))
+    return MemoryTiming(read_latency=(int(rng.integers(1, read_high // 2 + 2)), read_high),
+                        write_latency=(1, write_high), ar_stall=stall(), r_stall=stall(),
+                        aw_stall=stall(), w_stall=stall(), b_stall=stall(),
+                        interleave=rng.random() < 0.8, reorder=rng.random() < 0.8)
+
+
+class RetireMonitor:
+    """Reads RETIRED and POINTERS of every queue while a stream runs.
+
+    RETIRED never falls and never passes the commands accepted, the retire pointer follows
+    it, the occupancy stays within what is accepted and not retired, and some command
+    retires within PROGRESS_CYCLES while any is outstanding.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.retired = [0, 0, 0]
+        self.last_progress = env.cycle
+        self.running = True
+        self.task = cocotb.start_soon(self._poll())
+
+    async def _pointers(self, queue):
+        word = await self.env.registers.read(REG_POINTERS0 + 4 * queue)
+        return word & 0x1F, (word >> 8) & 0x1F, (word >> 16) & 0x3F
+
+    async def _poll(self):
+        env = self.env
+        while self.running:
+            for _ in range(POLL_CYCLES):
+                await RisingEdge(env.dut.clk)
+            progress = False
+            for queue in range(3):
+                before = await self._pointers(queue)
+                retired = await env.registers.read(REG_RETIRED0 + 4 * queue)
+                after = await self._pointers(queue)
+                accepted = env.accepted[queue]
+                name = cm.QUEUE_NAMES[queue]
+                if retired < self.retired[queue]:
+                    env.fail(f"RETIRED of the {name} queue fell from {self.retired[queue]} to "
+                             f"{retired}")
+                if retired > accepted:
+                    env.fail(f"RETIRED of the {name} queue {retired} passes the {accepted} "
+                             f"commands accepted")
+                progress |= retired != self.retired[queue]
+                self.retired[queue] = retired
+                dispatch, pointer, occupancy = before
+                if before[1] == after[1]:
+                    if pointer != retired % QUEUE_DEPTH:
+                        env.fail(f"{name} retire pointer {pointer} with RETIRED {retired}")
+                    if occupancy > accepted - retired:
+                        env.fail(f"{name} occupancy {occupancy} with {accepted} accepted and "
+                                 f"{retired} retired")
+                if occupancy > QUEUE_DEPTH or (dispatch - pointer) % QUEUE_DEPTH > occupancy:
+                    env.fail(f"{name} pointers {before} out of step")
+            outstanding = sum(env.accepted) > sum(self.retired)
+            if progress or not outstanding:
+                self.last_progress = env.cycle
+            elif env.cycle - self.last_progress > PROGRESS_CYCLES:
+                env.fail(f"no retirement for {env.cycle - self.last_progress} cycles with "
+                         f"RETIRED {self.retired} of {env.accepted} accepted")
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+
+async def run_soak(env, stream, barriers, timeout_cycles):
+    """Send the stream under the retirement monitor, then compare everything with the model.
+
+    A fault the model does not expect, a failed monitor check or a hang ends the test at
+    once with a case file.
+    """
+    async def body():
+        monitor = RetireMonitor(env)
+        sender = cocotb.start_soon(env.send(stream))
+
+        async def watch():
+            await check_no_new_faults(env)
+            if env.errors:
+                env.dump_case(list(env.errors))
+            env.check()
+            for _ in range(64):
+                await RisingEdge(env.dut.clk)
+        while not sender.done():
+            await watch()
+        await sender
+        target = env.model.retired_counts()
+        while any(seen < want for seen, want in zip(await env.retired(), target)):
+            await watch()
+        await monitor.stop()
+        await env.scoreboard(barriers)
+        await check_end_state(env)
+    await watchdog(body(), timeout_cycles)
+
+
+async def check_end_state(env):
+    """Empty queues with their pointers on the accepted count, and the interrupt status."""
+    problems = []
+    for queue in range(3):
+        word = await env.registers.read(REG_POINTERS0 + 4 * queue)
+        dispatch, pointer, occupancy = word & 0x1F, (word >> 8) & 0x1F, (word >> 16) & 0x3F
+        expected = env.accepted[queue] % QUEUE_DEPTH
+        if (dispatch, pointer, occupancy) != (expected, expected, 0):
+            problems.append(f"{cm.QUEUE_NAMES[queue]} POINTERS (dispatch, retire, occupancy) "
+                            f"{(dispatch, pointer, occupancy)} after {env.accepted[queue]} "
+                            f"commands")
+    status = await env.registers.read(REG_IRQ_STATUS)
+    if status != env.model.irq_status:
+        problems.append(f"IRQ_STATUS {status:#x}, model {env.model.irq_status:#x}")
+    if env.model.error_history:
+        problems.append(f"model faults {env.model.error_history}")
+    if problems:
+        env.dump_case(problems)
+        raise CheckFailure("\n".join(problems))
+
+
+def stream_length(seed):
+    return int(np.random.default_rng(seed).integers(30, 201))
+
+
+def begin(env):
+    env.memory.pages.clear()
+    env.memory.pages.update(env.initial.copy().pages)
+    return env.new_model()
+
+
+async def soak(dut, seed, commands):
+    """One random stream of about the given number of commands, checked against the model."""
+    rng = np.random.default_rng([seed, 1])
+    timing = soak_timing(rng)
+    env = Env(dut, seed=seed, timing=timing, features=FULL_BUILD)
+    await env.start()
+    if rng.random() < 0.2:
+        env.axi.w.set_pause_generator(w_ready_stretches(random.Random(seed)))
+    gaps = float(rng.choice([0.0, 0.0, 0.2, 0.6]))
+    if gaps:
+        env.command_gaps = pause_pattern(random.Random(seed + 1), gaps)
+    generator = SoakStream(env.initial, seed, commands)
+    stream = generator.build()
+    count = sum(1 for item in stream if not isinstance(item, Sync))
+    env.log.info("seed %d: %d commands, %s, timing %s, command gaps %.1f", seed, count,
+                 generator.counts, timing, gaps)
+    begin(env)
+    await run_soak(env, stream, range(NUM_BARRIERS), 100000 + 4000 * count)
+    env.log.info("seed %d: %d commands retired as the model retires them, RETIRED %s, %d AR "
+                 "and %d AW bursts checked", seed, count, await env.retired(),
+                 env.checker.ar_count, env.checker.aw_count)
+
+
+@cocotb.test()
+async def soak_stream(dut):
+    """The stream of YWM_SOAK_SEED, of YWM_SOAK_COMMANDS commands or the seed's own length."""
+    seed = int(os.environ["YWM_SOAK_SEED"])
+    commands = int(os.environ.get("YWM_SOAK_COMMANDS", stream_length(seed)))
+    await soak(dut, seed, commands)
