@@ -6,7 +6,7 @@ import numpy as np
 from command_agent import Sync
 from model import commands as cm
 from model import stimulus as operands
-from model.engine import NUM_BARRIERS, TMEM_CHUNKS
+from model.engine import NUM_BARRIERS, TMEM_CHUNKS, TensorEntry
 from tb_epilogue import OUT_ESIZE, random_words
 from tb_formats_staging import FORMAT_CODES, SLICES, random_operand
 
@@ -106,7 +106,8 @@ class SoakStream:
         self.epoch = 0
         self.defined = {}  # (tile, column block) -> True for INT32 words, False for FP32
         self.counts = dict(mma=0, sparse=0, fp4=0, mixed=0, load=0, store=0, store_acc=0,
-                           jobs_mma=0, jobs_copy=0, epochs=0, nop_arrivals=0)
+                           jobs_mma=0, jobs_copy=0, epochs=0, nop_arrivals=0, reloads=0)
+        self.copy_output = None  # TensorEntry of the last copy job's first STORE
 
     # COMMAND COUNT
     def _emit(self, item):
@@ -321,21 +322,34 @@ class SoakStream:
 
     # JOBS
     def _copy_job(self, jobs, bar):
-        """A LOAD of random bytes with any stride and swizzle, and one or two STOREs of it."""
+        """A LOAD with any stride and swizzle, and one or two STOREs of what it loaded.
+
+        The LOAD takes random bytes, or now and then a box over the tensor that the last
+        copy job stored, which its wait on the copy slot orders after that job's B responses.
+        """
         rng = self.rng
         self.counts["jobs_copy"] += 1
         window = INPUT_BASE + self.jobs * INPUT_WINDOW
         self.jobs += 1
+        reload = self.copy_output is not None and rng.random() < 0.4
         while True:
-            count = int(rng.integers(1, 97))
-            row_chunks = int(rng.integers(1, 33))
+            if reload:
+                size = self._reload_box()
+                count, row_chunks = int(np.prod(size[1:])), size[0] * self.copy_output.esize_bytes
+                row_chunks //= CHUNK
+            else:
+                count = int(rng.integers(1, 97))
+                row_chunks = int(rng.integers(1, 33))
             stride = row_chunks + int(rng.choice([0, 0, 1, 3, 17]))
             offset = int(rng.integers(0, LINE_CHUNKS))
             if offset + (count - 1) * stride + row_chunks <= COPY_SLOT[1] - COPY_SLOT[0]:
                 break
         desc = cm.TmemDesc(COPY_SLOT[0] + offset, stride, int(rng.integers(0, 8)))
-        data = rng.integers(0, 256, (count, row_chunks * CHUNK), dtype=np.uint8)
-        loads, nbytes = self.box_load(data, desc, window)
+        if reload:
+            loads, nbytes = self._reload(size, desc)
+        else:
+            data = rng.integers(0, 256, (count, row_chunks * CHUNK), dtype=np.uint8)
+            loads, nbytes = self.box_load(data, desc, window)
         uses = self.copy_ring.phases
         self._ring_wait(loads[-1], self.copy_ring, uses)
         loads[-1].arrive(bar)
@@ -344,12 +358,40 @@ class SoakStream:
 
         stores = self.box_store(count, row_chunks * CHUNK, desc)
         stores[-1].wait(bar, 0)
+        self.copy_output = TensorEntry(stores[0].esize, stores[0].base, list(stores[0].extent),
+                                       list(stores[0].stride))
         if rng.random() < 0.3:
             stores += self.box_store(count, row_chunks * CHUNK, desc)
         stores[-1].arrive(self.copy_ring.bar)
         self.copy_ring.phases += 1
         jobs.store += stores
         return init
+
+    def _reload_box(self):
+        """Box size over the last stored copy tensor, at most 32 chunks by 96 rows."""
+        rng = self.rng
+        entry = self.copy_output
+        unit = CHUNK // entry.esize_bytes
+        size = [unit * int(rng.integers(1, 33))]
+        rows = 1
+        for d in range(1, 4):
+            size.append(int(rng.integers(1, max(2, min(96 // rows, entry.extent[d] + 2) + 1))))
+            rows *= size[-1]
+        return size
+
+    def _reload(self, size, desc):
+        rng = self.rng
+        entry = self.copy_output
+        unit = CHUNK // entry.esize_bytes
+        start = [unit * int(rng.integers(-2, entry.extent[0] // unit + 1))]
+        start += [int(rng.integers(-1, entry.extent[d] + 1)) for d in range(1, 4)]
+        table = self._next_load_table()
+        tensor = cm.Tensor(index=table, esize=entry.esize, base=entry.base,
+                           extent=list(entry.extent), stride=list(entry.stride), qsel=cm.Q_LOAD)
+        self.counts["load"] += 1
+        self.counts["reloads"] += 1
+        return [tensor, cm.Load(tensor=table, start=start, size=size, tmem=desc)], \
+            int(np.prod(size)) * entry.esize_bytes
 
     def _mma_shape(self):
         rng = self.rng
