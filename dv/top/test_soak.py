@@ -22,11 +22,15 @@ FIXED_STREAMS = {5: 40, 6: 60}
 LONG_SEEDS = int(os.environ.get("YWM_SOAK_SEEDS", "100"))
 LONG_FIRST_SEED = int(os.environ.get("YWM_SOAK_FIRST_SEED", "1000"))
 
-# Reduced cases of failing streams
-NAMED_CASES = []
+# The first fixed stream from other random initial states, case -> simulator seed
+INITIAL_STATES = {"initial_state_5": 5, "initial_state_7": 7, "initial_state_10": 10,
+                  "initial_state_12": 12}
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-KNOWN_ISSUES = {}
+RESET_SYNC_ASSERTION = ("assertion release_in_order of ywm_rst_sync fails at time 0, before "
+                        "the first clock edge, from this random initial state")
+KNOWN_ISSUES = {name: RESET_SYNC_ASSERTION
+                for name in ("initial_state_5", "initial_state_10", "initial_state_12")}
 
 
 def _case(name, *marks):
@@ -59,6 +63,8 @@ def test_soak_long(top_runner, testcase):
     _stream(top_runner, int(testcase.rsplit("_", 1)[1]))
 
 
-@pytest.mark.parametrize("testcase", [_case(name) for name in NAMED_CASES])
-def test_soak_case(top_runner, testcase):
-    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_soak", TOP_DIR, testcase=testcase, seed=1)
+@pytest.mark.parametrize("testcase", [_case(name) for name in INITIAL_STATES])
+def test_soak_initial_state(top_runner, testcase):
+    seed = min(FIXED_STREAMS)
+    _stream(top_runner, seed, FIXED_STREAMS[seed], initial_state=INITIAL_STATES[testcase])
+
