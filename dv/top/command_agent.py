@@ -53,8 +53,10 @@ class VectorCoreDriver(uvm_driver):
     The vector core keeps one head per queue, so a full queue never blocks the other two.
     A Sync marker holds back everything after it until everything before it is accepted.
     Where the environment sets command_gaps, a cycle it marks offers nothing new, which
-    puts random gaps between commands. A reset ends the stream, and commands not yet
-    accepted are dropped.
+    puts random gaps between commands. Where it sets ignore_free_counts, the vector core
+    offers every command in stream order, so a command for a full queue is held at the
+    port until its queue has room. A reset ends the stream, and commands not yet accepted
+    are dropped.
     """
 
     def connect_phase(self):
@@ -116,6 +118,8 @@ class VectorCoreDriver(uvm_driver):
                         await self.env.wait_retired()
                     return await self._choose(pending, free, recent)
                 return None
+            if self.env.ignore_free_counts:
+                return item
             queue = item.queue()
             if queue in seen:
                 continue

@@ -99,6 +99,7 @@ class Env:
         self.log = logging.getLogger("cocotb.env")
         self.timing = timing or MemoryTiming()
         self.command_gaps = None  # endless bools, True where the vector core idles a cycle
+        self.ignore_free_counts = False  # offer in stream order, holding a command at the port
         self.faults = None
         self.tree = None
         self.axi = None

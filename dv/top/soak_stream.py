@@ -91,8 +91,9 @@ class SoakStream:
     which start after every command has retired.
     """
 
-    def __init__(self, memory, seed, target_commands):
+    def __init__(self, memory, seed, target_commands, job_order=False):
         self.memory = memory
+        self.job_order = job_order
         self.rng = np.random.default_rng(seed)
         self.py_rng = random.Random(seed)
         self.target = target_commands
@@ -158,6 +159,7 @@ class SoakStream:
                  for ring in rings]
         jobs = Queues()
         job_inits = []
+        ends = []  # per job, the end of its part of each queue
         job_limit = int(rng.integers(2, len(bars) + 1))
         while bars and len(job_inits) < job_limit and \
                 self.commands + len(inits) + len(job_inits) + jobs.count() < self.target:
@@ -167,6 +169,7 @@ class SoakStream:
             else:
                 init = self._copy_job(jobs, bar)
             job_inits.append(init)
+            ends.append((len(jobs.load), len(jobs.mma), len(jobs.store)))
 
         if self.epoch > 0:
             self.stream.append(Sync(idle=True))
@@ -174,8 +177,21 @@ class SoakStream:
         if upfront:
             self._emit_all(job_inits)
         self.stream.append(Sync(idle=True))
-        self._emit_all(self._interleave(jobs))
+        self._emit_all(self._in_job_order(jobs, ends) if self.job_order else
+                       self._interleave(jobs))
         self.epoch += 1
+
+    @staticmethod
+    def _in_job_order(queues, ends):
+        """Job after job, each as LOADs, MMAs and stores, so that every command comes after
+        every command it waits for."""
+        out = []
+        begin = (0, 0, 0)
+        for end in ends:
+            for items, low, high in zip((queues.load, queues.mma, queues.store), begin, end):
+                out += items[low:high]
+            begin = end
+        return out
 
     def _interleave(self, queues):
         lists = [list(queues.load), list(queues.mma), list(queues.store)]
@@ -191,11 +207,12 @@ class SoakStream:
 
         Mid-stream INITs go ahead of the job's LOADs in the load queue, so every arrival
         comes after them. A NOP of another queue could arrive first, so NOPs join only
-        barriers that were initialized up front.
+        barriers that were initialized up front. In job order the NOP is in the load queue,
+        because one in a later queue could wait at the port behind the MMAs that need it.
         """
         arrivals = loads
         if self.upfront and self.rng.random() < 0.3:
-            queue = int(self.rng.integers(3))
+            queue = cm.Q_LOAD if self.job_order else int(self.rng.integers(3))
             nop = cm.Nop(qsel=queue).arrive(bar)
             (jobs.load, jobs.mma, jobs.store)[queue].append(nop)
             arrivals += 1

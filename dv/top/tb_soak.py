@@ -91,6 +91,25 @@ class RetireMonitor:
         await self.task
 
 
+class HoldCount:
+    """Cycles in which the port holds a command (cmd_ready low) after the first acceptance."""
+
+    def __init__(self, env):
+        self.cycles = 0
+        self.holds = 0
+        cocotb.start_soon(self._count(env))
+
+    async def _count(self, env):
+        dut = env.dut
+        held = False
+        while True:
+            await RisingEdge(dut.clk)
+            now = env.first_accept_cycle is not None and not int(dut.cmd_ready.value)
+            self.cycles += now
+            self.holds += now and not held
+            held = now
+
+
 async def run_soak(env, stream, barriers, timeout_cycles):
     """Send the stream under the retirement monitor, then compare everything with the model.
 
@@ -162,16 +181,21 @@ async def soak(dut, seed, commands):
     gaps = float(rng.choice([0.0, 0.0, 0.2, 0.6]))
     if gaps:
         env.command_gaps = pause_pattern(random.Random(seed + 1), gaps)
-    generator = SoakStream(env.initial, seed, commands)
+    # A quarter of the streams go to the port in job order regardless of the free counts,
+    # so commands are held at the port behind full queues.
+    env.ignore_free_counts = rng.random() < 0.25
+    generator = SoakStream(env.initial, seed, commands, job_order=env.ignore_free_counts)
     stream = generator.build()
     count = sum(1 for item in stream if not isinstance(item, Sync))
-    env.log.info("seed %d: %d commands, %s, timing %s, command gaps %.1f", seed, count,
-                 generator.counts, timing, gaps)
+    env.log.info("seed %d: %d commands, %s, timing %s, command gaps %.1f, held at the port %s",
+                 seed, count, generator.counts, timing, gaps, env.ignore_free_counts)
     begin(env)
+    holds = HoldCount(env)
     await run_soak(env, stream, range(NUM_BARRIERS), 100000 + 4000 * count)
     env.log.info("seed %d: %d commands retired as the model retires them, RETIRED %s, %d AR "
-                 "and %d AW bursts checked", seed, count, await env.retired(),
-                 env.checker.ar_count, env.checker.aw_count)
+                 "and %d AW bursts checked, %d commands held at the port for %d cycles in all",
+                 seed, count, await env.retired(), env.checker.ar_count, env.checker.aw_count,
+                 holds.holds, holds.cycles)
 
 
 @cocotb.test()
