@@ -20,8 +20,10 @@ MMA_SLOTS = ((0, 7104), (7104, 14208))
 
 # GLOBAL MEMORY MAP
 INPUT_BASE = 0x10_0000_0000
+INPUT_HIGH = 0xFF_0000_0000  # the top GiB of the 40-bit space, below its last 192 MiB
 INPUT_WINDOW = 0x100_0000
 OUTPUT_BASE = 0x20_0000_0000
+OUTPUT_HIGH = 0xFE_0000_0000
 OUTPUT_WINDOW = 0x10_0000
 AMAX_BASE = 0x30_0000_0040
 AMAX_EXTENT = 4096
@@ -97,6 +99,9 @@ class SoakStream:
         self.rng = np.random.default_rng(seed)
         self.py_rng = random.Random(seed)
         self.target = target_commands
+        high = self.rng.random() < 0.3
+        self.input_base = INPUT_HIGH if high else INPUT_BASE
+        self.output_base = OUTPUT_HIGH if high else OUTPUT_BASE
         self.stream = []
         self.commands = 0
         self.jobs = 0
@@ -327,7 +332,7 @@ class SoakStream:
     def box_store(self, count, row_bytes, desc):
         """TENSOR and STORE of count rows at desc to a fresh tensor, clipped at its edges."""
         esize, size, start, extent = self._box_shape(count, row_bytes, fill=True)
-        window = OUTPUT_BASE + self.stores * OUTPUT_WINDOW
+        window = self.output_base + self.stores * OUTPUT_WINDOW
         self.stores += 1
         base, strides, total = self._tensor_layout(window, esize, extent)
         self.memory.write(base, self.rng.integers(0, 256, total, dtype=np.uint8))
@@ -346,7 +351,7 @@ class SoakStream:
         """
         rng = self.rng
         self.counts["jobs_copy"] += 1
-        window = INPUT_BASE + self.jobs * INPUT_WINDOW
+        window = self.input_base + self.jobs * INPUT_WINDOW
         self.jobs += 1
         reload = self.copy_output is not None and rng.random() < 0.4
         while True:
@@ -449,7 +454,7 @@ class SoakStream:
     def _mma_job(self, jobs, bar):
         rng = self.rng
         self.counts["jobs_mma"] += 1
-        window = INPUT_BASE + self.jobs * INPUT_WINDOW
+        window = self.input_base + self.jobs * INPUT_WINDOW
         self.jobs += 1
         a_name, b_name, sparse, k, n, layout = self._mma_shape()
         slot = int(rng.integers(2))
@@ -584,7 +589,7 @@ class SoakStream:
                  int(rng.integers(0, depth[0])), int(rng.integers(0, depth[1]))]
         if rng.random() < 0.05:
             start[2] = depth[0]  # the whole tile outside the tensor
-        window = OUTPUT_BASE + self.stores * OUTPUT_WINDOW
+        window = self.output_base + self.stores * OUTPUT_WINDOW
         self.stores += 1
         base, strides, total = self._tensor_layout(window, esize, [columns, rows] + depth)
         self.memory.write(base, rng.integers(0, 256, total, dtype=np.uint8))
