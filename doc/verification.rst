@@ -1017,6 +1017,99 @@ The sparse FP4 chain loses cycles only with the LOAD in the banks of B
      - 20
      - 86 and 288
 
+Soak
+~~~~
+
+The soak runs long random streams that mix every command kind and format of
+the default build, to look for data corruption and hangs beyond the fixed
+streams. ``dv/top/soak_stream.py`` builds a stream from a seed, and
+``tb_soak.py`` runs it in the environment above with every check of the
+other top-level tests. The model runs the queues in turn, so the stream
+orders every access that two queues share through a barrier.
+
+A stream is built from jobs, about seven in ten of them MMA jobs:
+
+* An MMA job draws a format pair (every pair, E4M3 with E5M2 both ways,
+  INT8 and FP4 with block scales), 2:4 sparsity in three jobs of ten, 1 to
+  8 passes, N from 8 to 256, a tile and a column offset. Its operands,
+  metadata and scales are loaded into one of two tile-memory slots at
+  random conflict-free strides and swizzles. Each LOAD takes a box of one to
+  four dimensions that may hang over every side of its tensor, so parts
+  come in as zero fill. Metadata boxes stay in bounds, because a zero
+  nibble is a duplicate index.
+* The job runs a chain of 1 to 4 MMAs into one region. The first takes C
+  from zero or, where the region holds words of an earlier job, from the
+  accumulator. Later ones take it from the accumulator, some on part of
+  the region with a shorter K. Descriptors that the format ignores carry
+  random values.
+* One or two STORE_ACCs read the region or part of it, in a random output
+  format with random ReLU, scale, bias and absolute maximum, into a tensor
+  whose edges clip the tile. One in twenty takes ``acc_int`` against the
+  words the region holds. The maximum goes to its own element, out of
+  bounds or onto the tile's own box. Three jobs in ten also STORE A back
+  from tile memory.
+* A copy job loads random bytes at any stride and swizzle into a third
+  slot and stores them back through one or two clipped boxes. Four in ten
+  load instead a box over the tensor that the last copy job stored, after
+  that job's B responses.
+
+Each job has a barrier that its LOADs arrive on with their bytes. Where
+the barrier is initialized up front, a NOP of a random queue arrives on it
+too in three jobs of ten. Each MMA slot has a barrier
+that the last MMA of every job in it arrives on and one that its last
+store arrives on, and the copy slot has the latter. These count one phase
+per use of the slot, so their phase bit flips many times in a stream. An
+MMA that overwrites columns still being stored waits, through a NOP, for
+the store of the latest MMA job. Barriers are initialized again between
+epochs, which start once every command has retired. In half the streams
+the first epoch initializes the barriers of its jobs in mid-stream.
+
+Each stream also draws its memory timing: a read latency whose upper bound
+is 8, 40, 120 or 250 cycles, a write latency of up to 4, 30 or 100 cycles,
+ready and valid gaps in 0, 10, 30 or 50% of the cycles on each of the five
+channels, interleaved R beats and out-of-order completion each in eight
+streams of ten, and WREADY stretches (as in
+``mixed_stream_w_ready_stretches``) in one of five. The vector core idles
+in 0, 20 or 60% of the cycles. A quarter of the streams are sent in job
+order regardless of the free counts, so commands for a full queue are
+held at the port. Three streams in ten place their tensors in the top GiB
+of the 40-bit address space.
+
+Beside the checks of every top-level test, a soak case checks:
+
+* every 256 cycles, RETIRED and POINTERS of each queue: RETIRED never
+  falls and never passes the commands accepted, the retire pointer
+  follows it and the occupancy stays within what is accepted and not
+  retired;
+* a hang: no retirement for 60,000 cycles while commands are outstanding,
+  and the cycle watchdog of 100,000 cycles plus 4,000 per command;
+* at the end, every queue empty with its dispatch and retire pointers on
+  the accepted count, RETIRED, the error log, the halted bits and the state
+  of all 32 barriers equal to the model, IRQ_STATUS equal to the model's,
+  and no fault.
+
+The port does not show which command retires, so retirement in queue
+order is seen only through these counts and through the results. The
+soak injects no error and no reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test (``test_soak.py``)
+     - Stream
+   * - ``soak_seed_5``, ``soak_seed_6``
+     - The streams of seeds 5 and 6, of 40 and 60 commands (``make test``)
+   * - ``initial_state_5``, ``initial_state_7``, ``initial_state_10``,
+       ``initial_state_12``, ``initial_state_44``
+     - The stream of seed 5 from the random initial state of simulator
+       seeds 5, 7, 10, 12 and 44 instead of 1. All but seed 7 are known
+       issues (see Known issues).
+   * - ``soak_seed_<n>`` of ``test_soak_long``
+     - ``YWM_SOAK_SEEDS`` streams (100 by default) from seed
+       ``YWM_SOAK_FIRST_SEED`` (1000), each of 30 to 200 commands as its
+       seed draws, with ``make test-top-long`` only
+
 Error paths
 ~~~~~~~~~~~
 
@@ -1880,7 +1973,9 @@ Make targets
        of the tree against its named cases (see Mutation testing)
    * - ``make test-top-long``
      - Every top-level test, including ``random_stream_seed_11`` and
-       ``random_stream_seed_12``, which take over 100 s of simulation each
+       ``random_stream_seed_12``, which take over 100 s of simulation each,
+       and the soak streams of ``test_soak_long`` (``YWM_SOAK_SEEDS`` and
+       ``YWM_SOAK_FIRST_SEED`` set their number and first seed)
    * - ``make test-gemm``
      - The GEMM utilization runs alone, with their figures printed
    * - ``make test-model``, ``make test-unit``, ``make test-top``
@@ -2155,6 +2250,17 @@ listed here.
   of Interface holds only while every read is granted at once. With the
   LOAD kept off the banks of B the chain loses no cycle
   (``mma_rate_fp4_load_other_banks``).
+
+* ``initial_state_5``, ``initial_state_10``, ``initial_state_12`` and
+  ``initial_state_44`` in ``dv/top/test_soak.py``. Every other top-level
+  case runs from the random initial state of simulator seed 1. From seeds
+  5, 10, 12, 38 and 50 the concurrent assertion ``release_in_order`` of
+  ``ywm_rst_sync`` fails at time 0, before the first clock edge, and from
+  seed 44 the assertion ``c_meets_step`` of ``ywm_dot_array`` does. The
+  simulation stops there. We ran ``registers_after_reset`` from seeds 1 to
+  64, and these six failed. The tests were written from the documents
+  alone, so whether the assertions or the logic they watch are at fault
+  has not been looked into.
 
 Not covered yet
 ---------------

@@ -24,13 +24,16 @@ LONG_FIRST_SEED = int(os.environ.get("YWM_SOAK_FIRST_SEED", "1000"))
 
 # The first fixed stream from other random initial states, case -> simulator seed
 INITIAL_STATES = {"initial_state_5": 5, "initial_state_7": 7, "initial_state_10": 10,
-                  "initial_state_12": 12}
+                  "initial_state_12": 12, "initial_state_44": 44}
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
 RESET_SYNC_ASSERTION = ("assertion release_in_order of ywm_rst_sync fails at time 0, before "
                         "the first clock edge, from this random initial state")
 KNOWN_ISSUES = {name: RESET_SYNC_ASSERTION
                 for name in ("initial_state_5", "initial_state_10", "initial_state_12")}
+KNOWN_ISSUES["initial_state_44"] = ("assertion c_meets_step of ywm_dot_array fails at time 0, "
+                                    "before the first clock edge, from this random initial "
+                                    "state")
 
 
 def _case(name, *marks):
