@@ -112,7 +112,7 @@ class SoakStream:
         self.epoch = 0
         self.defined = {}  # (tile, column block) -> True for INT32 words, False for FP32
         self.counts = dict(mma=0, sparse=0, fp4=0, mixed=0, load=0, store=0, store_acc=0,
-                           jobs_mma=0, jobs_copy=0, epochs=0, nop_arrivals=0, reloads=0)
+                           jobs_mma=0, jobs_copy=0, epochs=0, nop_arrivals=0, reloads=0, store_acc_over=0)
         self.copy_output = None  # TensorEntry of the last copy job's first STORE
 
     # COMMAND COUNT
@@ -558,9 +558,13 @@ class SoakStream:
             back = self.box_store(64, layout["a"][1] * CHUNK, descs["a"])
             back[-1].wait(bar, 0)
             stores += back
-        for _ in range(1 if rng.random() < 0.8 else 2):
-            stores += self._store_acc(tile, col_block, n, integer, (computed.bar,
-                                                                     computed_parity))
+        wait = (computed.bar, computed_parity)
+        stores += self._store_acc(tile, col_block, n, integer, wait)
+        if rng.random() < 0.2:
+            if rng.random() < 0.4:
+                stores += self._store_acc_over(stores[-2], stores[-1], integer, wait)
+            else:
+                stores += self._store_acc(tile, col_block, n, integer, wait)
         stores[-1].arrive(stored.bar)
         stored.phases += 1
         jobs.store += stores
@@ -571,6 +575,30 @@ class SoakStream:
     def _junk_desc(self):
         return cm.TmemDesc(int(self.rng.integers(TMEM_CHUNKS)), int(self.rng.integers(TMEM_CHUNKS)),
                            int(self.rng.integers(8)))
+
+    def _store_acc_over(self, tensor, first, integer, wait):
+        """A second STORE_ACC into the box of the first, from part of its region, in another
+        output format of the same element size, so that the later data must stand."""
+        rng = self.rng
+        self.counts["store_acc"] += 1
+        self.counts["store_acc_over"] += 1
+        sub_n = 8 * int(rng.integers(1, first.n // 8 + 1))
+        sub_block = first.col_block + int(rng.integers(0, (first.n - sub_n) // 8 + 1))
+        formats = [fmt for fmt in OUT_FORMATS if OUT_ESIZE[fmt] == tensor.esize]
+        out_fmt = formats[rng.integers(len(formats))]
+        arithmetic = out_fmt != cm.OUT_RAW
+        vector_room = TMEM_CHUNKS - VECTOR_BASE - sub_n // 4
+        command = cm.StoreAcc(tensor=first.tensor, start=list(first.start), tile=first.tile,
+                              col_block=sub_block, n=sub_n, out_fmt=out_fmt,
+                              relu=arithmetic and rng.random() < 0.5,
+                              scale_en=arithmetic and rng.random() < 0.6,
+                              bias_en=arithmetic and rng.random() < 0.6,
+                              scale_base=VECTOR_BASE + int(rng.integers(0, vector_room + 1)),
+                              bias_base=VECTOR_BASE + int(rng.integers(0, vector_room + 1)),
+                              acc_int=integer, amax_en=rng.random() < 0.5,
+                              amax_tensor=AMAX_TABLE, amax_start=[self.amax_index, 0, 0, 0])
+        self.amax_index += 1
+        return [command.wait(*wait)]
 
     def _store_acc(self, tile, col_block, n, integer, wait):
         """TENSOR and STORE_ACC of the job's region or part of it, with a random epilogue."""

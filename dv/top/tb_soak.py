@@ -5,8 +5,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
-from env import (REG_IRQ_STATUS, REG_POINTERS0, REG_RETIRED0, CheckFailure, Env, MemoryTiming,
-                 Sync, pause_pattern, watchdog)
+from env import (REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_POINTERS0, REG_RETIRED0, CheckFailure,
+                 Env, MemoryTiming, Sync, pause_pattern, watchdog)
 from model import commands as cm
 from model.engine import NUM_BARRIERS, QUEUE_DEPTH
 from soak_stream import SoakStream
@@ -110,7 +110,7 @@ class HoldCount:
             held = now
 
 
-async def run_soak(env, stream, barriers, timeout_cycles):
+async def run_soak(env, stream, barriers, timeout_cycles, enable):
     """Send the stream under the retirement monitor, then compare everything with the model.
 
     A fault the model does not expect, a failed monitor check or a hang ends the test at
@@ -135,12 +135,13 @@ async def run_soak(env, stream, barriers, timeout_cycles):
             await watch()
         await monitor.stop()
         await env.scoreboard(barriers)
-        await check_end_state(env)
+        await check_end_state(env, enable)
     await watchdog(body(), timeout_cycles)
 
 
-async def check_end_state(env):
-    """Empty queues with their pointers on the accepted count, and the interrupt status."""
+async def check_end_state(env, enable):
+    """Empty queues with their pointers on the accepted count, the interrupt status and
+    irq_o under the enables that the stream ran with."""
     problems = []
     for queue in range(3):
         word = await env.registers.read(REG_POINTERS0 + 4 * queue)
@@ -153,6 +154,9 @@ async def check_end_state(env):
     status = await env.registers.read(REG_IRQ_STATUS)
     if status != env.model.irq_status:
         problems.append(f"IRQ_STATUS {status:#x}, model {env.model.irq_status:#x}")
+    if int(env.dut.irq.value) != bool(env.model.irq_status & enable):
+        problems.append(f"irq_o {int(env.dut.irq.value)} with IRQ_ENABLE {enable:#x} and model "
+                        f"IRQ_STATUS {env.model.irq_status:#x}")
     if env.model.error_history:
         problems.append(f"model faults {env.model.error_history}")
     if problems:
@@ -184,6 +188,8 @@ async def soak(dut, seed, commands):
     # A quarter of the streams go to the port in job order regardless of the free counts,
     # so commands are held at the port behind full queues.
     env.ignore_free_counts = rng.random() < 0.25
+    enable = int(rng.integers(0, 0x80))
+    await env.registers.write(REG_IRQ_ENABLE, enable)
     generator = SoakStream(env.initial, seed, commands, job_order=env.ignore_free_counts)
     stream = generator.build()
     count = sum(1 for item in stream if not isinstance(item, Sync))
@@ -191,7 +197,7 @@ async def soak(dut, seed, commands):
                  seed, count, generator.counts, timing, gaps, env.ignore_free_counts)
     begin(env)
     holds = HoldCount(env)
-    await run_soak(env, stream, range(NUM_BARRIERS), 100000 + 4000 * count)
+    await run_soak(env, stream, range(NUM_BARRIERS), 100000 + 4000 * count, enable)
     env.log.info("seed %d: %d commands retired as the model retires them, RETIRED %s, %d AR "
                  "and %d AW bursts checked, %d commands held at the port for %d cycles in all",
                  seed, count, await env.retired(), env.checker.ar_count, env.checker.aw_count,
