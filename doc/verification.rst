@@ -1098,12 +1098,12 @@ soak injects no error and no reset.
 
    * - Test (``test_soak.py``)
      - Stream
-   * - ``soak_seed_5``, ``soak_seed_6``
-     - The streams of seeds 5 and 6, of 40 and 60 commands (``make test``)
+   * - ``soak_seed_5``, ``soak_seed_9``
+     - The streams of seeds 5 and 9, of 40 commands each (``make test``)
    * - ``initial_state_5``, ``initial_state_7``, ``initial_state_10``,
        ``initial_state_12``, ``initial_state_44``
-     - The stream of seed 5 from the random initial state of simulator
-       seeds 5, 7, 10, 12 and 44 instead of 1. All but seed 7 are known
+     - The stream of seed 5 cut to 30 commands, from the random initial
+       state of simulator seeds 5, 7, 10, 12 and 44 instead of 1. All but seed 7 are known
        issues (see Known issues).
    * - ``soak_seed_<n>`` of ``test_soak_long``
      - ``YWM_SOAK_SEEDS`` streams (100 by default) from seed

@@ -360,8 +360,9 @@ class SoakStream:
                 count, row_chunks = int(np.prod(size[1:])), size[0] * self.copy_output.esize_bytes
                 row_chunks //= CHUNK
             else:
-                count = int(rng.integers(1, 97))
-                row_chunks = int(rng.integers(1, 33))
+                count = int(rng.integers(1, 97) if rng.random() < 0.8 else
+                            rng.integers(97, 1501))
+                row_chunks = int(rng.integers(1, 33 if count < 97 else 5))
             stride = row_chunks + int(rng.choice([0, 0, 1, 3, 17]))
             offset = int(rng.integers(0, LINE_CHUNKS))
             if offset + (count - 1) * stride + row_chunks <= COPY_SLOT[1] - COPY_SLOT[0]:

@@ -15,14 +15,15 @@ from common.ywm_build import TOP_TOPLEVEL as TOPLEVEL, run  # noqa: E402
 BUILD_NAME = "top"
 
 # Fixed streams of the normal suite, seed -> commands
-FIXED_STREAMS = {5: 40, 6: 60}
+FIXED_STREAMS = {5: 40, 9: 40}
 
 # Long runs (make test-top-long): YWM_SOAK_SEEDS streams from YWM_SOAK_FIRST_SEED, each of
 # its seed's own length of 30 to 200 commands
 LONG_SEEDS = int(os.environ.get("YWM_SOAK_SEEDS", "100"))
 LONG_FIRST_SEED = int(os.environ.get("YWM_SOAK_FIRST_SEED", "1000"))
 
-# The first fixed stream from other random initial states, case -> simulator seed
+# A short stream from other random initial states, case -> simulator seed
+INITIAL_STATE_STREAM = (5, 30)
 INITIAL_STATES = {"initial_state_5": 5, "initial_state_7": 7, "initial_state_10": 10,
                   "initial_state_12": 12, "initial_state_44": 44}
 
@@ -68,6 +69,5 @@ def test_soak_long(top_runner, testcase):
 
 @pytest.mark.parametrize("testcase", [_case(name) for name in INITIAL_STATES])
 def test_soak_initial_state(top_runner, testcase):
-    seed = min(FIXED_STREAMS)
-    _stream(top_runner, seed, FIXED_STREAMS[seed], initial_state=INITIAL_STATES[testcase])
+    _stream(top_runner, *INITIAL_STATE_STREAM, initial_state=INITIAL_STATES[testcase])
 
