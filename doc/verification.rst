@@ -2258,7 +2258,8 @@ listed here.
   ``ywm_rst_sync`` fails at time 0, before the first clock edge, and from
   seed 44 the assertion ``c_meets_step`` of ``ywm_dot_array`` does. The
   simulation stops there. We ran ``registers_after_reset`` from seeds 1 to
-  64, and these six failed. The tests were written from the documents
+  64, and these six failed. They failed the same way when the clock was
+  started low, so before the testbench drove any rising edge. The tests were written from the documents
   alone, so whether the assertions or the logic they watch are at fault
   has not been looked into.
 
