@@ -1037,7 +1037,9 @@ A stream is built from jobs, about seven in ten of them MMA jobs:
   four dimensions that may hang over every side of its tensor, so parts
   come in as zero fill. Metadata boxes stay in bounds, because a zero
   nibble is a duplicate index.
-* The job runs a chain of 1 to 4 MMAs into one region. The first takes C
+* The job runs a chain of 1 to 4 MMAs into one region, or of 8 to 40 in
+  about one job of seven whose MMAs take at most 128 steps, which can fill
+  the MMA queue. The first takes C
   from zero or, where the region holds words of an earlier job, from the
   accumulator. Later ones take it from the accumulator, some on part of
   the region with a shorter K. Descriptors that the format ignores carry

@@ -1,4 +1,3 @@
-import random
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -97,7 +96,7 @@ class SoakStream:
         self.memory = memory
         self.job_order = job_order
         self.rng = np.random.default_rng(seed)
-        self.py_rng = random.Random(seed)
+        self.chain_rng = np.random.default_rng([seed, 4])
         self.target = target_commands
         high = self.rng.random() < 0.3
         self.input_base = INPUT_HIGH if high else INPUT_BASE
@@ -112,7 +111,7 @@ class SoakStream:
         self.epoch = 0
         self.defined = {}  # (tile, column block) -> True for INT32 words, False for FP32
         self.counts = dict(mma=0, sparse=0, fp4=0, mixed=0, load=0, store=0, store_acc=0,
-                           jobs_mma=0, jobs_copy=0, epochs=0, nop_arrivals=0, reloads=0, store_acc_over=0)
+                           jobs_mma=0, jobs_copy=0, epochs=0, nop_arrivals=0, reloads=0, store_acc_over=0, long_chains=0)
         self.copy_output = None  # TensorEntry of the last copy job's first STORE
 
     # COMMAND COUNT
@@ -527,6 +526,11 @@ class SoakStream:
         blocks = [(tile, block) for block in range(col_block, col_block + n // 8)]
         c_from_acc = all(key in self.defined for key in blocks) and rng.random() < 0.5
         chain = int(rng.choice([1, 1, 2, 2, 3, 4]))
+        steps = n * k // (SLICES[a_name] * (2 if sparse else 1))
+        if steps <= 128 and self.chain_rng.random() < 0.15:
+            # a long chain of short MMAs, enough to fill the MMA queue
+            chain = int(self.chain_rng.integers(8, 41))
+            self.counts["long_chains"] += 1
         slice_k = SLICES[a_name] * (2 if sparse else 1)
         for index in range(chain):
             sub_n, sub_block, sub_k = n, col_block, k
