@@ -1074,7 +1074,7 @@ streams of ten, and WREADY stretches (as in
 ``mixed_stream_w_ready_stretches``) in one of five. The vector core idles
 in 0, 20 or 60% of the cycles. A quarter of the streams are sent in job
 order regardless of the free counts, so commands for a full queue are
-held at the port. Three streams in ten place their tensors in the top GiB
+held at the port. Three streams in ten place their tensors in the top 4 GiB
 of the 40-bit address space.
 
 Beside the checks of every top-level test, a soak case checks:

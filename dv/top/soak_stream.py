@@ -19,7 +19,7 @@ MMA_SLOTS = ((0, 7104), (7104, 14208))
 
 # GLOBAL MEMORY MAP
 INPUT_BASE = 0x10_0000_0000
-INPUT_HIGH = 0xFF_0000_0000  # the top GiB of the 40-bit space, below its last 192 MiB
+INPUT_HIGH = 0xFF_0000_0000  # in the top 4 GiB of the 40-bit space
 INPUT_WINDOW = 0x100_0000
 OUTPUT_BASE = 0x20_0000_0000
 OUTPUT_HIGH = 0xFE_0000_0000
@@ -110,8 +110,9 @@ class SoakStream:
         self.amax_index = 0
         self.epoch = 0
         self.defined = {}  # (tile, column block) -> True for INT32 words, False for FP32
-        self.counts = dict(mma=0, sparse=0, fp4=0, mixed=0, load=0, store=0, store_acc=0,
-                           jobs_mma=0, jobs_copy=0, epochs=0, nop_arrivals=0, reloads=0, store_acc_over=0, long_chains=0)
+        self.counts = dict(mma=0, sparse=0, fp4=0, mixed=0, long_chains=0, load=0, reloads=0,
+                           store=0, store_acc=0, store_acc_over=0, jobs_mma=0, jobs_copy=0,
+                           epochs=0, nop_arrivals=0)
         self.copy_output = None  # TensorEntry of the last copy job's first STORE
 
     # COMMAND COUNT
@@ -146,8 +147,12 @@ class SoakStream:
         self.stream.append(Sync(idle=True))
 
     def _epoch(self):
-        """Jobs on fresh barriers. Barriers of the first epoch are initialized in mid-stream
-        where every waiter would see them uninitialized before, later ones up front."""
+        """Jobs on fresh barriers.
+
+        Barriers that no command has used since reset can be initialized in mid-stream,
+        because a waiter finds them uninitialized until then. Half the streams do so in
+        their first epoch. Every other epoch initializes all its barriers up front.
+        """
         rng = self.rng
         self.counts["epochs"] += 1
         bars = list(rng.permutation(NUM_BARRIERS))
@@ -356,8 +361,8 @@ class SoakStream:
         while True:
             if reload:
                 size = self._reload_box()
-                count, row_chunks = int(np.prod(size[1:])), size[0] * self.copy_output.esize_bytes
-                row_chunks //= CHUNK
+                count = int(np.prod(size[1:]))
+                row_chunks = size[0] * self.copy_output.esize_bytes // CHUNK
             else:
                 count = int(rng.integers(1, 97) if rng.random() < 0.8 else
                             rng.integers(97, 1501))
