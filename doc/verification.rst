@@ -1075,7 +1075,10 @@ streams of ten, and WREADY stretches (as in
 in 0, 20 or 60% of the cycles. A quarter of the streams are sent in job
 order regardless of the free counts, so commands for a full queue are
 held at the port. Three streams in ten place their tensors in the top 4 GiB
-of the 40-bit address space.
+of the 40-bit address space. Three in ten keep to MMAs of at most two
+passes at N of 8 or 16 and copies of at most four rows of four chunks, so
+that more commands are in flight and the queues and barriers turn over
+faster.
 
 Beside the checks of every top-level test, a soak case checks:
 

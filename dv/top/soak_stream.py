@@ -97,6 +97,9 @@ class SoakStream:
         self.job_order = job_order
         self.rng = np.random.default_rng(seed)
         self.chain_rng = np.random.default_rng([seed, 4])
+        # Three streams in ten take short MMAs and small copies, so that many more commands
+        # are in flight and the queues and barriers turn over faster.
+        self.small = np.random.default_rng([seed, 5]).random() < 0.3
         self.target = target_commands
         high = self.rng.random() < 0.3
         self.input_base = INPUT_HIGH if high else INPUT_BASE
@@ -367,6 +370,8 @@ class SoakStream:
                 count = int(rng.integers(1, 97) if rng.random() < 0.8 else
                             rng.integers(97, 1501))
                 row_chunks = int(rng.integers(1, 33 if count < 97 else 5))
+                if self.small:
+                    count, row_chunks = min(count, 1 + count % 4), min(row_chunks, 4)
             stride = row_chunks + int(rng.choice([0, 0, 1, 3, 17]))
             offset = int(rng.integers(0, LINE_CHUNKS))
             if offset + (count - 1) * stride + row_chunks <= COPY_SLOT[1] - COPY_SLOT[0]:
@@ -429,6 +434,9 @@ class SoakStream:
             k = passes * SLICES[a_name] * (2 if sparse else 1)
             blocks = int(rng.choice([rng.integers(1, 9), rng.integers(9, 17),
                                      rng.integers(17, 33)], p=[0.55, 0.3, 0.15]))
+            if self.small:
+                passes, blocks = min(passes, 2), min(blocks, 2)
+                k = passes * SLICES[a_name] * (2 if sparse else 1)
             n = 8 * blocks
             layout = self._operand_layout(a_name, b_name, sparse, k, n)
             if layout is not None:
