@@ -5,7 +5,7 @@ import numpy as np
 from command_agent import Sync
 from model import commands as cm
 from model import stimulus as operands
-from model.engine import NUM_BARRIERS, TMEM_CHUNKS, TensorEntry
+from model.engine import NUM_BARRIERS, TMEM_CHUNKS, TensorEntry, box_rows
 from tb_epilogue import OUT_ESIZE, random_words
 from tb_formats_staging import FORMAT_CODES, SLICES, random_operand
 
@@ -293,25 +293,6 @@ class SoakStream:
         base = window + CHUNK * int(self.rng.integers(0, 256))
         return base, [stride1, stride2, stride3], stride3 * extent[3]
 
-    def _box_row_addresses(self, esize, base, strides, start, size, extent):
-        """(box row, first in-bounds element, end element, byte address) of in-bounds rows."""
-        e = cm.ESIZE_BYTES[esize]
-        low = max(0, -start[0])
-        high = min(size[0], extent[0] - start[0])
-        rows = []
-        index = 0
-        for i3 in range(size[3]):
-            for i2 in range(size[2]):
-                for i1 in range(size[1]):
-                    coords = (start[1] + i1, start[2] + i2, start[3] + i3)
-                    inside = all(0 <= c < extent[d + 1] for d, c in enumerate(coords))
-                    if inside and high > low:
-                        address = base + (start[0] + low) * e + sum(
-                            c * strides[d] for d, c in enumerate(coords))
-                        rows.append((index, low, high, address))
-                    index += 1
-        return rows
-
     def box_load(self, rows, desc, window, fill=True):
         """TENSOR and LOAD that put rows (count x row bytes) at desc through a random box.
 
@@ -326,9 +307,10 @@ class SoakStream:
         base, strides, total = self._tensor_layout(window, esize, extent)
         flat = rows.reshape(-1)
         self.memory.write(base, np.resize(flat, total))
-        for index, low, high, address in self._box_row_addresses(esize, base, strides, start,
-                                                                 size, extent):
-            self.memory.write(address, rows[index, low * e:high * e])
+        entry = TensorEntry(esize, base, extent, strides)
+        for index, (low, high), address in box_rows(entry, start, size):
+            if address is not None:
+                self.memory.write(address, rows[index, low * e:high * e])
         table = self._next_load_table()
         tensor = cm.Tensor(index=table, esize=esize, base=base, extent=extent, stride=strides,
                            qsel=cm.Q_LOAD)

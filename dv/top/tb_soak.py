@@ -11,7 +11,7 @@ from model import commands as cm
 from model.engine import NUM_BARRIERS, QUEUE_DEPTH
 from soak_stream import SoakStream
 from tb_formats_staging import FULL_BUILD, check_no_new_faults
-from tb_traffic import w_ready_stretches
+from tb_traffic import begin, w_ready_stretches
 
 # cycles without a retirement, while commands are outstanding, that count as a hang
 PROGRESS_CYCLES = 60000
@@ -166,12 +166,6 @@ async def check_end_state(env, enable):
 
 def stream_length(seed):
     return int(np.random.default_rng(seed).integers(30, 201))
-
-
-def begin(env):
-    env.memory.pages.clear()
-    env.memory.pages.update(env.initial.copy().pages)
-    return env.new_model()
 
 
 async def soak(dut, seed, commands):
