@@ -598,7 +598,10 @@ completion. Every test runs these checks:
   Every completed command must have moved each in-bounds byte of its box.
   The one exception is the absolute-maximum word of a STORE_ACC, which
   may land on an element of its own tile and is then written a second
-  time. A write that meets an earlier write still awaiting its B response
+  time. A one-beat burst at the word's address is taken as that word once
+  its STORE_ACC has addressed the whole tile box, so that a younger
+  STORE_ACC over the same box does not take the word as bytes of its own.
+  A write that meets an earlier write still awaiting its B response
   fails too;
 * no AXI valid sampled high at an edge in reset from the second on, and no
   AXI valid, ``cmd_ready_o`` or ``pready_o`` sampled high at an edge before
@@ -1110,6 +1113,13 @@ soak injects no error and no reset.
      - The stream of seed 5 cut to 30 commands, from the random initial
        state of simulator seeds 5, 7, 10, 12 and 44 instead of 1. All but seed 7 are known
        issues (see Known issues).
+   * - ``store_acc_over_own_amax``
+     - Reduced from seed 1111: a raw STORE_ACC of 64 columns whose absolute
+       maximum lands on an element of its own box, then a raw STORE_ACC of
+       40 columns into the same box. The box checker gave the first one's
+       amax burst to the second, and then failed the second one's row over
+       it as a second write of the first. The engine was right, and the
+       box checker now takes that burst as the amax word.
    * - ``soak_seed_<n>`` of ``test_soak_long``
      - ``YWM_SOAK_SEEDS`` streams (100 by default) from seed
        ``YWM_SOAK_FIRST_SEED`` (1000), each of 30 to 200 commands as its

@@ -111,6 +111,7 @@ class CommandBytes:
     claimed: Intervals = field(default_factory=Intervals)  # addressed by an AR or AW
     written: Intervals = field(default_factory=Intervals)  # strobed W bytes
     rewrite: tuple = None  # the amax element, once its burst may write it again
+    amax_seen: bool = False  # the burst of the amax word has been matched
 
 
 @dataclass
@@ -201,7 +202,7 @@ class AxiChecker:
                 for _, (lo, hi), address in box_rows(entry, command.start, size)
                 if address is not None]
 
-    def _owner(self, queue, low, claim_of, exclusive_claims=True):
+    def _owner(self, queue, low, claim_of, exclusive_claims=True, one_beat=False):
         """Oldest tracked command whose box gives the burst a claim not yet taken.
 
         Commands that the model completes come first. A faulted or cancelled command keeps
@@ -215,8 +216,12 @@ class AxiChecker:
         tracked = sorted(self._tracked(queue),
                          key=lambda record: (status.get(record.seq, "done") != "done",
                                              record.seq))
+        amax = self._amax_burst(low, tracked) if one_beat else None
+        if amax is not None:
+            return amax
         refused = None
         rewrite = None
+        owner = None
         for record in tracked:
             claim = claim_of(record)
             if claim is None:
@@ -224,16 +229,41 @@ class AxiChecker:
             exclusive = exclusive_claims or record.opcode != cm.OP_STORE_ACC
             taken = (record.claimed if exclusive else record.written).overlap(*claim)
             if taken is None:
-                return record, claim
+                owner = (record, claim)
+                break
             if not exclusive and rewrite is None and self._amax_rewrite(record, claim):
                 rewrite = (record, claim)
             refused = refused or (record.seq, taken)
         # only a burst that no command can take as new bytes may be an amax rewrite
-        if rewrite is not None:
-            record, claim = rewrite
-            record.rewrite = (claim[0], claim[0] + 4)
-            return rewrite
-        return None, refused
+        if owner is None and rewrite is not None:
+            owner = rewrite
+            owner[0].rewrite = (owner[1][0], owner[1][0] + 4)
+        if owner is None:
+            return None, refused
+        addresses = getattr(self.env.model, "amax_addresses", {})
+        if one_beat and addresses.get((queue, owner[0].seq)) == low:
+            owner[0].amax_seen = True
+        return owner
+
+    def _amax_burst(self, low, tracked):
+        """The STORE_ACC whose amax word a one-beat burst at low writes, if any.
+
+        The word follows every burst of its tile and comes before every burst of a younger
+        store, so a one-beat burst at the word's address is that word once the tile has
+        addressed its whole box. Without this, a younger STORE_ACC over the same box could
+        take the word as bytes of its own.
+        """
+        addresses = getattr(self.env.model, "amax_addresses", {})
+        for record in sorted(tracked, key=lambda item: item.seq):
+            if (record.amax and not record.amax_seen
+                    and addresses.get((cm.Q_STORE, record.seq)) == low
+                    and record.claimed.missing(record.box) is None):
+                record.amax_seen = True
+                claim = (low, low + 4)
+                if record.written.overlap(*claim) is not None:
+                    record.rewrite = claim
+                return record, claim
+        return None
 
     @staticmethod
     def _amax_rewrite(record, claim):
@@ -309,7 +339,8 @@ class AxiChecker:
                 return (low, high) if high <= run[1] else None
             # a STORE_ACC burst may run past its box in its last beat, strobes low there
             return (low, min(high, run[1])) if high <= run[1] or run[1] > last_beat else None
-        owner, claim = self._owner(cm.Q_STORE, low, claim_of, exclusive_claims=False)
+        owner, claim = self._owner(cm.Q_STORE, low, claim_of, exclusive_claims=False,
+                                   one_beat=length == 0)
         if owner is None:
             where = (f"writes {claim[1]:#x} of store {claim[0]} a second time" if claim
                      else "lies outside the box of every accepted store")

@@ -52,12 +52,14 @@ class SampledEngine(Engine):
 
     The metadata of a sparse MMA is read when the model executes the MMA, because a later
     LOAD may overwrite it before the end of the stream. The start address of every box row
-    is kept for the burst cover points.
+    is kept for the burst cover points, and the address of every absolute maximum that a
+    STORE_ACC writes for the box checker.
     """
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.row_starts = {}  # (queue, seq) -> start addresses of the in-bounds box rows
+        self.amax_addresses = {}  # (queue, seq) -> address of the amax word of a STORE_ACC
 
     def _execute(self, queue, seq, command):
         result = super()._execute(queue, seq, command)
@@ -67,6 +69,11 @@ class SampledEngine(Engine):
             self.row_starts[(queue, seq)] = sorted(
                 address for _, _, address in box_rows(table[command.tensor], command.start, size)
                 if address is not None)
+        if command.opcode == cm.OP_STORE_ACC and command.amax_en:
+            for _, _, address in box_rows(self.tables[1][command.amax_tensor],
+                                          command.amax_start, [1, 1, 1, 1]):
+                if address is not None:
+                    self.amax_addresses[(queue, seq)] = address
         cover_points.sample_execution(self, command, result)
         return result
 

@@ -7,10 +7,11 @@ from cocotb.triggers import RisingEdge
 
 from env import (REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_POINTERS0, REG_RETIRED0, CheckFailure,
                  Env, MemoryTiming, Sync, pause_pattern, watchdog)
+import stimulus as st
 from model import commands as cm
 from model.engine import NUM_BARRIERS, QUEUE_DEPTH
 from soak_stream import SoakStream
-from tb_formats_staging import FULL_BUILD, check_no_new_faults
+from tb_formats_staging import FULL_BUILD, Staging, check_no_new_faults, mma, random_operand
 from tb_traffic import begin, w_ready_stretches
 
 # cycles without a retirement, while commands are outstanding, that count as a hang
@@ -204,3 +205,32 @@ async def soak_stream(dut):
     seed = int(os.environ["YWM_SOAK_SEED"])
     commands = int(os.environ.get("YWM_SOAK_COMMANDS", stream_length(seed)))
     await soak(dut, seed, commands)
+
+
+# REDUCED CASES
+@cocotb.test()
+async def store_acc_over_own_amax(dut):
+    """From seed 1111: a raw STORE_ACC whose amax word lands in its own box, and a second
+    STORE_ACC over part of that box. The second one's data must stand over the amax word,
+    and the box checker must give the amax burst to the first."""
+    env = Env(dut, seed=1111, timing=MemoryTiming(write_latency=(1, 30), w_stall=0.1,
+                                                  b_stall=0.1), features=FULL_BUILD)
+    await env.start()
+    rng = np.random.default_rng(1111)
+    builder = st.Builder()
+    staging = Staging(env.initial, 0x1000_0000)
+    a = random_operand(rng, "fp16", 64, 16).stage(staging)
+    b = random_operand(rng, "fp16", 64, 16).stage(staging)
+    loaded = staging.finish(builder)
+    done = builder.barrier(1, qsel=cm.Q_MMA)
+    builder.add(mma(a, b, 64, tile=0, col_block=8).wait(loaded, 0).arrive(done))
+    base, extent, stride = 0x20_0150_0AC0, [58, 66, 2, 1], [240, 15840, 31728]
+    st.fill_random(env.initial, rng, base, stride[2])
+    builder.store_tensor(1, cm.ESZ_4, base, extent, stride)
+    builder.add(cm.StoreAcc(tensor=1, start=[0, 1, 0, 0], tile=0, col_block=8, n=64,
+                            out_fmt=cm.OUT_RAW, amax_en=True, amax_tensor=1,
+                            amax_start=[3, 3, 0, 0]).wait(done, 0))
+    builder.add(cm.StoreAcc(tensor=1, start=[0, 1, 0, 0], tile=0, col_block=8, n=40,
+                            out_fmt=cm.OUT_RAW).wait(done, 0))
+    begin(env)
+    await run_soak(env, builder.stream, range(NUM_BARRIERS), 40000, 0)

@@ -22,6 +22,9 @@ FIXED_STREAMS = {5: 40, 9: 40}
 LONG_SEEDS = int(os.environ.get("YWM_SOAK_SEEDS", "100"))
 LONG_FIRST_SEED = int(os.environ.get("YWM_SOAK_FIRST_SEED", "1000"))
 
+# Reduced cases of soak failures
+NAMED_CASES = ["store_acc_over_own_amax"]
+
 # A short stream from other random initial states, case -> simulator seed
 INITIAL_STATE_STREAM = (5, 30)
 INITIAL_STATES = {"initial_state_5": 5, "initial_state_7": 7, "initial_state_10": 10,
@@ -71,3 +74,8 @@ def test_soak_long(top_runner, testcase):
 def test_soak_initial_state(top_runner, testcase):
     _stream(top_runner, *INITIAL_STATE_STREAM, initial_state=INITIAL_STATES[testcase])
 
+
+
+@pytest.mark.parametrize("testcase", [_case(name) for name in NAMED_CASES])
+def test_soak_case(top_runner, testcase):
+    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_soak", TOP_DIR, testcase=testcase, seed=1)
