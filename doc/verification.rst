@@ -1125,6 +1125,44 @@ soak injects no error and no reset.
        ``YWM_SOAK_FIRST_SEED`` (1000), each of 30 to 200 commands as its
        seed draws, with ``make test-top-long`` only
 
+We ran the soak cases of ``make test-top-long`` alone, through pytest
+with two workers on two cores, in two runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Run
+     - Streams (commands)
+     - AR and AW bursts checked
+     - Streams with a full load, MMA and store queue
+     - Time per stream, median and longest
+   * - Seeds 1000 to 1199, before the long chains and the short streams
+       were added
+     - 200 (24,736, 35 to 212 a stream)
+     - 323,346 and 205,696
+     - 136, 15 and 50
+     - 26 s and 92 s
+   * - Seeds 2000 to 2119, the generator as it stands
+     - 120 (14,366, 33 to 206 a stream)
+     - 145,005 and 100,650
+     - 77, 44 and 23
+     - 19 s and 71 s
+
+In the first run, seeds 1111, 1135, 1159 and 1167 failed in the box checker
+on the case of ``store_acc_over_own_amax``. With the corrected checker all
+four passed, with the generator of that run. Every other stream passed at
+once. So in all 320 streams every command retired as the model retired it,
+with no unexpected fault and no hang, and every byte in memory equal to
+the model's. The second run had 72 long chains in 50 streams, 31 streams
+of short MMAs and 25 sent in job order. The cover points of the soak hit
+every bin except those of errors, resets, duplicate 2:4 indices and some
+APB registers, which the soak does not use.
+
+The eight cases of ``test_soak.py`` in ``make test`` took 34 s in all with
+one worker on two cores. The times per stream above are those of one worker
+on a machine that other work shared.
+
 Error paths
 ~~~~~~~~~~~
 

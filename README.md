@@ -296,6 +296,7 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | Chained K = 16, N = 8 MMAs on one tile | 8 cycles per MMA, no idle array cycle | at most one idle cycle | `make test` (seq unit test and top level) |
 | Long MMA of every format and the mixed FP8 pair | one array step per cycle | one per cycle | `make test` (top level) |
 | Dependent chains of 2 and 6 MMAs at N = 8, 16 and 24 over one to four passes, FP16, E4M3, INT8 and sparse FP16 | no idle array cycle in any of the 48 shapes (8 cycles per one-pass N = 8 MMA) | at most one idle cycle at K = 16, and none in every shape (Interface, MMA issue) | `make test` (top level) |
+| Soak: random streams of 30 to 200 mixed commands of every kind and format, under random memory timing and backpressure | 320 streams (39,102 commands): every byte, retirement count, error log and barrier equal to the model's, no hang | every output bit equal to the model, every command retired once in queue order | `make test-top-long` (soak cases) |
 | Long sparse MMA at N = 8 and N = 256, FP16 and FP4 | one array step per cycle | one per cycle | `make test` (top level) |
 | Chained MMAs at N = 8 and K = 32, sparse FP16 (one pass) and dense FP16 (two passes), beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | one array step per cycle in both cases (8 and 16 cycles per MMA) | one per cycle apart from B, at most 5 cycles per 4 steps in the banks of B | `make test` (top level) |
 | Chained two-pass sparse FP4 MMAs with scales at N = 8 and K = 256 beside a 48 KiB LOAD into tile memory, apart from the banks of B and in them | 16.00 and 16.71 cycles per MMA of 16 steps | at most 5 cycles per 4 steps in both cases | `make test` (top level) |
