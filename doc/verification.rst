@@ -1042,11 +1042,10 @@ A stream is built from jobs, about seven in ten of them MMA jobs:
   nibble is a duplicate index.
 * The job runs a chain of 1 to 4 MMAs into one region, or of 8 to 40 in
   about one job of seven whose MMAs take at most 128 steps, which can fill
-  the MMA queue. The first takes C
-  from zero or, where the region holds words of an earlier job, from the
-  accumulator. Later ones take it from the accumulator, some on part of
-  the region with a shorter K. Descriptors that the format ignores carry
-  random values.
+  the MMA queue. The first takes C from zero or, where the region holds
+  words of an earlier job, from the accumulator. Later ones take it from
+  the accumulator, some on part of the region with a shorter K.
+  Descriptors that the format ignores carry random values.
 * One or two STORE_ACCs read the region or part of it, in a random output
   format with random ReLU, scale, bias and absolute maximum, into a tensor
   whose edges clip the tile. One in twenty takes ``acc_int`` against the
@@ -1060,9 +1059,9 @@ A stream is built from jobs, about seven in ten of them MMA jobs:
 
 Each job has a barrier that its LOADs arrive on with their bytes. Where
 the barrier is initialized up front, a NOP of a random queue arrives on it
-too in three jobs of ten. Each MMA slot has a barrier
-that the last MMA of every job in it arrives on and one that its last
-store arrives on, and the copy slot has the latter. These count one phase
+too in three jobs of ten. Each MMA slot has a barrier that the last MMA of
+every job in it arrives on and one that its last store arrives on, and
+the copy slot has the latter. These count one phase
 per use of the slot, so their phase bit flips many times in a stream. An
 MMA that overwrites columns still being stored waits, through a NOP, for
 the store of the latest MMA job. Barriers are initialized again between
@@ -1111,8 +1110,8 @@ soak injects no error and no reset.
    * - ``initial_state_5``, ``initial_state_7``, ``initial_state_10``,
        ``initial_state_12``, ``initial_state_44``
      - The stream of seed 5 cut to 30 commands, from the random initial
-       state of simulator seeds 5, 7, 10, 12 and 44 instead of 1. All but seed 7 are known
-       issues (see Known issues).
+       state of simulator seeds 5, 7, 10, 12 and 44 instead of 1. All but
+       seed 7 are known issues (see Known issues).
    * - ``store_acc_over_own_amax``
      - Reduced from seed 1111: a raw STORE_ACC of 64 columns whose absolute
        maximum lands on an element of its own box, then a raw STORE_ACC of
@@ -1155,9 +1154,10 @@ four passed, with the generator of that run. Every other stream passed at
 once. So in all 320 streams every command retired as the model retired it,
 with no unexpected fault and no hang, and every byte in memory equal to
 the model's. The second run had 72 long chains in 50 streams, 31 streams
-of short MMAs and 25 sent in job order. The cover points of the soak hit
-every bin except those of errors, resets, duplicate 2:4 indices and some
-APB registers, which the soak does not use.
+of short MMAs and 25 sent in job order. Over both runs the soak hit 198
+of the 282 cover point bins. The others are those of faults, AXI errors,
+the error log, resets, duplicate 2:4 indices, PSLVERR and the APB
+registers that the soak does not read.
 
 The eight cases of ``test_soak.py`` in ``make test`` took 34 s in all with
 one worker on two cores. The times per stream above are those of one worker
