@@ -605,7 +605,10 @@ completion. Every test runs these checks:
   Every completed command must have moved each in-bounds byte of its box.
   The one exception is the absolute-maximum word of a STORE_ACC, which
   may land on an element of its own tile and is then written a second
-  time. A write that meets an earlier write still awaiting its B response
+  time. A one-beat burst at the word's address is taken as that word once
+  its STORE_ACC has addressed the whole tile box, so that a younger
+  STORE_ACC over the same box does not take the word as bytes of its own.
+  A write that meets an earlier write still awaiting its B response
   fails too;
 * no AXI valid sampled high at an edge in reset from the second on, and no
   AXI valid, ``cmd_ready_o`` or ``pready_o`` sampled high at an edge before
@@ -1023,6 +1026,149 @@ The sparse FP4 chain loses cycles only with the LOAD in the banks of B
      - 16.71
      - 20
      - 86 and 288
+
+Soak
+~~~~
+
+The soak runs long random streams that mix every command kind and format of
+the default build, to look for data corruption and hangs beyond the fixed
+streams. ``dv/top/soak_stream.py`` builds a stream from a seed, and
+``tb_soak.py`` runs it in the environment above with every check of the
+other top-level tests. The model runs the queues in turn, so the stream
+orders every access that two queues share through a barrier.
+
+A stream is built from jobs, about seven in ten of them MMA jobs:
+
+* An MMA job draws a format pair (every pair, E4M3 with E5M2 both ways,
+  INT8 and FP4 with block scales), 2:4 sparsity in three jobs of ten, 1 to
+  8 passes, N from 8 to 256, a tile and a column offset. Its operands,
+  metadata and scales are loaded into one of two tile-memory slots at
+  random conflict-free strides and swizzles. Each LOAD takes a box of one to
+  four dimensions that may hang over every side of its tensor, so parts
+  come in as zero fill. Metadata boxes stay in bounds, because a zero
+  nibble is a duplicate index.
+* The job runs a chain of 1 to 4 MMAs into one region, or of 8 to 40 in
+  about one job of seven whose MMAs take at most 128 steps, which can fill
+  the MMA queue. The first takes C from zero or, where the region holds
+  words of an earlier job, from the accumulator. Later ones take it from
+  the accumulator, some on part of the region with a shorter K.
+  Descriptors that the format ignores carry random values.
+* One or two STORE_ACCs read the region or part of it, in a random output
+  format with random ReLU, scale, bias and absolute maximum, into a tensor
+  whose edges clip the tile. One in twenty takes ``acc_int`` against the
+  words the region holds. The maximum goes to its own element, out of
+  bounds or onto the tile's own box. Three jobs in ten also STORE A back
+  from tile memory.
+* A copy job loads random bytes at any stride and swizzle into a third
+  slot and stores them back through one or two clipped boxes. Four in ten
+  load instead a box over the tensor that the last copy job stored, after
+  that job's B responses.
+
+Each job has a barrier that its LOADs arrive on with their bytes. Where
+the barrier is initialized up front, a NOP of a random queue arrives on it
+too in three jobs of ten. Each MMA slot has a barrier that the last MMA of
+every job in it arrives on and one that its last store arrives on, and
+the copy slot has the latter. These count one phase
+per use of the slot, so their phase bit flips many times in a stream. An
+MMA that overwrites columns still being stored waits, through a NOP, for
+the store of the latest MMA job. Barriers are initialized again between
+epochs, which start once every command has retired. In half the streams
+the first epoch initializes the barriers of its jobs in mid-stream.
+
+Each stream also draws its memory timing: a read latency whose upper bound
+is 8, 40, 120 or 250 cycles, a write latency of up to 4, 30 or 100 cycles,
+ready and valid gaps in 0, 10, 30 or 50% of the cycles on each of the five
+channels, interleaved R beats and out-of-order completion each in eight
+streams of ten, and WREADY stretches (as in
+``mixed_stream_w_ready_stretches``) in one of five. The vector core idles
+in 0, 20 or 60% of the cycles. A quarter of the streams are sent in job
+order regardless of the free counts, so commands for a full queue are
+held at the port. Three streams in ten place their tensors in the top 4 GiB
+of the 40-bit address space. Three in ten keep to MMAs of at most two
+passes at N of 8 or 16 and copies of at most four rows of four chunks, so
+that more commands are in flight and the queues and barriers turn over
+faster.
+
+Beside the checks of every top-level test, a soak case checks:
+
+* every 256 cycles, RETIRED and POINTERS of each queue: RETIRED never
+  falls and never passes the commands accepted, the retire pointer
+  follows it and the occupancy stays within what is accepted and not
+  retired;
+* a hang: no retirement for 60,000 cycles while commands are outstanding,
+  and the cycle watchdog of 100,000 cycles plus 4,000 per command;
+* at the end, every queue empty with its dispatch and retire pointers on
+  the accepted count, RETIRED, the error log, the halted bits and the state
+  of all 32 barriers equal to the model, IRQ_STATUS equal to the model's,
+  and no fault.
+
+The port does not show which command retires, so retirement in queue
+order is seen only through these counts and through the results. The
+soak injects no error and no reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test (``test_soak.py``)
+     - Stream
+   * - ``soak_seed_5``, ``soak_seed_9``
+     - The streams of seeds 5 and 9, of 40 commands each (``make test``)
+   * - ``initial_state_5``, ``initial_state_7``, ``initial_state_10``,
+       ``initial_state_12``, ``initial_state_44``
+     - The stream of seed 5 cut to 30 commands, from the random initial
+       state of simulator seeds 5, 7, 10, 12 and 44 instead of 1. All but
+       seed 7 are known issues (see Known issues).
+   * - ``store_acc_over_own_amax``
+     - Reduced from seed 1111: a raw STORE_ACC of 64 columns whose absolute
+       maximum lands on an element of its own box, then a raw STORE_ACC of
+       40 columns into the same box. The box checker gave the first one's
+       amax burst to the second, and then failed the second one's row over
+       it as a second write of the first. The engine was right, and the
+       box checker now takes that burst as the amax word.
+   * - ``soak_seed_<n>`` of ``test_soak_long``
+     - ``YWM_SOAK_SEEDS`` streams (100 by default) from seed
+       ``YWM_SOAK_FIRST_SEED`` (1000), each of 30 to 200 commands as its
+       seed draws, with ``make test-top-long`` only
+
+We ran the soak cases of ``make test-top-long`` alone, through pytest
+with two workers on two cores, in two runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Run
+     - Streams (commands)
+     - AR and AW bursts checked
+     - Streams with a full load, MMA and store queue
+     - Time per stream, median and longest
+   * - Seeds 1000 to 1199, before the long chains and the short streams
+       were added
+     - 200 (24,736, 35 to 212 a stream)
+     - 323,346 and 205,696
+     - 136, 15 and 50
+     - 26 s and 92 s
+   * - Seeds 2000 to 2119, the generator as it stands
+     - 120 (14,366, 33 to 206 a stream)
+     - 145,005 and 100,650
+     - 77, 44 and 23
+     - 19 s and 71 s
+
+In the first run, seeds 1111, 1135, 1159 and 1167 failed in the box checker
+on the case of ``store_acc_over_own_amax``. With the corrected checker all
+four passed, with the generator of that run. Every other stream passed at
+once. So in all 320 streams every command retired as the model retired it,
+with no unexpected fault and no hang, and every byte in memory equal to
+the model's. The second run had 72 long chains in 50 streams, 31 streams
+of short MMAs and 25 sent in job order. Over both runs the soak hit 198
+of the 282 cover point bins. The others are those of faults, AXI errors,
+the error log, resets, duplicate 2:4 indices, PSLVERR and the APB
+registers that the soak does not read.
+
+The eight cases of ``test_soak.py`` in ``make test`` took 34 s in all with
+one worker on two cores. The times per stream above are those of one worker
+on a machine that other work shared.
 
 Error paths
 ~~~~~~~~~~~
@@ -2195,7 +2341,9 @@ Make targets
        of the tree against its named cases (see Mutation testing)
    * - ``make test-top-long``
      - Every top-level test, including ``random_stream_seed_11`` and
-       ``random_stream_seed_12``, which take over 100 s of simulation each
+       ``random_stream_seed_12``, which take over 100 s of simulation each,
+       and the soak streams of ``test_soak_long`` (``YWM_SOAK_SEEDS`` and
+       ``YWM_SOAK_FIRST_SEED`` set their number and first seed)
    * - ``make test-gemm``
      - The GEMM utilization runs alone, with their figures printed
    * - ``make test-model``, ``make test-unit``, ``make test-top``
@@ -2471,6 +2619,18 @@ missed targets and the sign-off runs not yet made.
   of Interface holds only while every read is granted at once. With the
   LOAD kept off the banks of B the chain loses no cycle
   (``mma_rate_fp4_load_other_banks``).
+
+* ``initial_state_5``, ``initial_state_10``, ``initial_state_12`` and
+  ``initial_state_44`` in ``dv/top/test_soak.py``. Every other top-level
+  case runs from the random initial state of simulator seed 1. From seeds
+  5, 10, 12, 38 and 50 the concurrent assertion ``release_in_order`` of
+  ``ywm_rst_sync`` fails at time 0, before the first clock edge, and from
+  seed 44 the assertion ``c_meets_step`` of ``ywm_dot_array`` does. The
+  simulation stops there. We ran ``registers_after_reset`` from seeds 1 to
+  64, and these six failed. They failed the same way when the clock was
+  started low, so before the testbench drove any rising edge. The tests were written from the documents
+  alone, so whether the assertions or the logic they watch are at fault
+  has not been looked into.
 
 Not covered yet
 ---------------
