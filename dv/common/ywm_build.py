@@ -104,7 +104,7 @@ def locked(path):
 
 def build(name, toplevel, filelists, extra_sources=(), parameters=None,
           defines=None, extra_args=(), ports_only=False, log_file=None, fast_opt="-O1",
-          coverage=COVERAGE):
+          coverage=COVERAGE, hier_blocks=True):
     """Build toplevel with Verilator and return the runner.
 
     The build directory is named after the configuration (toplevel, sources, parameters
@@ -117,6 +117,8 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
 
     With coverage, the model counts line, branch and cover-point hits of rtl/, and each
     test run writes them to coverage.dat in its own run directory.
+
+    With hier_blocks cleared, the modules of HIER_BLOCKS are inlined like any other.
     """
     sources, incdirs = [], []
     for flist in filelists:
@@ -126,7 +128,7 @@ def build(name, toplevel, filelists, extra_sources=(), parameters=None,
     sources += [Path(s).resolve() for s in extra_sources]
     if coverage:
         sources.insert(0, REPO / "dv" / "common" / "coverage_waivers.vlt")
-    hierarchical = toplevel not in HIER_BLOCKS and any(s.stem in HIER_BLOCKS for s in sources)
+    hierarchical = hier_blocks and toplevel not in HIER_BLOCKS and any(s.stem in HIER_BLOCKS for s in sources)
     if hierarchical:
         sources.insert(0, HIER_CONFIG)
     parameters = dict(parameters or {})

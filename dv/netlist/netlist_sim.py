@@ -216,6 +216,13 @@ MODEL_INSTANCES = 1000
 # to the part of the first flop in its fan-out cone, so combinational paths
 # cross only from a lower part to a higher one.
 PARTS = {"ywm_seq": 8}
+
+# Units whose netlist both drives the dot units and reads their results. Verilator
+# sees a library as combinational from every input to every output, so such a
+# netlist closes a loop through the dot unit's hierarchical block. The loop then
+# takes in the block wrapper's call counter, which changes on every evaluation and
+# never settles, so the top level of these runs keeps the dot unit inlined as RTL.
+DOT_LOOP_UNITS = {"ywm_seq"}
 ASYNC_PINS = {"SETN", "RESETN"}
 PIN = re.compile(r"^\s+\.(\w+)\((.*)\),?\s*$")
 CELL_START = re.compile(r"^\s+(\w+)\s+(\S+)\s*\($")
@@ -622,7 +629,8 @@ def top_build(modules, build, log=None):
                                      *(path for sources, _ in files for path in sources)],
                       extra_args=[f"-I{REPO / 'rtl' / 'include'}",
                                   *(str(path) for _, archives in files for path in archives)],
-                      ports_only=True, coverage=False, log_file=log)
+                      ports_only=True, coverage=False, log_file=log,
+                      hier_blocks=not DOT_LOOP_UNITS & set(modules))
     return runner, f"netlist_top_{tag}"
 
 
