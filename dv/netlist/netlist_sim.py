@@ -62,6 +62,8 @@ DOT_CASES = [
 
 PEAK = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 WALL = re.compile(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)")
+# A loop that Verilator breaks at this variable of a generated wrapper never settles.
+COUNTER_CUT = re.compile(r"%Warning-UNOPTFLAT: .*Circular combinational logic: '([^']*last_combo_seqnum__V)'")
 UP_TO_DATE = re.compile(r"^- Verilator: Built from 0\.000 MB sources in 0 modules", re.MULTILINE)
 
 
@@ -588,6 +590,8 @@ def verilate_library(archive, folder, models, build):
              "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"], log)
     else:
         compile_peak, compile_wall = float("nan"), "?"
+    if made:
+        settled_wrapper(name, directory, folder)
     # Verilator reports no module read when its output was already up to date.
     if made and UP_TO_DATE.search(log.read_text()):
         say(f"block {name}: library up to date, not rebuilt")
@@ -595,6 +599,35 @@ def verilate_library(archive, folder, models, build):
         say(f"block {name}: verilated at {verilate_peak:.2f} GiB in {verilate_wall}, compiled at "
             f"{compile_peak:.2f} GiB in {compile_wall}{'' if made else ', FAILED, see ' + str(log)}")
     return made
+
+
+def settled_wrapper(name, directory, folder):
+    """Write the wrapper of library name with a select that settles, and return its file.
+
+    The generated wrapper picks the clocked or the combinational outputs by the
+    library's call counter, which changes on every call. When the wrapper sits in a
+    loop of libraries, Verilator may break the loop at that counter and then never
+    settles. This copy counts clock events instead, which change only at an edge.
+    """
+    text = (directory / f"{name}.sv").read_text()
+    edits = [
+        (r"time last_combo_seqnum__V;", "longint unsigned combo_edges__V;"),
+        (r"time last_seq_seqnum__V;", "longint unsigned seq_edges__V;"),
+        (rf"last_combo_seqnum__V = ({name}_protectlib_combo_update\((?:[^;]*?)\n\s*\));",
+         r"void'(\1);\n        combo_edges__V = seq_edges__V;"),
+        (rf"last_seq_seqnum__V <= ({name}_protectlib_seq_update\((?:[^;]*?)\n\s*\));",
+         r"void'(\1);\n        seq_edges__V <= seq_edges__V + 1;"),
+        (r"last_seq_seqnum__V > last_combo_seqnum__V", "seq_edges__V != combo_edges__V"),
+    ]
+    for pattern, replacement in edits:
+        text, found = re.subn(pattern, replacement, text)
+        if found != 1:
+            sys.exit(f"netlist: FAIL, the wrapper of {name} does not have the expected form ({pattern})")
+    if "seqnum" in text:
+        sys.exit(f"netlist: FAIL, the wrapper of {name} still reads a call counter")
+    wrapper = folder / f"{name}_wrapper.sv"
+    write_if_changed(wrapper, text)
+    return wrapper
 
 
 def run_prepare(args):
@@ -611,7 +644,7 @@ def library_files(module, build):
     entries = [line.split(" ", 1) for line in (folder / "libraries.txt").read_text().splitlines()]
     names = [value for kind, value in entries if kind == "library"]
     sources = [Path(value) for kind, value in entries if kind == "source"]
-    sources += [folder / name / f"{name}.sv" for name in names]
+    sources += [folder / f"{name}_wrapper.sv" for name in names]
     return sources, [folder / name / f"lib{name}.a" for name in names]
 
 
@@ -656,6 +689,11 @@ def top_run(results, modules, build, parts, jobs):
     say(f"top level with {tag} as netlist: built at {peak:.2f} GiB in {wall}"
         f"{'' if built else ', FAILED, see ' + str(log)}")
     if not built:
+        return False
+    counters = sorted(set(COUNTER_CUT.findall(log.read_text())))
+    if counters:
+        say(f"top level with {tag} as netlist FAIL, Verilator breaks a loop at a wrapper's call "
+            f"counter, which never settles: {', '.join(counters)}")
         return False
 
     from cocotb_tools.runner import get_results
