@@ -602,25 +602,27 @@ def verilate_library(archive, folder, models, build):
 
 
 def settled_wrapper(name, directory, folder):
-    """Write the wrapper of library name with a select that settles, and return its file.
+    """Write the wrapper of library name with outputs that settle in a loop, and return its file.
 
-    The generated wrapper picks the clocked or the combinational outputs by the
-    library's call counter, which changes on every call. When the wrapper sits in a
-    loop of libraries, Verilator may break the loop at that counter and then never
-    settles. This copy counts clock events instead, which change only at an edge.
+    The generated wrapper takes the clocked or the combinational outputs by comparing
+    two values of the library's call counter, which changes on every call. When the
+    wrapper sits in a loop, Verilator may break the loop at that counter and then never
+    settles. This copy counts clock events instead and runs the combinational update
+    again after each one, so its outputs are always the combinational ones.
     """
     text = (directory / f"{name}.sv").read_text()
     edits = [
-        (r"time last_combo_seqnum__V;", "longint unsigned combo_edges__V;"),
-        (r"time last_seq_seqnum__V;", "longint unsigned seq_edges__V;"),
-        (rf"last_combo_seqnum__V = ({name}_protectlib_combo_update\((?:[^;]*?)\n\s*\));",
-         r"void'(\1);\n        combo_edges__V = seq_edges__V;"),
-        (rf"last_seq_seqnum__V <= ({name}_protectlib_seq_update\((?:[^;]*?)\n\s*\));",
-         r"void'(\1);\n        seq_edges__V <= seq_edges__V + 1;"),
-        (r"last_seq_seqnum__V > last_combo_seqnum__V", "seq_edges__V != combo_edges__V"),
+        (r"time last_combo_seqnum__V;\n\s*time last_seq_seqnum__V;", "longint unsigned seq_edges__V;"),
+        (rf"(\n\s*)last_combo_seqnum__V = ({name}_protectlib_combo_update\((?:[^;]*?)\n\s*\));",
+         r"\1// reads the edge count only to run again after every clock event"
+         r"\1if (seq_edges__V != '1) void'(\2);"),
+        (rf"(\n\s*)last_seq_seqnum__V <= ({name}_protectlib_seq_update\((?:[^;]*?)\n\s*\));",
+         r"\1void'(\2);\1seq_edges__V <= seq_edges__V + 1;"),
+        (r"if \(last_seq_seqnum__V > last_combo_seqnum__V\) begin\n.*?end else begin\n(.*?)\n\s*end\n",
+         r"\1\n"),
     ]
     for pattern, replacement in edits:
-        text, found = re.subn(pattern, replacement, text)
+        text, found = re.subn(pattern, replacement, text, flags=re.DOTALL)
         if found != 1:
             sys.exit(f"netlist: FAIL, the wrapper of {name} does not have the expected form ({pattern})")
     if "seqnum" in text:
