@@ -1662,10 +1662,16 @@ The top-level case is ``store_acc_n8_unaligned_start`` of the top-level
 test, on the unchanged environment of ``dv/top``. Each unit netlist is
 verilated alone into a library (``--lib-create``) with the platform's
 combinational cell models and our flip-flop models, and the top level
-instances the generated wrapper inside a module that declares the unit's
-parameters and stops the run if an instance sets another value. The rest of
-the block is the RTL build of ``make test``, including the dot unit as a
-hierarchical block where it stays RTL. We tried hierarchical blocks for the
+instances a copy of the generated wrapper inside a module that declares the
+unit's parameters and stops the run if an instance sets another value. The
+copy runs the combinational update again after every clock event and gives
+its outputs, in place of a select by the library's call counter, which
+changes on every call and kept a loop of wrappers from settling (README,
+Netlist simulation). The
+rest of the block is the RTL build of ``make test``, including the dot unit
+as a hierarchical block where it stays RTL. The seq run is the exception,
+because its netlist drives the dot units and reads their results, so its
+top level inlines the dot unit. We tried hierarchical blocks for the
 netlists first. Verilator's top-level pass links every cell of every
 instance of a block before it replaces the block, so the dot unit netlist
 took 0.7 GB at one instance and passed 2.4 GB at 16 before it was stopped.
@@ -2255,8 +2261,10 @@ Not covered yet
   The synthesized whole block has not been simulated (Netlist
   simulation). Every unit netlist of the current RTL passes from unknown
   state, each alone (``make netlist-xcheck``). The top-level case passes
-  with each unit but seq as its netlist, one unit per run, and the seq
-  library was stopped before Verilator had built it (``make netlist-top``).
+  with each unit as its netlist, one unit per run (``make netlist-top``).
+  seq passed it as the top-level build and case of that target alone,
+  around its eight libraries, and the other units passed it with the
+  generated wrappers, before the copies.
   The dot unit netlist also passes ten cases of the dot unit test, in
   Verilator with our flip-flop model, and its accuracy cases have not been
   run on it.

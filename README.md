@@ -267,7 +267,8 @@ folder under the model's name with a `_copyN` suffix, at most 1,000 instances to
 the platform's module text under another name, so the simulated logic does not change.
 
 seq is verilated as eight libraries, because its 960,121 cells would take one library about 16 to
-19 GiB at the per-cell figures below. The script orders the flops by name, with the flops that
+19 GiB at the per-cell figures below. As one library, its Verilator run was stopped unfinished
+after 60 minutes at 8.52 GiB. The script orders the flops by name, with the flops that
 have an asynchronous set or reset first, and gives each combinational cell the place of the first
 flop in its fan-out cone. It cuts that order into eight parts of equal cell counts and writes
 each part as a module whose nets to and from the other parts are port bits, and `ywm_seq_gates`
@@ -279,9 +280,44 @@ drives those pins. The script fails if a clock, set or reset pin would take a ne
 part, because the Verilator manual warns that a clock passed from one hierarchical block to
 another may not simulate correctly. `--split UNIT=N` on the script splits any unit for a trial,
 and tdma in three and in eight libraries passed the top-level case
-(`dv/netlist/netlist_sim.py top --units tdma --split tdma=8`).
+(`dv/netlist/netlist_sim.py top --units tdma --split tdma=8`), both with the generated wrappers
+described below.
 `NETLIST_LIBRARY_JOBS` sets how many libraries of one unit are built at once (1 by default), each
 with the C++ compile jobs of `YWM_BUILD_JOBS`.
+
+Verilator breaks a loop of wrappers at variables of its own choice and evaluates the loop again
+while any of them changes. The wrapper that `--lib-create` generates picks its library's clocked or
+combinational outputs by comparing two values of the library's call counter, which goes up on
+every call, so a loop broken at that counter never settles. The first seq run of
+`make netlist-top` stopped at time 0
+with DIDNOTCONVERGE because Verilator had broken the loop at the counter of part 6 and of the 64
+dot unit blocks. The top level therefore takes a copy of each generated wrapper
+(`NAME_wrapper.sv` beside the library) without the counter. The copy counts clock events, runs
+the combinational update again after each one and always gives its outputs. The count changes
+only at an edge, so it never enters a loop. A first copy that kept the select and compared the
+count with a copy of it was folded by Verilator into the combinational outputs alone, and a
+library whose inputs did not change after an edge then kept its old outputs. We ran both copies
+by hand on three small library loops against the same RTL for 40 cycles each: two libraries in a
+ring with a combinational path through one of them, one library that feeds itself and one with a
+constant input. The first copy failed the first two (the third was not run on it), and the
+present one passes all three, as do the generated wrappers. The script fails if
+the wrapper text is not the form that it expects, and it fails the run if Verilator reports a
+loop through a call counter in the top-level build.
+
+seq also drives the dot units and reads their results. Verilator takes a library's outputs as
+combinational from all its inputs, so with the dot unit as a hierarchical block the seq parts
+close a loop through the dot unit's own generated wrapper, which the script cannot replace. The
+top level of the seq run therefore keeps the dot unit inlined as RTL (`DOT_LOOP_UNITS` in the
+script), which makes it the largest top-level build of these runs. We checked each part of the
+fix on the libraries of one seq run:
+
+| Top level | Loops broken at a call counter | Top-level case |
+|---|---|---|
+| generated wrappers, dot unit as hierarchical block | part 6 and the 64 dot units | DIDNOTCONVERGE at time 0 |
+| generated wrappers, dot unit inlined | part 6 | DIDNOTCONVERGE at time 0 |
+| first wrapper copies, dot unit as hierarchical block | the 64 dot units | DIDNOTCONVERGE at time 0 |
+| first wrapper copies, dot unit inlined | none | pass |
+| present wrapper copies, dot unit inlined | none | pass |
 
 Verilator 5.052 updates the platform's UDP flip-flops with blocking assignments, which lets data
 pass two flops on one edge. The two flip-flop cells that the netlists use (`DFFHQx4_ASAP7_75t_R`
@@ -307,11 +343,14 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | cmd | 234,634 | 2.45 GiB, 27 s | 0.87 GiB, 16 s | 3.95 GiB, 398 s | 0.43 GiB, 68 s | 3.95 GiB, 584 s |
 | opc | 357,244 | 3.43 GiB, 162 s | 1.21 GiB, 27 s | 6.96 GiB, 869 s | 0.40 GiB, 52 s | 6.96 GiB, 1,177 s |
 | epi | 463,695 | 4.50 GiB, 48 s | 1.59 GiB, 27 s | 8.06 GiB, 1,070 s | 0.31 GiB, 43 s | 8.06 GiB, 1,449 s |
-| seq as one library | 960,121 | 8.62 GiB, 125 s | 2.92 GiB, 51 s | not finished, stopped after 60 minutes at 8.52 GiB | | |
+| seq in eight libraries | 960,121 | 8.62 GiB, 125 s | 2.92 GiB, 51 s | 1.87 to 2.25 GiB and 99 to 146 s each, after a split of 1.58 GiB and 49 s | 2.30 GiB, 379 s, with the dot unit inlined | not measured in one run |
 | whole block, the sum of the unit runs | 6,399,366 in the units | about 66 GiB, not run | about 24 GiB | one library at a time, epi the largest | | |
 
 The Verilator figures in the table were measured before the libraries took copies of the cell
-models.
+models, except those of seq. Its eight libraries were built three at a time
+(`NETLIST_LIBRARY_JOBS=3`), and their C++ compiles at two jobs took 0.30 to 1.14 GiB and 48 to
+218 s each. Its top level was measured with `netlist_sim.py top-build`, the step of `make
+netlist-top` that builds it, around the same libraries.
 
 ## Measured results
 
@@ -360,7 +399,7 @@ models.
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 66 GiB to compile the 6,399,366 cells of its units | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
 | Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model | every result equal to the model | `make netlist-top` |
-| Top-level case as above with seq as netlist | not run with seq in eight libraries. As one library, verilating seq had not finished after 60 minutes at 8.52 GiB and was stopped (Known issues) | every result equal to the model | `make netlist-top NETLISTS=seq` |
+| Top-level case as above with seq as netlist, in eight libraries | pass, checked against the model, 6,150 ns simulated in 2.8 s | every result equal to the model | `make netlist-top NETLISTS=seq` for the libraries, then its top-level build and case alone (`netlist_sim.py`) |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | half an hour (aim) | `taskset -c 0,1 .ci/run` |
 | CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
 | Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
@@ -473,18 +512,11 @@ models.
   when Verilator builds its scopes, before any of the optimizations that the options turn off:
   `-fno-dfg` with `-fno-gate`, and `--no-timing`, left it at 1.21 GiB, and `-fno-inline` and
   `-O0` raised it to 1.57 and 1.92 GiB.
-- Every unit netlist of the current RTL passes `make netlist-xcheck`, and every one but seq
-  passes the top-level case of `make netlist-top`. The case with seq as netlist has not been run
-  since seq is verilated in eight parts with copied cell models (Netlist simulation). As one
-  library, seq was stopped after Verilator had worked on it for 60 minutes. Its memory had
-  stopped at 8.52 GiB, where the other libraries enter the inline stage, and that stage grows with
-  the square of the instances of each cell model (201,062 AO21x1 cells in seq against 19,894 in
-  tdma). `--stats` on the library's Verilator command, run by hand
-  on a shared machine, gave that stage 18 s of 68 s on the dot unit netlist and 125 s of 236 s on
-  tdma, and 14 s of 119 s on tdma with the copies. At the rate measured on tdma, seq would have
-  spent two to three hours in that stage alone. One of the eight parts (119,981 cells), verilated
-  by hand in the same way, took 2.09 GiB and 136 s, and its C++ compile at two jobs 1.14 GiB and
-  212 s. Splitting the netlist took 1.58 GiB and 52 s.
+- The seq top-level case has passed only as the top-level build and case of `make netlist-top`
+  run alone, around libraries that the target had built. The whole target with seq, which
+  rebuilds the libraries and also runs the ten dot unit cases, has not run since the wrapper
+  copies. Of the other units only bar has passed its top-level case again with the copies. The
+  rest passed it with the generated wrappers, before the copies (Netlist simulation).
   Both targets need the netlists of `make synth` and fail without them.
 - `make coverage` over the runs of `make test` gives 98.4% of lines (776 of 789) and 99.0% of
   branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
