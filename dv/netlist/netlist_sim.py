@@ -221,9 +221,9 @@ PARTS = {"ywm_seq": 8}
 
 # Units whose netlist both drives the dot units and reads their results. Verilator
 # sees a library as combinational from every input to every output, so such a
-# netlist closes a loop through the dot unit's hierarchical block. The loop then
-# takes in the block wrapper's call counter, which changes on every evaluation and
-# never settles, so the top level of these runs keeps the dot unit inlined as RTL.
+# netlist closes a loop through the dot unit's hierarchical block. Verilator broke
+# that loop at the call counter of the block's generated wrapper, which changes on
+# every evaluation, so the top level of these runs keeps the dot unit inlined as RTL.
 DOT_LOOP_UNITS = {"ywm_seq"}
 ASYNC_PINS = {"SETN", "RESETN"}
 PIN = re.compile(r"^\s+\.(\w+)\((.*)\),?\s*$")
