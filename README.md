@@ -516,7 +516,8 @@ netlist-top` that builds it, around the same libraries.
   run alone, around libraries that the target had built. The whole target with seq, which
   rebuilds the libraries and also runs the ten dot unit cases, has not run since the wrapper
   copies. Of the other units only bar has passed its top-level case again with the copies. The
-  rest passed it with the generated wrappers, before the copies (Netlist simulation).
+  rest, and the ten dot unit cases on the dot unit netlist, passed with the generated wrappers,
+  before the copies (Netlist simulation).
   Both targets need the netlists of `make synth` and fail without them.
 - `make coverage` over the runs of `make test` gives 98.4% of lines (776 of 789) and 99.0% of
   branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
