@@ -62,6 +62,8 @@ DOT_CASES = [
 
 PEAK = re.compile(r"Maximum resident set size \(kbytes\): (\d+)")
 WALL = re.compile(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)")
+# A loop that Verilator breaks at this variable of a generated wrapper never settles.
+COUNTER_CUT = re.compile(r"%Warning-UNOPTFLAT: .*Circular combinational logic: '([^']*last_combo_seqnum__V)'")
 UP_TO_DATE = re.compile(r"^- Verilator: Built from 0\.000 MB sources in 0 modules", re.MULTILINE)
 
 
@@ -216,6 +218,13 @@ MODEL_INSTANCES = 1000
 # to the part of the first flop in its fan-out cone, so combinational paths
 # cross only from a lower part to a higher one.
 PARTS = {"ywm_seq": 8}
+
+# Units whose netlist both drives the dot units and reads their results. Verilator
+# sees a library as combinational from every input to every output, so such a
+# netlist closes a loop through the dot unit's hierarchical block. Verilator broke
+# that loop at the call counter of the block's generated wrapper, which changes on
+# every evaluation, so the top level of these runs keeps the dot unit inlined as RTL.
+DOT_LOOP_UNITS = {"ywm_seq"}
 ASYNC_PINS = {"SETN", "RESETN"}
 PIN = re.compile(r"^\s+\.(\w+)\((.*)\),?\s*$")
 CELL_START = re.compile(r"^\s+(\w+)\s+(\S+)\s*\($")
@@ -581,6 +590,8 @@ def verilate_library(archive, folder, models, build):
              "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"], log)
     else:
         compile_peak, compile_wall = float("nan"), "?"
+    if made:
+        settled_wrapper(name, directory, folder)
     # Verilator reports no module read when its output was already up to date.
     if made and UP_TO_DATE.search(log.read_text()):
         say(f"block {name}: library up to date, not rebuilt")
@@ -588,6 +599,37 @@ def verilate_library(archive, folder, models, build):
         say(f"block {name}: verilated at {verilate_peak:.2f} GiB in {verilate_wall}, compiled at "
             f"{compile_peak:.2f} GiB in {compile_wall}{'' if made else ', FAILED, see ' + str(log)}")
     return made
+
+
+def settled_wrapper(name, directory, folder):
+    """Write the wrapper of library name with outputs that settle in a loop, and return its file.
+
+    The generated wrapper takes the clocked or the combinational outputs by comparing
+    two values of the library's call counter, which changes on every call. When the
+    wrapper sits in a loop, Verilator may break the loop at that counter and then never
+    settles. This copy counts clock events instead and runs the combinational update
+    again after each one, so its outputs are always the combinational ones.
+    """
+    text = (directory / f"{name}.sv").read_text()
+    edits = [
+        (r"time last_combo_seqnum__V;\n\s*time last_seq_seqnum__V;", "longint unsigned seq_edges__V;"),
+        (rf"(\n\s*)last_combo_seqnum__V = ({name}_protectlib_combo_update\((?:[^;]*?)\n\s*\));",
+         r"\1// reads the edge count only to run again after every clock event"
+         r"\1if (seq_edges__V != '1) void'(\2);"),
+        (rf"(\n\s*)last_seq_seqnum__V <= ({name}_protectlib_seq_update\((?:[^;]*?)\n\s*\));",
+         r"\1void'(\2);\1seq_edges__V <= seq_edges__V + 1;"),
+        (r"if \(last_seq_seqnum__V > last_combo_seqnum__V\) begin\n.*?end else begin\n(.*?)\n\s*end\n",
+         r"\1\n"),
+    ]
+    for pattern, replacement in edits:
+        text, found = re.subn(pattern, replacement, text, flags=re.DOTALL)
+        if found != 1:
+            sys.exit(f"netlist: FAIL, the wrapper of {name} does not have the expected form ({pattern})")
+    if "seqnum" in text:
+        sys.exit(f"netlist: FAIL, the wrapper of {name} still reads a call counter")
+    wrapper = folder / f"{name}_wrapper.sv"
+    write_if_changed(wrapper, text)
+    return wrapper
 
 
 def run_prepare(args):
@@ -604,7 +646,7 @@ def library_files(module, build):
     entries = [line.split(" ", 1) for line in (folder / "libraries.txt").read_text().splitlines()]
     names = [value for kind, value in entries if kind == "library"]
     sources = [Path(value) for kind, value in entries if kind == "source"]
-    sources += [folder / name / f"{name}.sv" for name in names]
+    sources += [folder / f"{name}_wrapper.sv" for name in names]
     return sources, [folder / name / f"lib{name}.a" for name in names]
 
 
@@ -622,7 +664,8 @@ def top_build(modules, build, log=None):
                                      *(path for sources, _ in files for path in sources)],
                       extra_args=[f"-I{REPO / 'rtl' / 'include'}",
                                   *(str(path) for _, archives in files for path in archives)],
-                      ports_only=True, coverage=False, log_file=log)
+                      ports_only=True, coverage=False, log_file=log,
+                      hier_blocks=not DOT_LOOP_UNITS & set(modules))
     return runner, f"netlist_top_{tag}"
 
 
@@ -648,6 +691,11 @@ def top_run(results, modules, build, parts, jobs):
     say(f"top level with {tag} as netlist: built at {peak:.2f} GiB in {wall}"
         f"{'' if built else ', FAILED, see ' + str(log)}")
     if not built:
+        return False
+    counters = sorted(set(COUNTER_CUT.findall(log.read_text())))
+    if counters:
+        say(f"top level with {tag} as netlist FAIL, Verilator breaks a loop at a wrapper's call "
+            f"counter, which never settles: {', '.join(counters)}")
         return False
 
     from cocotb_tools.runner import get_results
