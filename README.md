@@ -125,7 +125,7 @@ The dot unit layout is a block of the array layout, so it leaves the top layers 
 - `syn/dot_unit_pins.tcl` places the A row ports and `mode_i` on the bottom edge, B slots 0 to 7
   on the left and 8 to 15 on the right, and C, D, clock and reset on the top, so that with every
   unit placed R0 each port faces its wires in the array. B takes two edges because its 3,617 pins
-  would fill nearly every slot of one, and neither layout has run with these constraints yet.
+  would fill nearly every slot of one. The pins are kept four routing tracks apart.
 - The array keeps the platform's standard-cell grid (`syn/pdn_array.tcl`), with M5 and M6
   straps every 5.4 um, and adds a grid per unit that puts an M5 to M6 via wherever an M6 strap
   of the array crosses a power pin of the unit. The array grid stays out of each unit and of a
@@ -144,11 +144,25 @@ grid in its centre with 80 um channels between them. The channels carry the wire
 pin that faces another unit out to the array edge, and the buffers on them. A macro halo of that
 size would also keep those buffers out.
 
-`make pnr-dot` and `make pnr-array` have not been run with this configuration, nor with the
-registered unit inputs (Architecture, MMA step), which add about 1,900 flops to each unit. The
-layout figures under Measured results come from the earlier configuration, in which the unit had
-the platform's default grid with its power pins on M6, routed up to M7 and was sized for 30%,
-and from the RTL before the unit inputs were registered.
+Two runs of `make pnr-dot` on the current RTL have not reached a routed unit, so `make pnr-array`
+has not run with this configuration either:
+
+- The first, with the pins two tracks apart and placement at 60% density, stopped in global
+  routing with 1,232 overflowed edges (M2 151, M3 413, M4 316, M5 352). All of them sat at the
+  bottom edge between 20 um and 100 um, where the placer had packed the A pins.
+- The second spreads the pins four tracks apart (`PLACE_PINS_ARGS`), places at 50% density and
+  lets a global route with overflow go on to the detailed route (`-allow_congestion`). Its global
+  route had no overflow at all (31% of the M2 to M5 capacity), with a worst setup slack of
+  28.5 ps after global routing (WC, 119.4 ps after placement). Its detailed route then needed
+  more than the machine's memory: it was killed at 23.9 GB in its first iteration, resumed from
+  the global route with swap space beside it, and stopped in its third iteration. The violations
+  went from 17,242 after the first iteration to 3,047 after the second, at a peak of 23.7 GB of
+  memory in use.
+
+The layout figures of the dot unit and the array under Measured results therefore come from the
+earlier configuration, in which the unit had the platform's default grid with its power pins on
+M6, routed up to M7 and was sized for 30%, and from the RTL before the unit inputs were
+registered.
 
 The other units leave the list of `make pnr`, because each stays past what routes on our machines
 at any size that keeps its logic. The earlier layout of the dot unit (60,153 cells) already peaked
@@ -562,3 +576,16 @@ netlist-top` that builds it, around the same libraries.
   line breaks only. Both are left for the next change of the RTL, so that the layouts and
   netlists measured here stay of the RTL as it is. Any change to the dot unit or package sources
   also voids the laid-out unit abstract, which `make pnr-array` checks by its digest.
+
+- The dot unit has not been laid out with the current RTL and configuration, and so neither has
+  the 2 x 2 array (Layout). After two runs of `make pnr-dot`, the best figures are a global route
+  without overflow and 28.5 ps of setup slack at WC after it, and 3,047 router violations after
+  the second detailed-route iteration. The detailed route needs about 24 GB, so it needs a
+  machine with more memory than ours or a unit with fewer cells per layout.
+- From 6 of 64 random initial states (simulator seeds 5, 10, 12, 38, 44 and 50), an RTL assertion
+  fails at time 0, before the first clock edge: `release_in_order` of `ywm_rst_sync`, or
+  `c_meets_step` of `ywm_dot_array` from seed 44 (`initial_state_5`, `initial_state_10`,
+  `initial_state_12` and `initial_state_44` in `dv/top/test_soak.py`, known failures). Every other
+  case runs from seed 1. No result has been seen to differ, because the run stops there.
+- A barrier wait reads the level of the phase bit, so two completions of a barrier ahead of a
+  wait on it are not seen (Interface, Waits). This was found by reading, and no case runs it.
