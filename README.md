@@ -576,7 +576,6 @@ netlist-top` that builds it, around the same libraries.
   line breaks only. Both are left for the next change of the RTL, so that the layouts and
   netlists measured here stay of the RTL as it is. Any change to the dot unit or package sources
   also voids the laid-out unit abstract, which `make pnr-array` checks by its digest.
-
 - The dot unit has not been laid out with the current RTL and configuration, and so neither has
   the 2 x 2 array (Layout). After two runs of `make pnr-dot`, the best figures are a global route
   without overflow and 28.5 ps of setup slack at WC after it, and 3,047 router violations after
