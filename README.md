@@ -406,7 +406,7 @@ netlist-top` that builds it, around the same libraries.
 | Dot unit layout run as above on 6 cores (`PNR_CORES=6`), with at most about 2 GB of other jobs beside it | 5,917 s wall time, 22.8 GiB peak memory of 23.5 GiB (the detailed route: 3,240 s, seven iterations from 17,359 violations to none) | | `make pnr-dot` |
 | 2 x 2 dot array from the abstract of that dot unit layout, after clock tree synthesis, input launch from a unit's clock pin, without a grid over the units | worst setup slack -404.8 ps (WC) over 696 unit inputs, total -62,715 ps, no hold violation. Stopped there, because the miss needs a register stage in the RTL | 0 ps or more | `make pnr-array` |
 | bar at 4 barriers laid out, ASAP7, 3,125 ps, with the input clock latency of layout builds | 9,191 cells, 1,046.5 um2, worst setup slack 25.8 ps (WC) and 1,484.8 ps (BC), worst hold slack 87.2 ps (WC) and 39.4 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
-| bar layout run on 2 cores (`PNR_CORES=2`) beside the dot unit layout | 2,819 s wall time, 3.33 GB peak memory | | `make pnr-bar` |
+| bar layout run on 2 cores (`PNR_CORES=2`) beside the dot unit layout, on the current RTL and configuration (the same figures as the run before it) | 2,451 s wall time, 3.29 GB peak memory | | `make pnr-bar` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 91,349 cells, 12,262 um2, 106 s wall time and 1.02 GB on a shared machine. Before each queue's decode held only the checks of its own command kinds and lost the reset of its data registers, 116,845 cells and 14,869 um2 | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
