@@ -529,11 +529,10 @@ hit.
      - 24 of 24, 100%
      -
    * - tdma
-     - 126 of 128, 98.4%
+     - 127 of 128, 99.2%
      - 331 of 336, 98.5%
-     - a kill reaching the fill while it holds a row and the walker while
-       it starts, the walker's default state, and 4 if branches that
-       return from a function
+     - a kill reaching the walker while it starts, the walker's default
+       state, and 4 if branches that return from a function
    * - tmem
      - 44 of 45, 97.8%
      - 60 of 62, 96.8%
@@ -571,7 +570,7 @@ hit.
      - 26 of 26, 100%
      -
    * - all
-     - 776 of 789, 98.4%
+     - 777 of 789, 98.5%
      - 1,055 of 1,066, 99.0%
      -
 

@@ -425,6 +425,7 @@ netlist-top` that builds it, around the same libraries.
 | Top-level and unit cases added since the four-core run, on two cores with two workers, beside the dot array layout | 1,240 s wall time, 1,628 s of test time, about 14 minutes more for a two-core run, which makes it about 73 minutes. The decode matrices of the three reduced builds took 1,504 s of it, because a reduced top-level build was then compiled at `-O0` | half an hour (aim) | `make test` cases run with `taskset -c 6,7` |
 | The six cases of the three reduced builds (decode matrix and build test each), from cold builds and an empty compiler cache, on two cores with two workers | 654 s wall time with the reduced builds at `-O0`, 243 s at `-Og`, which takes about 7 minutes off the two-core estimate above (about 66 minutes, not run as a whole) | | `make test` cases `test_port.py::test_port_reduced_build` and `test_builds.py` alone, `pytest -n 2` with `taskset -c 6,7` |
 | CI run as above on four cores (`taskset -c 0-3`), with the port registers of the dot unit and the cases added for them, beside netlist simulation on the other four | 1,494 s (25 minutes), passed: tests 827 s (612 passed, two known failures), proofs 69 s, mutants 222 s (two copies) | half an hour (aim) | `taskset -c 0-3 .ci/run` |
+| CI run as above on all eight cores, with the seq netlist libraries building beside it on two jobs, after the soaks, the LOAD progress proofs and the netlist library changes | 1,151 s (19 minutes), passed: tests 524 s (621 passed, six known failures), proofs 106 s, mutants 156 s (four copies), coverage 98.5% of lines and 99.0% of branches | half an hour (aim) | `.ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
@@ -536,7 +537,7 @@ netlist-top` that builds it, around the same libraries.
   rest, and the ten dot unit cases on the dot unit netlist, passed with the generated wrappers,
   before the copies (Netlist simulation).
   Both targets need the netlists of `make synth` and fail without them.
-- `make coverage` over the runs of `make test` gives 98.4% of lines (776 of 789) and 99.0% of
+- `make coverage` over the runs of `make test` gives 98.5% of lines (777 of 789) and 99.0% of
   branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
   of the build without FP4, which no coverage build contains, are not tested. Verilator 5.052
