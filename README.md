@@ -415,7 +415,7 @@ netlist-top` that builds it, around the same libraries.
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 66 GiB to compile the 6,399,366 cells of its units | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
 | Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model | every result equal to the model | `make netlist-top` |
-| Top-level case as above with seq as netlist, in eight libraries | pass, checked against the model, 6,150 ns simulated in 2.8 s | every result equal to the model | `make netlist-top NETLISTS=seq` for the libraries, then its top-level build and case alone (`netlist_sim.py`) |
+| Top-level case as above with seq as netlist, in eight libraries | pass, checked against the model, in one `make netlist-top NETLISTS=seq` run with the wrapper copies: libraries 1.87 to 2.25 GiB each, built two at a time beside a CI run, top level 2.30 GiB in 679 s, case 4 s. The ten dot unit cases that the target runs after it were stopped unfinished | every result equal to the model | `make netlist-top NETLISTS=seq` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | half an hour (aim) | `taskset -c 0,1 .ci/run` |
 | CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
 | LOAD progress proof and its covers, added since the CI runs above, on two cores with two workers beside other jobs | 131 s wall time, passed, 82 s and 23 s of process time | | `make formal` cases run with `taskset -c 0,1` |
@@ -530,10 +530,9 @@ netlist-top` that builds it, around the same libraries.
   when Verilator builds its scopes, before any of the optimizations that the options turn off:
   `-fno-dfg` with `-fno-gate`, and `--no-timing`, left it at 1.21 GiB, and `-fno-inline` and
   `-O0` raised it to 1.57 and 1.92 GiB.
-- The seq top-level case has passed only as the top-level build and case of `make netlist-top`
-  run alone, around libraries that the target had built. The whole target with seq, which
-  rebuilds the libraries and also runs the ten dot unit cases, has not run since the wrapper
-  copies. Of the other units only bar has passed its top-level case again with the copies. The
+- `make netlist-top NETLISTS=seq` passed its top-level case with the wrapper copies, but its ten
+  dot unit cases were stopped before they ran, so that run of the target did not finish. Of the
+  other units only bar has passed its top-level case again with the copies. The
   rest, and the ten dot unit cases on the dot unit netlist, passed with the generated wrappers,
   before the copies (Netlist simulation).
   Both targets need the netlists of `make synth` and fail without them.
