@@ -202,7 +202,7 @@ pnr:
 # the unit sources is taken when its layout starts and kept beside the
 # abstract once the layout has passed.
 DOT_RESULTS := $(RESULTS)/ywm_dot_unit/pnr
-DOT_ABSTRACT := $(addprefix $(DOT_RESULTS)/ywm_dot_unit,.lef _WC.lib _BC.lib)
+DOT_ABSTRACT := $(addprefix $(DOT_RESULTS)/ywm_dot_unit,.lef _WC.lib _BC.lib _corners.rpt)
 DOT_SOURCES := $(addprefix $(REPO)/,$(shell grep -hv '^+' $(REPO)/rtl/pkg/ywm_pkg.f $(REPO)/rtl/dot/ywm_dot.f)) \
 	$(wildcard $(REPO)/rtl/include/*)
 DOT_DIGEST := $(DOT_RESULTS)/ywm_dot_unit.rtl.sha256
@@ -240,6 +240,7 @@ pnr-abstract:
 	@rm -f $(DOT_ABSTRACT)
 	@$(call PNR_FLOW,dot) do-generate_abstract > $(LOGS)/pnr_abstract.log 2>&1 || \
 		{ tail -20 $(LOGS)/pnr_abstract.log; exit 1; }
+	@cp $(REPORTS)/asap7/ywm_dot_unit/pnr/6_corners.rpt $(DOT_RESULTS)/ywm_dot_unit_corners.rpt
 	@for view in $(DOT_ABSTRACT); do test -s $$view || { echo "missing $$view"; exit 1; }; done
 
 # Floorplan and power grid alone of a layout build, for a trial of the grid.

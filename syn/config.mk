@@ -111,6 +111,8 @@ export ADDITIONAL_LEFS += $(DOT_UNIT_RESULTS)/ywm_dot_unit.lef
 export ADDITIONAL_GDS += $(DOT_UNIT_RESULTS)/6_final.gds
 export WC_LIB_FILES += $(DOT_UNIT_RESULTS)/ywm_dot_unit_WC.lib
 export BC_LIB_FILES += $(DOT_UNIT_RESULTS)/ywm_dot_unit_BC.lib
+# register clock arrivals of the unit layout, for the input launch
+export DOT_UNIT_CORNERS = $(DOT_UNIT_RESULTS)/ywm_dot_unit_corners.rpt
 export PDN_TCL = $(REPO_ROOT)/syn/pdn_array.tcl
 export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/array_macros.tcl
 # Signals route up to M7, over the channels only, because the unit abstract

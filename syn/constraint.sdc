@@ -17,43 +17,61 @@ if { $top } {
 }
 set data_inputs [all_inputs -no_clocks]
 
-# NEIGHBOUR CLOCK LATENCY
-# A layout build propagates its own clock tree, while the register of the
-# neighbouring unit that drives an input port sits on the same tree outside
-# the layout. Its launch is therefore moved by a latency of about the middle
-# of a unit's own insertion delay (178 ps to 343 ps in the dot unit at the
-# slow corner). Timed against an ideal launch, the hold repair of the dot
-# unit ran out of buffers with 1,216 input paths short by up to 248 ps.
-# Outputs keep an ideal capture, because each crossing's hold is checked at
-# the input of the unit that receives it.
+# NEIGHBOUR LAUNCH
+# A layout build propagates its own clock tree, and the register of the
+# neighbouring unit that drives an input port sits behind a tree like it.
+# Every input of a unit layout is therefore launched from the clock pin of
+# one register of the unit itself, so that the launch follows the insertion
+# delay of each corner, and the port delay adds only clock-to-Q and wire.
+# A fixed latency would hold at one corner only, because ASAP7 is about twice
+# as fast at BC as at WC.
 set layout [expr { [info exists ::env(FLOW_VARIANT)] && $::env(FLOW_VARIANT) eq "pnr" }]
-if { $layout && !$top } {
-  set input_latency 250
-} else {
-  set input_latency 0
-}
-
-set_input_delay -max [expr { $port_delay + $input_latency }] -clock $clock_name $data_inputs
-set_input_delay -min [expr { 20 + $input_latency }] -clock $clock_name $data_inputs
-
-# ARRAY INPUTS
-# In the dot array layout the neighbour that drives an input sits behind the
-# array's own clock tree as well as a unit's. Its launch is therefore taken
-# from the clock at a unit's clock pin, plus the same latency as above. Against
-# the clock source, the hold repair of the array met 15,077 endpoints short by
-# up to 435 ps at the unit pins and ran out of buffers.
 set array [expr { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "ywm_dot_array" }]
-if { $layout && $array } {
+if { $layout && !$top && !$array } {
+  set register_clocks {}
+  foreach pin [all_registers -clock_pins] {
+    lappend register_clocks [get_full_name $pin]
+  }
+  if { [llength $register_clocks] == 0 } {
+    error "constraint.sdc: no register clock pin for the input launch"
+  }
+  set launch_pin [get_pins [lindex [lsort $register_clocks] 0]]
+  set_input_delay -max $port_delay -clock $clock_name -reference_pin $launch_pin $data_inputs
+  set_input_delay -min 20 -clock $clock_name -reference_pin $launch_pin $data_inputs
+} elseif { $layout && $array } {
+  # ARRAY INPUTS
+  # The neighbour of the array sits behind a tree as deep as the array's
+  # own tree and a dot unit's. Its launch is therefore taken at a unit's
+  # clock pin, plus the unit's earliest register clock arrival at the fast
+  # corner for hold and its latest at the slow corner for setup, as the
+  # report of the unit layout gives them.
   set units [get_cells -hierarchical -filter "ref_name == ywm_dot_unit"]
   if { [llength $units] == 0 } {
     error "constraint.sdc: no ywm_dot_unit instance for the array input reference"
   }
   set unit_clock [get_pins "[get_full_name [lindex $units 0]]/clk_i"]
-  set_input_delay -max [expr { $port_delay + $input_latency }] -clock $clock_name \
+  set arrivals {}
+  set stream [open $::env(DOT_UNIT_CORNERS) r]
+  foreach line [split [read $stream] "\n"] {
+    if { [regexp {^(\S+) register_clock_arrival min (\S+) max (\S+)$} $line -> corner early late] } {
+      dict set arrivals $corner [list $early $late]
+    }
+  }
+  close $stream
+  if { ![dict exists $arrivals BC] || ![dict exists $arrivals WC] } {
+    error "constraint.sdc: no register clock arrivals of the dot unit in $::env(DOT_UNIT_CORNERS)"
+  }
+  set unit_early [lindex [dict get $arrivals BC] 0]
+  set unit_late [lindex [dict get $arrivals WC] 1]
+  set_input_delay -max [expr { $port_delay + $unit_late }] -clock $clock_name \
     -reference_pin $unit_clock $data_inputs
-  set_input_delay -min [expr { 20 + $input_latency }] -clock $clock_name \
+  set_input_delay -min [expr { 20 + $unit_early }] -clock $clock_name \
     -reference_pin $unit_clock $data_inputs
+} else {
+  set_input_delay -max $port_delay -clock $clock_name $data_inputs
+  set_input_delay -min 20 -clock $clock_name $data_inputs
 }
+
 set_output_delay -max $port_delay -clock $clock_name [all_outputs]
 set_output_delay -min 0 -clock $clock_name [all_outputs]
 

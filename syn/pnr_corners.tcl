@@ -47,6 +47,19 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# REGISTER CLOCK ARRIVAL
+# The earliest and latest clock arrival at a register of the layout, per
+# corner. The array takes its input launch from those of the dot unit.
+foreach corner $::env(CORNERS) {
+  # The body runs inside the proc, so the corner is substituted here.
+  sta::with_output_to_variable latency \
+    [list report_clock_latency -include_internal_latency -scenes $corner -digits 1]
+  if { ![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $latency -> early late] } {
+    error "pnr_corners.tcl: no clock latency of corner $corner in:\n$latency"
+  }
+  puts $report "$corner register_clock_arrival min $early max $late"
+}
+
 # POWER GRID
 # check_power_grid stops with an error when a shape or an instance of the net
 # is not connected to its terminals, so the error is caught and the

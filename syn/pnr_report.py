@@ -39,6 +39,12 @@ def corner_figures(path):
             figures[(match[1], match[2], match[3])] = float(match[4])
             continue
         match = re.fullmatch(
+            r"(WC|BC) register_clock_arrival min (-?\d+\.\d+) max (-?\d+\.\d+)", line
+        )
+        if match:
+            figures[(match[1], "clock_arrival")] = (float(match[2]), float(match[3]))
+            continue
+        match = re.fullmatch(
             r"power_grid (VDD|VSS) (pass|fail) unconnected_instances (\d+) unconnected_shapes (\d+)",
             line,
         )
@@ -49,6 +55,7 @@ def corner_figures(path):
 
     wanted = ["cells", "macros", "area", "unrouted_nets", "powered_macros"]
     wanted += [("power_grid", net) for net in NETS]
+    wanted += [(corner, "clock_arrival") for corner in CORNERS]
     wanted += [
         (corner, check, figure)
         for corner in CORNERS
@@ -117,6 +124,9 @@ def table(work, variant, design, time_file, macros):
             total = figures[(corner, check, "total_negative_slack")]
             rows.append((f"{corner} {check} worst slack (ps)", f"{worst:.1f}", worst >= 0))
             rows.append((f"{corner} {check} total negative slack (ps)", f"{total:.1f}", total >= 0))
+    for corner in CORNERS:
+        early, late = figures[(corner, "clock_arrival")]
+        rows.append((f"{corner} register clock arrival (ps)", f"{early:.1f}-{late:.1f}", True))
     rows.append(("unrouted nets", str(figures["unrouted_nets"]), figures["unrouted_nets"] == 0))
     rows.append(("router DRC violations", str(max(drc, router)), drc == 0 and router == 0))
     for net in NETS:
