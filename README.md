@@ -118,14 +118,20 @@ removes the unit instances' parameters, because a macro has none.
   centre with 80 um channels (`syn/array_macros.tcl`), and the die is sized for 40%.
 - **Constraints.** Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a
   minimum of 20 ps, and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port
-  meets a register of a neighbouring unit. The input delays add 250 ps of clock latency, about the
-  middle of the dot unit's insertion delay, because the driving register sits behind the same
-  clock tree. In the array that latency is added at a unit's clock pin. The only exception is the
-  false path from the block's own `rst_ni` into the reset synchronizer of `ywm_top`. Hold is
-  repaired to a margin of 20 ps at both corners.
+  meets a register of a neighbouring unit. That register sits behind a clock tree like the unit's
+  own, so a unit layout launches its inputs from the clock pin of one of its own registers (the
+  first by name, `a_q[0]` in the dot unit) and the launch follows the insertion delay at each
+  corner. A neighbour register that sits earlier on its tree than that one is not covered, and
+  the report gives the spread of register clock arrivals at each corner for that reason. The
+  array's neighbour sits behind the array's tree and a unit's, so its inputs launch at a unit's
+  clock pin plus the unit layout's earliest register clock arrival at BC (minimum) and its latest
+  at WC (maximum), read from the unit's report. The only exception is the false path from the
+  block's own `rst_ni` into the reset synchronizer of `ywm_top`. Hold is repaired to a margin of
+  20 ps at both corners.
 - **Report.** After the final report, `syn/pnr_corners.tcl` runs OpenROAD's `check_power_grid` on
   VDD and on VSS and counts the macros with a grid via on both supplies. `syn/pnr_report.py` then
-  prints cells, area, slack at the WC and BC corners, unrouted nets, router DRC violations, the
+  prints cells, area, slack and the earliest and latest register clock arrival at the WC and BC
+  corners, unrouted nets, router DRC violations, the
   power checks, wall time and peak memory. A run passes when every net is routed, the router
   reports no violation, no slack is negative, both power checks pass and every expected macro is
   on both supplies. A missing report, figure or power line, or a line the script cannot read,
