@@ -1054,9 +1054,9 @@ never holds a row.
 
 A scale or metadata descriptor is accepted under the same rule with the
 row_chunks of its own rows. When row_chunks = 1 it is also accepted with
-S = 1 and mode none, because 64 consecutive chunks sit in 64 different
-banks. Other scale and metadata descriptors are rejected with
-``ERR_ALIGN``.
+S = 1 and mode none (code 0), because 64 consecutive chunks sit in 64
+different banks. A reserved code is rejected with ``ERR_ALIGN``. Other
+scale and metadata descriptors are rejected with ``ERR_ALIGN``.
 
 As an example, take an FP16 A with K = 64. Each row is 128 bytes, which is
 8 chunks, so the stride is 8 chunks and the mode SWZ_8. The LOAD that
@@ -1347,7 +1347,8 @@ At the dispatch pointer a command goes through three steps.
    its barrier.
 #. If ``wait_en`` is set, it waits for its barrier, and the watchdog counts
    while it waits. A BARRIER_INIT also waits until every older command of
-   its queue has retired.
+   its queue has retired. It starts no earlier than the cycle after that
+   retirement.
 #. It starts. LOAD, MMA, STORE and STORE_ACC are handed to their engine,
    while TENSOR, NOP and BARRIER_INIT take effect and complete at once.
 
@@ -1378,8 +1379,9 @@ queue, so the command behind a failed arrival never arrives.
 Timing
 ~~~~~~
 
-Cycles are counted by rising edges of ``clk_i``. The figures below are
-limits of the implementation that software and tests can rely on.
+Cycles are counted by rising edges of ``clk_i``. Cycle *n* is the cycle
+that ends with edge *n*. The figures below are limits of the implementation
+that software and tests can rely on.
 
 .. list-table::
    :header-rows: 1
@@ -1438,8 +1440,10 @@ the count starts afresh with every new head. A head whose wait stays unmet
 faults with ``ERR_WATCHDOG`` when the count reaches WDOG_LIMIT, and retires
 as faulted in cycle *h* + WDOG_LIMIT, where *h* is the cycle in which it
 became the head. It retires later only if an older command of the queue
-has not retired by then (see Execution and retirement). Only barrier waits
-are counted.
+has not retired by then (see Execution and retirement). The head faults in
+cycle *h* + WDOG_LIMIT − 1 unless its wait is seen met in that cycle, so an
+arrival applied in cycle *h* + WDOG_LIMIT − 2 or earlier releases it. Only
+barrier waits are counted.
 
 At the ports, *t* is the edge after which ``cmd_free_*_o`` falls for the
 command. A held command leaves the free count at 0, and for it *t* is the
@@ -1662,8 +1666,7 @@ to the beat size. The other address channel fields are constant.
 * A LOAD reads only in-bounds bytes of its box, each exactly once. The part
   of a box row inside the tensor is read in 64-byte-beat bursts, and a row
   whose in-bounds end is not 64-byte aligned ends with a burst of 16-byte
-  beats. Consecutive box rows that are contiguous in memory may share a
-  burst. The out-of-bounds part of a box is zero filled in tmem without any
+  beats. The out-of-bounds part of a box is zero filled in tmem without any
   read.
 * A STORE writes the in-bounds bytes of its box, each exactly once, with
   WSTRB set for exactly those bytes. It uses the same burst rules as a
@@ -1779,10 +1782,11 @@ or a watchdog expiry. It stops only its own queue:
 Software ends the halt by writing HALT_CLEAR bit *q*. The halt ends once
 that write has been made and every started command of the queue has
 reported done. A write to the bit of a queue that is not halted has no
-effect. The halt ends at the end of the first cycle, no earlier than the
-HALT_CLEAR access, in which every started command of the queue has reported
-done. A command that enters in that cycle is cancelled, and commands that
-enter from the next cycle on run normally. To know which commands ran,
+effect. A write that completes in the halt cycle has no effect. The halt
+ends at the end of the first cycle, no earlier than the HALT_CLEAR access,
+in which every started command of the queue has reported done. A command
+that enters in that cycle is cancelled, and commands that enter from the
+next cycle on run normally. To know which commands ran,
 software stops sending to the queue, waits until it is empty, writes
 HALT_CLEAR and waits for the halted bit of QSTATUS to clear before sending
 again.
@@ -1928,8 +1932,9 @@ the block (see Reset).
 completing cycle of a transfer. After reset they keep these values until
 the first transfer completes, and ``prdata_o`` is also 0 when a write
 completes. A read or write of an address not in the map completes with
-``pslverr_o`` high, returns 0 and changes nothing. A write to a read-only
-register is ignored without error, and a write-only register reads 0.
+``pslverr_o`` high, returns 0 and changes nothing. An address with bits 1:0
+not zero is not in the map. A write to a read-only register is ignored
+without error, and a write-only register reads 0.
 ``pstrb_i`` and ``pprot_i`` are ignored.
 
 .. list-table::
@@ -2193,7 +2198,8 @@ follows.
      - Outcome
    * - A LOAD writes tmem that an MMA or STORE reads
      - Order is free. Only a barrier orders them, and the arrival of a LOAD
-       follows its last tmem write.
+       follows its last tmem write. Each chunk is read wholly before or
+       wholly after the LOAD writes it.
    * - An MMA writes an acc region that a STORE_ACC reads
      - Order is free. Only a barrier orders them. The MMA engine reports an
        MMA done in the cycle after its last acc write, so its arrival and
@@ -2216,7 +2222,9 @@ follows.
        store follows its last B response.
    * - Write to WDOG_LIMIT while a head is waiting
      - Takes effect at the next count. A head that has already waited
-       longer than the new limit faults at once.
+       longer than the new limit faults at once. Such a head retires as
+       faulted in the second cycle after the access cycle, once every older
+       command of its queue has retired.
    * - Write to IRQ_ENABLE
      - Takes effect at once.
    * - Write to HALT_CLEAR

@@ -224,6 +224,8 @@ stored value its position (0 to 3) in the group. Stored value 2g+j of the step (
 multiplies B element 4g + pos_j, where the step's B row holds twice as many elements as A. The
 step is then the fused step above over these products and C, with the same window and the same
 single rounding. A group's two products are ordinary terms, and their order does not matter.
+B elements that the metadata does not select are not part of the step, so a NaN among them does
+not make the step a NaN.
 
 .. list-table::
    :header-rows: 1
