@@ -143,6 +143,25 @@ Peak rates come from one array step per cycle.
 With 2:4 sparsity on A a step covers twice the K-slice for the same number
 of products.
 
+``rtl/common`` holds the wrappers and small blocks below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contains
+   * - ``ywm_rst_sync``
+     - Reset synchronizer, asserted asynchronously and released through two
+       flops
+   * - ``ywm_ram_1p``
+     - Single-port RAM wrapper with registered read data (tmem banks)
+   * - ``ywm_ram_1r1w``
+     - RAM wrapper with one read and one write port (acc banks)
+   * - ``ywm_fifo``
+     - Flop FIFO. ``in_ready_o`` is low while it is full, also in a cycle
+       with a pop. ``flush_i`` empties it and drops a push of the same cycle.
+
 What is built
 -------------
 
