@@ -141,7 +141,7 @@ removes the unit instances' parameters, because a macro has none.
 |---|---|---|---|---|---|---|
 | Dot unit, RTL before the Verible formatting and the select-stage assertions (see below) | 71,741 cells, 8,894.7 um2 | 87.3 ps / 58.9 ps | 1,694.4 ps / 27.4 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 8,769 s on 8 threads and 2 router threads, 20.69 GiB peak resident (detailed route 5,749 s, peak 21,188 MB in its log) | `make pnr-dot PNR_CORES=8 PNR_ROUTE_CORES=2` |
 | 2 x 2 dot array from that unit's abstract, stopped in global routing | not reached | no setup or hold violation after clock tree synthesis | not reached | global route stopped in its third iteration to remove overflow | about 30 minutes to that point on 4 threads, 3 GB resident in global routing | `make pnr-array` |
-| bar at 4 barriers, before the power check was added | 9,191 cells, 1,046.5 um2 | 25.8 ps / 87.2 ps | 1,484.8 ps / 39.4 ps | every net routed, 0 DRC violations, power check not run | 2,451 s on 2 threads, 3.29 GB | `make pnr-bar` |
+| bar at 4 barriers, inputs launched from its own register (register clock arrival 108.8 to 124.3 ps at WC, 59.4 to 69.8 ps at BC) | 8,063 cells, 956.9 um2 | 5.9 ps / 21.3 ps | 1,584.3 ps / 17.7 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 1,582 s on 2 threads, 3.14 GB | `make pnr-bar PNR_CORES=2` |
 
 The unit was laid out from the RTL before the Verible formatting and the select-stage
 assertions. The changes since are layout of the source text, a clock and a reset pin of
@@ -369,8 +369,8 @@ netlist-top` that builds it, around the same libraries.
 | Dot unit laid out alone, ASAP7, 3,125 ps, routed on M2 to M7 with M7 power pins (Layout) | 71,741 cells, 8,894.7 um2, worst setup slack 87.3 ps (WC) and 1,694.4 ps (BC), worst hold slack 58.9 ps (WC) and 27.4 ps (BC), every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-dot` |
 | Dot unit layout run as above, 8 threads and 2 detailed-route threads, beside test and lint jobs of other work | 8,769 s wall time, 20.69 GiB peak resident (detailed route 5,749 s, 21,188 MB peak in its log, violations from 17,563 after the first iteration to none) | fits in 24 GB | `make pnr-dot PNR_CORES=8 PNR_ROUTE_CORES=2` |
 | 2 x 2 dot array from that unit's abstract, with the registered unit inputs | no setup or hold violation after clock tree synthesis (the flow's `4_cts_final.rpt`), and the run stopped in global routing, in its iterations to remove overflow | 0 ps or more, none unrouted, none, every instance connected | `make pnr-array` |
-| bar at 4 barriers laid out, ASAP7, 3,125 ps, with the input clock latency of layout builds | 9,191 cells, 1,046.5 um2, worst setup slack 25.8 ps (WC) and 1,484.8 ps (BC), worst hold slack 87.2 ps (WC) and 39.4 ps (BC), no negative slack, every net routed, no router DRC violation | 0 ps or more, none unrouted, none | `make pnr-bar` |
-| bar layout run on 2 cores (`PNR_CORES=2`) beside the dot unit layout, on the current RTL and configuration (the same figures as the run before it) | 2,451 s wall time, 3.29 GB peak memory | | `make pnr-bar` |
+| bar at 4 barriers laid out, ASAP7, 3,125 ps, inputs launched from one of its own registers | 8,063 cells, 956.9 um2, worst setup slack 5.9 ps (WC) and 1,584.3 ps (BC), worst hold slack 21.3 ps (WC) and 17.7 ps (BC), no negative slack, every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-bar` |
+| bar layout run on 2 cores (`PNR_CORES=2`) beside the first stages of the dot unit layout | 1,582 s wall time, 3.14 GB peak memory | | `make pnr-bar PNR_CORES=2` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 91,349 cells, 12,262 um2, 106 s wall time and 1.02 GB on a shared machine. Before each queue's decode held only the checks of its own command kinds and lost the reset of its data registers, 116,845 cells and 14,869 um2 | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
@@ -449,8 +449,6 @@ netlist-top` that builds it, around the same libraries.
   assertions. Its digest differs from the current sources, so `make pnr-array` on the current
   tree asks for `make pnr-dot` again, and we have not proved the laid-out netlist equivalent to
   the flow's synthesis of the current RTL.
-- The bar layout predates the power check of the layout report, so `check_power_grid` has not
-  run on bar's routed layout.
 - `make pnr` lays out only the dot unit, the 2 x 2 dot array and bar. cmd, tdma, tmem, acc, epi,
   opc and seq are not laid out at any size (Layout gives the reason), so their timing with wires,
   clock trees and hold repair is known only from `make synth`, before placement.
