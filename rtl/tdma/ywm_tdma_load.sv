@@ -162,7 +162,7 @@ module ywm_tdma_load
   end
 
   assign mergeable = pend_valid_q && !pend_closed_q && (pend_q.ctx == row.ctx) && row.in
-                     && (row.addr == pend_q.addr + AxiAddrWidth'(pend_q.bytes))
+                     && ({1'b0, row.addr} == {1'b0, pend_q.addr} + AxiEndWidth'(pend_q.bytes))
                      && (row_seg.tchunk == pend_q.tchunk + ChunkAddrWidth'(pend_q.bytes >> 4))
                      && (pend_q.bytes < SegBytesWidth'(MergeBytes));
   assign row_breaks = row_valid && row_live && row.in && !mergeable;

@@ -8,6 +8,7 @@ package ywm_tdma_pkg;
   localparam int unsigned RowBytesWidth = 15;
   localparam int unsigned SegBytesWidth = 24;
   localparam int unsigned UnitAddrWidth = AxiAddrWidth - 4;
+  localparam int unsigned AxiEndWidth = AxiAddrWidth + 1;  // exclusive end, up to 2^40
   localparam int unsigned ReadTagWidth = 5;
   localparam int unsigned WriteTagWidth = 4;
   localparam int unsigned ByteCountWidth = 32;

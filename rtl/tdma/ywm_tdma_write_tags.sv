@@ -47,7 +47,7 @@ module ywm_tdma_write_tags
     logic valid;
     logic [CtxWidth-1:0] ctx;
     logic [AxiAddrWidth-1:0] lo;
-    logic [AxiAddrWidth-1:0] hi;
+    logic [AxiEndWidth-1:0] hi;
     logic [10:0] bytes;
   } write_tag_t;
 
@@ -72,7 +72,7 @@ module ywm_tdma_write_tags
   // AW STAGE
   burst_t aw_burst_q;
   logic aw_valid_q, aw_shown_q, aw_acc, aw_killed, aw_phantom, aw_drop, aw_free, aw_fire;
-  logic [ AxiAddrWidth-1:0] aw_hi_q;
+  logic [  AxiEndWidth-1:0] aw_hi_q;
   logic [WriteTagWidth-1:0] aw_tag_q;
   logic aw_ok, aw_clear_q;
   logic wb_push, wb_full, rb_push, rb_full;
@@ -82,7 +82,8 @@ module ywm_tdma_write_tags
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
-      tag_overlap[t] = tag_q[t].valid && (aw_burst_q.addr < tag_q[t].hi) && (tag_q[t].lo < aw_hi_q);
+      tag_overlap[t] = tag_q[t].valid && (AxiEndWidth'(aw_burst_q.addr) < tag_q[t].hi)
+                       && (AxiEndWidth'(tag_q[t].lo) < aw_hi_q);
     end
   end
 
@@ -130,7 +131,7 @@ module ywm_tdma_write_tags
       if (burst_valid_i && burst_ready_o) begin
         aw_valid_q <= 1'b1;
         aw_burst_q <= burst_i;
-        aw_hi_q <= burst_i.addr + AxiAddrWidth'(burst_i.bytes);
+        aw_hi_q <= AxiEndWidth'(burst_i.addr) + AxiEndWidth'(burst_i.bytes);
       end
     end
   end

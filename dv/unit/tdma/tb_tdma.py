@@ -20,12 +20,12 @@ SEED_OFFSET = int(os.environ.get("YWM_SEED_OFFSET", "0"))  # CI runs offset 0
 
 # ENVIRONMENT
 class Env:
-    def __init__(self, dut, seed, model=True, cycles=WATCHDOG_CYCLES, **axi_args):
+    def __init__(self, dut, seed, model=True, cycles=WATCHDOG_CYCLES, base=MEM_BASE, **axi_args):
         self.dut = dut
         self.cycles = cycles
         seed += SEED_OFFSET
         self.rng = random.Random(seed)
-        self.axi = AxiMemory(dut, MEM_BASE, MEM_SIZE, seed, **axi_args) if model else None
+        self.axi = AxiMemory(dut, base, MEM_SIZE, seed, **axi_args) if model else None
         self.load_done = []
         self.store_done = []
         self.store_done_cycle = []
@@ -270,14 +270,15 @@ def physical(image, mode):
 
 def check_memory(env, expected, initial):
     bad = []
+    base = env.axi.base
     for addr, value in expected.items():
-        got = int(env.axi.mem[addr - MEM_BASE])
+        got = int(env.axi.mem[addr - base])
         if got != value:
             bad.append(f"{addr:#x}: {got:#04x}, expected {value:#04x}")
     changed = np.nonzero(env.axi.mem != initial)[0]
     for offset in changed:
-        if MEM_BASE + int(offset) not in expected:
-            bad.append(f"{MEM_BASE + int(offset):#x} written outside every box")
+        if base + int(offset) not in expected:
+            bad.append(f"{base + int(offset):#x} written outside every box")
     assert not bad, f"{len(bad)} memory bytes wrong: " + "; ".join(bad[:8])
 
 
@@ -1335,3 +1336,63 @@ async def load_fill_both_sides(dut):
         [(slot, ERR["NONE"], nbytes) for slot, nbytes in enumerate(sizes)], env.load_done
     check_tmem(env, expected)
     env.check_axi()
+
+
+ADDRESS_TOP = 1 << 40
+
+
+@cocotb.test()
+async def store_top_of_memory(dut):
+    """Overlapping STOREs and a STORE_ACC with its maximum, all ending exactly at 2^40. Each AW
+    that overlaps an outstanding burst is held until that burst's B response, and the later
+    data stands."""
+    env = Env(dut, 42, base=ADDRESS_TOP - MEM_SIZE, write_latency=(60, 60))
+    await env.start()
+    env.tmem_write_random(26)
+    env.acc_write_random(27)
+    env.axi.fill_random(28)
+    initial = env.axi.mem.copy()
+    word = env.rng.getrandbits(32)
+    stub = EpiStub(env, [word])
+    cocotb.start_soon(stub.run())
+
+    # Two STOREs of one 64-byte row, then two of a 1 KiB row, each pair from different tmem
+    row = Tensor(ADDRESS_TOP - 64, 4, [16, 1, 1, 1], [0, 64, 64, 64])
+    wide = Tensor(ADDRESS_TOP - 1024, 4, [256, 1, 1, 1], [0, 1024, 1024, 1024])
+    stores = [
+        (row, TmemDesc(0, 4, 0)),
+        (row, TmemDesc(100, 4, 0)),
+        (wide, TmemDesc(200, 64, 0)),
+        (wide, TmemDesc(300, 64, 0)),
+    ]
+    expected = {}
+    for slot, (tensor, tmem) in enumerate(stores):
+        box = Box([0, 0, 0, 0], tensor.extent)
+        image = expect_store(lambda a: env.tmem_byte(a, 0), tensor, box, tmem)
+        expected.update(image)
+        env.axi.write_allowed |= set(image)
+        await env.send("store", store_req(slot, tensor, box, tmem))
+
+    # A 64 x 16 tile whose last row ends at 2^40, with its maximum in the last 4 bytes
+    tile = Tensor(ADDRESS_TOP - 4096, 4, [16, 64, 1, 1], [0, 64, 4096, 4096])
+    amax_tensor = Tensor(ADDRESS_TOP - 16, 4, [4, 1, 1, 1], [0, 16, 16, 16])
+    tile_image = expect_store_acc(env.acc_word, tile, [0, 0, 0, 0], 0, 0, 16)
+    amax_image = expect_amax(amax_tensor, [3, 0, 0, 0], word)
+    assert set(amax_image) <= set(tile_image)
+    expected.update(tile_image)
+    expected.update(amax_image)
+    env.axi.write_allowed |= set(tile_image)
+    await env.send("store", store_req(len(stores), tile, Box([0, 0, 0, 0], [16, 64, 1, 1]),
+                                      acc={"tile": 0, "col_block": 0, "n": 16},
+                                      amax=(amax_tensor, [3, 0, 0, 0])))
+    await env.wait_done("store", len(stores) + 1)
+    await ClockCycles(dut.clk_i, 20)
+
+    assert [(d["slot"], d["err"]) for d in env.store_done] == \
+        [(slot, ERR["NONE"]) for slot in range(len(stores) + 1)], env.store_done
+    assert not stub.amax_words, "the maximum beat was never taken"
+    check_memory(env, expected, initial)
+    env.check_axi()
+    # each STORE pair, and the tile's last row with the maximum
+    assert env.axi.overlapping_pairs() >= 3, f"{env.axi.overlapping_pairs()} overlapping pairs"
+

@@ -40,6 +40,7 @@ TESTS = [
     "dim3_walk",
     "load_fill_both_sides",
     "load_abort_drops_overlap",
+    "store_top_of_memory",
 ]
 
 
