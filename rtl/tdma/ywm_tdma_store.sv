@@ -77,13 +77,15 @@ module ywm_tdma_store
   logic walk_acc_q;
   epi_req_t epi_req_q;
 
-  assign kill_new = fault_q || abort_i;
+  // A request taken in the cycle of a write error is killed with the younger ones. The ready
+  // leaves that error out, so it is formed from registers and not from the B inputs.
+  assign kill_new = fault_q || fault_event || abort_i;
   assign tile_walk = req_valid_i && (ctx_count_q < (CtxWidth + 1)'(NumCtx)) && !kill_new
                      && !amax_pend_q;
   assign walk_valid = tile_walk || amax_pend_q;
   assign walk_cmd = amax_pend_q ? amax_cmd_q : tile_cmd;
   assign req_ready_o = (ctx_count_q < (CtxWidth + 1)'(NumCtx))
-                       && (kill_new || (walk_ready && !amax_pend_q));
+                       && (fault_q || abort_i || (walk_ready && !amax_pend_q));
   assign alloc = req_valid_i && req_ready_o;
 
   always_comb begin

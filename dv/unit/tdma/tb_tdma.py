@@ -1396,3 +1396,142 @@ async def store_top_of_memory(dut):
     # each STORE pair, and the tile's last row with the maximum
     assert env.axi.overlapping_pairs() >= 3, f"{env.axi.overlapping_pairs()} overlapping pairs"
 
+
+class CompletionSweep:
+    """B responses in a set order: every burst but two as soon as it is due, then the error
+    response and the one that completes the oldest STORE, offset cycles after the error."""
+
+    def __init__(self, error_addr, complete_addr, others, offset):
+        self.error_addr = error_addr
+        self.complete_addr = complete_addr
+        self.others = others  # bursts answered ahead of the pair
+        self.offset = offset
+        self.pair = None
+        self.wait = 0
+
+    def __call__(self, due):
+        keys = (self.error_addr, self.complete_addr)
+        if self.pair is None:
+            early = [w for w in due if w["addr"] not in keys]
+            if early:
+                self.others -= 1
+                return early[0]
+            if self.others > 0 or len(due) < 2:
+                return None
+            first, second = keys if self.offset > 0 else keys[::-1]
+            self.pair = [first, second]
+            self.wait = abs(self.offset)
+        if self.wait == abs(self.offset) and self.pair:
+            first = self.pair.pop(0)
+            self.wait -= 1
+            return next(w for w in due if w["addr"] == first)
+        if self.wait > 0:
+            self.wait -= 1
+            return None
+        if self.pair:
+            second = self.pair.pop(0)
+            return next(w for w in due if w["addr"] == second)
+        return due[0] if due else None
+
+
+@cocotb.test()
+async def store_in_fault_cycle(dut):
+    """Four STOREs fill the engine and a STORE_ACC or STORE waits for room. The second STORE
+    gets SLVERR, and the B response that completes the first is swept from 4 cycles before
+    the error response to 2 cycles after it, so that the waiting command is taken in the cycle
+    of the error at one point. It issues no AW and strobes no byte, and it retires as
+    cancelled."""
+    env = Env(dut, 43, write_latency=(4, 4))
+    await env.start()
+    env.tmem_write_random(29)
+    env.acc_write_random(30)
+    env.axi.fill_random(31)
+    store = dut.u_tdma.u_store
+    tensor = Tensor(MEM_BASE + 0x10000, 4, [256, 64, 1, 1], [0, 1024, 65536, 65536])
+    acc_tensor = Tensor(MEM_BASE + 0x40000, 4, [64, 64, 1, 1], [0, 256, 16384, 16384])
+    commands = [
+        (Box([0, 0, 0, 0], [256, 4, 1, 1]), TmemDesc(0, 64, 0)),
+        (Box([0, 8, 0, 0], [256, 2, 1, 1]), TmemDesc(1024, 64, 0)),
+        (Box([0, 16, 0, 0], [256, 1, 1, 1]), TmemDesc(2048, 64, 0)),
+        (Box([0, 20, 0, 0], [256, 1, 1, 1]), TmemDesc(3072, 64, 0)),
+    ]
+    images = [expect_store(lambda a: env.tmem_byte(a, 0), tensor, box, tmem)
+              for box, tmem in commands]
+    for image in images:
+        env.axi.write_allowed |= set(image)
+    error_addr = tensor.base + 9 * 1024
+    complete_addr = tensor.base + 3 * 1024
+    env.axi.write_poison.add(error_addr + 64)
+    fifth_store = (Box([0, 32, 0, 0], [256, 8, 1, 1]), TmemDesc(4096, 64, 0))
+    fifth_ranges = {
+        "STORE_ACC": (acc_tensor.base, acc_tensor.base + 64 * 256),
+        "STORE": (tensor.base + 32 * 1024, tensor.base + 40 * 1024),
+    }
+
+    # cycles in which the engine takes a request while it sees the error response
+    coincidences = []
+    failures = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk_i)
+            if int(store.alloc.value) and int(store.fault_event.value):
+                coincidences.append((kind, offset))
+
+    cocotb.start_soon(watch())
+    kind, offset = None, None
+    for kind in ("STORE_ACC", "STORE"):
+        for offset in (-4, -3, -2, -1, 1, 2):
+            env.axi.b_rule = CompletionSweep(error_addr, complete_addr, 6, offset)
+            for slot, (box, tmem) in enumerate(commands):
+                await env.send("store", store_req(slot, tensor, box, tmem))
+            if kind == "STORE_ACC":
+                fifth = store_req(4, acc_tensor, Box([0, 0, 0, 0], [64, 64, 1, 1]),
+                                  acc={"tile": 0, "col_block": 0, "n": 64})
+            else:
+                fifth = store_req(4, tensor, *fifth_store)
+            cocotb.start_soon(env.send("store", fifth))
+            await env.wait_done("store", 5, limit=20_000)
+            await ClockCycles(dut.clk_i, 20)
+
+            point = f"{kind} with the completing B {offset:+d} cycles from the error"
+            results = [(d["slot"], d["err"]) for d in env.store_done]
+            if results != [(0, ERR["NONE"]), (1, ERR["AXI_SLVERR"]), (2, ERR["CANCELLED"]),
+                           (3, ERR["CANCELLED"]), (4, ERR["CANCELLED"])]:
+                failures.append(f"{point}: slots and codes {results}")
+            if env.store_done[1]["addr"] != error_addr:
+                failures.append(f"{point}: fault address {env.store_done[1]['addr']:#x}")
+            if env.axi.b_error_cycle is None:
+                failures.append(f"{point}: no error response")
+            lo, hi = fifth_ranges[kind]
+            late = [b for b in env.axi.aw_log if lo <= b["addr"] < hi]
+            if late:
+                failures.append(f"{point}: {len(late)} AWs of the waiting command, first "
+                                f"{late[0]['addr']:#x} at cycle {late[0]['aw_cycle']}, error "
+                                f"at {env.axi.b_error_cycle}")
+            if env.axi.strobed_after_error > 1:
+                failures.append(f"{point}: {env.axi.strobed_after_error} beats with strobes "
+                                f"after the error")
+            older = [a for a, v in images[0].items() if env.axi.mem[a - MEM_BASE] != v]
+            if older:
+                failures.append(f"{point}: {len(older)} bytes of the older STORE wrong")
+            failures += [f"{point}: {text}" for text in
+                         env.axi.errors + env.axi.overlap_errors()]
+            env.axi.errors = []
+
+            # the command unit holds abort while it retires the faulted queue
+            dut.store_abort_i.value = 1
+            await ClockCycles(dut.clk_i, 4)
+            dut.store_abort_i.value = 0
+            await ClockCycles(dut.clk_i, 4)
+            env.store_done.clear()
+            env.axi.b_error_cycle = None
+            env.axi.strobed_after_error = 0
+            env.axi.aw_log = []
+            env.axi.written = {}
+
+    dut._log.info(f"request taken in the error cycle at {coincidences}")
+    failing = sorted({text.split(":")[0] for text in failures})
+    assert not failures, "\n".join(failing + failures[:12])
+    kinds = {k for k, _ in coincidences}
+    assert kinds == {"STORE_ACC", "STORE"}, f"taken in the error cycle only at {coincidences}"

@@ -36,6 +36,7 @@ class AxiMemory:
         self.written = {}  # byte address -> times strobed
         self.ready_prob = 0.7
         self.w_ready_rule = None  # cycle -> WREADY while a burst is open, in place of ready_prob
+        self.b_rule = None  # due bursts -> burst to answer or None, in place of the random pick
         self.beat_prob = 0.85
         self.outstanding_writes = []  # (lo, hi, id) from AW until B handshake
         self.aw_log = []  # (cycle, lo, hi)
@@ -277,8 +278,11 @@ class AxiMemory:
             if current is None:
                 dut.m_axi_bvalid.value = 0
                 done = [w for w in self.writes if "due" in w and w["due"] <= self.cycle]
-                if done and self.rng.random() < 0.85:
+                if self.b_rule:
+                    current = self.b_rule(done)
+                elif done and self.rng.random() < 0.85:
                     current = self.rng.choice(done)
+                if current is not None:
                     dut.m_axi_bid.value = current["id"]
                     dut.m_axi_bresp.value = self.write_poison_resp if current["error"] else 0
                     dut.m_axi_bvalid.value = 1

@@ -41,6 +41,7 @@ TESTS = [
     "load_fill_both_sides",
     "load_abort_drops_overlap",
     "store_top_of_memory",
+    "store_in_fault_cycle",
 ]
 
 
