@@ -260,6 +260,9 @@ the same file. The top-level test files get the shipped builds from
      - The error-path tests listed below (``tb_errors.py``,
        ``tb_errors_decode.py``, ``tb_errors_sparse.py``) and the random error
        soak (``tb_errors_soak.py``) on the default build
+   * - ``dv/top/test_store_order.py``
+     - The Store ordering and write-error cases of ``tb_store_order.py``
+       (listed under Top-level tests and Error paths) on the default build
    * - ``dv/top/test_builds.py``
      - One short test per reduced build (``tb_builds.py``), each on its own
        Verilator build
@@ -428,6 +431,11 @@ own scheduling instead of cocotbext-axi's ``AxiRam``. ``AxiRam`` serves
 one read burst at a time, in order and with no added latency, so it cannot
 hold 32 reads in flight at 160 cycles of latency, interleave R beats of
 different bursts or complete bursts out of order, which the tests need.
+A test can give the memory a commit rule that sets each write burst's B
+cycle from its address and the cycle of its last W beat. The memory then
+drives the B channel itself, one cycle after the commit, because the
+cocotbext-axi source presents a response a cycle later after a busy cycle
+than after an idle one.
 
 Cover points
 ~~~~~~~~~~~~
@@ -684,7 +692,10 @@ completion. Every test runs these checks:
   its STORE_ACC has addressed the whole tile box, so that a younger
   STORE_ACC over the same box does not take the word as bytes of its own.
   A write that meets an earlier write still awaiting its B response
-  fails too;
+  fails too, and so does an AW accepted while its in-bounds byte range
+  overlaps that of a burst still awaiting its B response (Interface, Store
+  ordering). Both checks keep byte ranges in Python integers, so a range
+  that ends at 2\ :sup:`40` keeps its end;
 * no AXI valid sampled high at an edge in reset from the second on, and no
   AXI valid, ``cmd_ready_o`` or ``pready_o`` sampled high at an edge before
   the fourth after the release. The two readies in reset are checked by
@@ -745,6 +756,20 @@ completion. Every test runs these checks:
    * - ``store_acc_one_burst_per_row``
      - A 64 × 8 FP32 STORE_ACC whose rows are contiguous in memory still
        writes each row in a burst of its own (64 bursts)
+   * - ``store_order_top_row``
+     - Two STOREs of one 64-byte row at 0xFF_FFFF_FFC0 from different
+       tmem rows. B comes 60 cycles after the first burst's last W beat and
+       40 after the second's. The second AW waits for the first B, and the
+       later data stands.
+   * - ``store_order_top_kib``
+     - The same with a 1 KiB row ending at 2\ :sup:`40`
+   * - ``store_order_below_top``
+     - The same 64-byte pair into rows ending 16, 64 and 4,096 bytes below
+       2\ :sup:`40` and at 2\ :sup:`32`, 2\ :sup:`36` and 2\ :sup:`39`
+   * - ``store_order_top_store_acc_amax``
+     - A raw STORE_ACC of 64 rows of 64 bytes whose last row ends at
+       2\ :sup:`40`, with the absolute maximum in its last 4 bytes. The
+       amax burst waits for that row's B, and the amax word stands.
    * - ``gemm_fp16_256`` (``dv/top/tb_gemm.py``)
      - 256 × 256 × 256 FP16 GEMM from plain row-major operands at 160
        cycles of latency, store included. ``test_gemm_utilization``
@@ -1374,6 +1399,18 @@ retirements imply.
      - An error response on a write burst in the middle of a STORE and of
        a STORE_ACC. The detail is the burst's AWADDR, the older store
        stands, and the store runs again after HALT_CLEAR.
+   * - ``write_error_allocation_store_acc``
+     - STOREs S1 (4 rows of 1 KiB), S2 (2 rows), S3 and S4 (1 row each)
+       fill the store engine, and a raw STORE_ACC of 8 rows of 1 KiB waits
+       for room while a LOAD runs. SLVERR on S2's second burst, with S1's
+       last B swept from 6 cycles before to 3 after it (every offset from
+       -4 to +2 that the shared B channel allows must be reached). No AW
+       rises and no newly presented W beat has a strobe after the error
+       response. S2 is logged, S1 arrives, S3, S4 and the STORE_ACC do
+       not, and the LOAD retires. A run without the error times the fifth
+       command's first AW from S1's last B.
+   * - ``write_error_allocation_store``
+     - As above with a STORE of 8 rows of 1 KiB as the fifth command
    * - ``barrier_arrival_uninitialized``
      - A LOAD, an MMA and a STORE arriving on barriers never initialized.
        Their own writes stand and are read back through later stores.

@@ -123,6 +123,7 @@ class WriteBurst:
     owner: CommandBytes
     claim: tuple  # (low, high) bytes the burst may write
     aw_cycle: int
+    span: tuple = None  # (low, high) in-bounds bytes from AWADDR, the range Store ordering holds
     seen: int = 0
     strobed: list = field(default_factory=list)
     earlier: list = field(default_factory=list)
@@ -353,12 +354,48 @@ class AxiChecker:
             if owner.opcode == cm.OP_STORE_ACC and size != 6:
                 self.env.fail(f"STORE_ACC {owner.seq} AW {address:#x} with size {size}")
         # the burst is kept even without an owner, so later W beats stay matched to their AWs
-        burst = WriteBurst(ident, address, size, length + 1, owner, claim, self.env.cycle)
+        burst = WriteBurst(ident, address, size, length + 1, owner, claim, self.env.cycle,
+                           self._written_span(owner, claim, length == 0))
         burst.earlier = list(self.writes_out.values())
+        self._check_aw_hold(burst)
         self.writes_out[ident] = burst
         self.issue_order["B"].append(ident)
         self.max_writes = max(self.max_writes, len(self.writes_out))
         self.aw_order.append(burst)
+
+    def _written_span(self, owner, claim, one_beat):
+        """The in-bounds bytes a burst writes from AWADDR on, as Interface, Store ordering
+        compares them. Ends are Python integers, so a range ending at 2^40 keeps its end."""
+        low, high = claim
+        if owner is None or high <= low:
+            return None
+        if owner.opcode == cm.OP_STORE:
+            return claim
+        addresses = getattr(self.env.model, "amax_addresses", {})
+        if one_beat and addresses.get((cm.Q_STORE, owner.seq)) == low:
+            return (low, low + 4)
+        # a STORE_ACC beat may address the next box row with strobes low
+        for row_low, row_high in getattr(self.env.model, "row_spans", {}).get(
+                (cm.Q_STORE, owner.seq), ()):
+            if row_low <= low < row_high:
+                return (low, min(high, row_high))
+        return claim
+
+    def _check_aw_hold(self, burst):
+        """An AW must wait for the B response of every outstanding burst it overlaps."""
+        if burst.span is None:
+            return
+        low, high = burst.span
+        for earlier in burst.earlier:
+            if earlier.span is None:
+                continue
+            other_low, other_high = earlier.span
+            if low < other_high and other_low < high:
+                self.env.fail(f"AW {burst.address:#x} (ID {burst.ident}, bytes {low:#x}.."
+                              f"{high:#x}) accepted while write ID {earlier.ident} (bytes "
+                              f"{other_low:#x}..{other_high:#x}, AW at cycle "
+                              f"{earlier.aw_cycle}) awaited its B")
+                return
 
     # WRITE DATA
     def w_expected(self):

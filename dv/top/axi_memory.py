@@ -28,6 +28,8 @@ class MemoryTiming:
     b_stall: float = 0.0
     interleave: bool = True  # R beats of different IDs interleave
     reorder: bool = True  # bursts complete out of issue order
+    # (burst, cycle) -> commit cycle, or None to be asked again next cycle
+    commit_rule: object = None
 
 
 # AXI MEMORY
@@ -48,6 +50,7 @@ class WriteBurst:
     writes: list = field(default_factory=list)  # (address, bytes)
     beats: int = 0
     commit_cycle: int = 0
+    last_w_cycle: int = 0
     resp: int = 0
 
 
@@ -65,6 +68,7 @@ class AxiMemory:
         self.timing = timing
         self.rng = rng
         bus = AxiBus.from_prefix(dut, "m_axi")
+        self.bus_b = bus.write.b
         reset = dut.rst_n
         self.ar = AxiARSink(bus.read.ar, dut.clk, reset, False)
         self.r = AxiRSource(bus.read.r, dut.clk, reset, False)
@@ -77,6 +81,7 @@ class AxiMemory:
         self.reads = []
         self.writes = []  # in AW order, awaiting their W beats
         self.committing = []
+        self.held = []  # bursts whose commit cycle the commit rule has not given yet
         self.last_commit = {}
         self.current_read = None
         self.error_events = []  # (kind, burst address, beat address)
@@ -98,6 +103,8 @@ class AxiMemory:
         self.reads = []
         self.writes = []
         self.committing = []
+        self.held = []
+        self.responses = []  # (bid, bresp) presented in order, oldest first
         self.last_commit = {}
         self.current_read = None
         self.early_w = []
@@ -146,14 +153,20 @@ class AxiMemory:
         burst.beats += 1
         if burst.beats == burst.beats_total:
             self.writes.remove(burst)
+            burst.last_w_cycle = cycle
+            if self.timing.commit_rule is not None:
+                self.held.append(burst)
+                return
             low, high = self.timing.write_latency
-            commit = cycle + self.rng.randint(low, high)
-            if not self.timing.reorder:
-                commit = max(commit, max(self.last_commit.values(), default=0) + 1)
-            commit = max(commit, self.last_commit.get(burst.awid, 0) + 1)
-            self.last_commit[burst.awid] = commit
-            burst.commit_cycle = commit
-            self.committing.append(burst)
+            self._schedule(burst, cycle + self.rng.randint(low, high))
+
+    def _schedule(self, burst, commit):
+        if not self.timing.reorder:
+            commit = max(commit, max(self.last_commit.values(), default=0) + 1)
+        commit = max(commit, self.last_commit.get(burst.awid, 0) + 1)
+        self.last_commit[burst.awid] = commit
+        burst.commit_cycle = commit
+        self.committing.append(burst)
 
     def tick(self, cycle):
         """Per-cycle work after the edge: take requests, commit writes, feed R and B."""
@@ -166,6 +179,11 @@ class AxiMemory:
             self.accept_w(beat, cycle)
         while not self.w.empty():
             self.accept_w(self.w.recv_nowait(), cycle)
+        for burst in list(self.held):
+            commit = self.timing.commit_rule(burst, cycle)
+            if commit is not None:
+                self.held.remove(burst)
+                self._schedule(burst, max(commit, cycle))
 
         # commit writes whose time has come, in random order among IDs
         due = [burst for burst in self.committing if burst.commit_cycle <= cycle]
@@ -182,10 +200,15 @@ class AxiMemory:
                 step_bits = burst.size
                 beat = ((hit[1] >> step_bits) - (burst.address >> step_bits))
                 cover_points.sample_error("B", beat, burst.beats_total)
+            if self.timing.commit_rule is not None:
+                self.responses.append((burst.awid, 0 if hit is None else hit[0]))
+                continue
             transaction = self.b._transaction_obj()
             transaction.bid = burst.awid
             transaction.bresp = 0 if hit is None else hit[0]
             self.b.send_nowait(transaction)
+        if self.timing.commit_rule is not None:
+            self._present_b()
 
         # read data, up to two beats queued at the R source
         while self.r.count() < 2:
@@ -205,6 +228,24 @@ class AxiMemory:
                 if self.current_read is burst:
                     self.current_read = None
 
+    def _present_b(self):
+        """B responses of a commit rule, presented in the cycle after their commit.
+
+        The channel source presents a response one cycle later when it had just taken one
+        than when it was idle, so two responses due two cycles apart would be taken one
+        cycle apart. Timed sweeps drive the B channel here instead.
+        """
+        bus = self.bus_b
+        if int(bus.bvalid.value) and int(bus.bready.value) and self.responses:
+            self.responses.pop(0)
+        if self.responses:
+            ident, resp = self.responses[0]
+            bus.bid.value = ident
+            bus.bresp.value = resp
+            bus.bvalid.value = 1
+        else:
+            bus.bvalid.value = 0
+
     def _next_read(self, cycle):
         if self.current_read is not None and not self.timing.interleave:
             return self.current_read
@@ -218,6 +259,7 @@ class AxiMemory:
         return burst
 
     def busy(self):
-        return bool(self.reads or self.writes or self.committing or self.early_w
+        return bool(self.reads or self.writes or self.committing or self.held or self.responses
+                    or self.early_w
                     or not self.r.idle()
                     or not self.b.idle())

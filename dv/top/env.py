@@ -59,6 +59,7 @@ class SampledEngine(Engine):
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.row_starts = {}  # (queue, seq) -> start addresses of the in-bounds box rows
+        self.row_spans = {}  # (queue, seq) -> sorted (low, high) bytes of each in-bounds box row
         self.amax_addresses = {}  # (queue, seq) -> address of the amax word of a STORE_ACC
 
     def _execute(self, queue, seq, command):
@@ -66,9 +67,12 @@ class SampledEngine(Engine):
         if command.opcode in (cm.OP_LOAD, cm.OP_STORE, cm.OP_STORE_ACC):
             table = self.tables[0 if queue == cm.Q_LOAD else 1]
             size = command.size if command.opcode != cm.OP_STORE_ACC else [command.n, 64, 1, 1]
-            self.row_starts[(queue, seq)] = sorted(
-                address for _, _, address in box_rows(table[command.tensor], command.start, size)
-                if address is not None)
+            entry = table[command.tensor]
+            rows = [(address, address + (hi - lo) * entry.esize_bytes)
+                    for _, (lo, hi), address in box_rows(entry, command.start, size)
+                    if address is not None]
+            self.row_starts[(queue, seq)] = sorted(low for low, _ in rows)
+            self.row_spans[(queue, seq)] = sorted(rows)
         if command.opcode == cm.OP_STORE_ACC and command.amax_en:
             for _, _, address in box_rows(self.tables[1][command.amax_tensor],
                                           command.amax_start, [1, 1, 1, 1]):
