@@ -17,18 +17,7 @@ STORE_ORDER_TESTS = [
     "write_error_allocation_store",
 ]
 
-# Known failures, each with its reason; they stay in the suite and do not fail CI.
-ENDS_AT_TOP = ("A write burst whose byte range ends at 2^40 is not held against a later "
-               "overlapping AW")
-ERROR_IN_ALLOCATION = ("A store handed to the store engine in the cycle of a write error response "
-                       "issues AWs and strobed writes")
-KNOWN_ISSUES = {
-    "store_order_top_row": ENDS_AT_TOP,
-    "store_order_top_kib": ENDS_AT_TOP,
-    "store_order_top_store_acc_amax": ENDS_AT_TOP,
-    "write_error_allocation_store_acc": ERROR_IN_ALLOCATION,
-    "write_error_allocation_store": ERROR_IN_ALLOCATION,
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", [case(name, KNOWN_ISSUES) for name in STORE_ORDER_TESTS])

@@ -399,16 +399,6 @@ netlist-top` that builds it, around the same libraries.
 
 ## Known issues
 
-- A write burst whose byte range ends at 2^40 is not held against a later AW over the same
-  bytes, so that AW is accepted before the earlier burst's B response and, with a subordinate
-  that reorders IDs, the older data stands (`store_order_top_row`, `store_order_top_kib`, and
-  `store_order_top_store_acc_amax` for the absolute-maximum word, known failures). Ranges that
-  end below 2^40 are held (`store_order_below_top`).
-- A STORE or STORE_ACC handed to the store engine in the cycle in which a write error response
-  is taken issues its AWs after the error, and its W beats carry full strobes. It then retires as
-  cancelled. The sweep of `write_error_allocation_store` and `write_error_allocation_store_acc`
-  (known failures) meets that cycle with the older STORE's last B two cycles before the error
-  response.
 - A chain of one-pass sparse FP4 MMAs (K = 128) at N = 8 loses array cycles: each MMA needs nine
   operand-port accesses for its eight steps, and the B chunk columns and B scales of eight rows
   are not conflict-free together under the descriptor rules. A long chain loses one cycle per
