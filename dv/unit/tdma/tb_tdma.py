@@ -1335,3 +1335,138 @@ async def load_fill_both_sides(dut):
         [(slot, ERR["NONE"], nbytes) for slot, nbytes in enumerate(sizes)], env.load_done
     check_tmem(env, expected)
     env.check_axi()
+
+
+# BURST SHAPES
+RUN_BYTES = 2048
+
+
+def interface_runs(tensor, box):
+    """Runs [lo, hi) of global bytes: in-bounds row parts in walk order, each joined to the
+    run before it while contiguous in memory, the run staying within 2 KiB."""
+    runs = []
+    for _, coord in box.rows():
+        inside = [coord[0] + e for e in range(box.size[0])
+                  if tensor.inside([coord[0] + e] + coord[1:])]
+        if not inside:
+            if runs:
+                runs.append(None)
+            continue
+        lo = tensor.addr([inside[0]] + coord[1:])
+        hi = tensor.addr([inside[-1]] + coord[1:]) + tensor.esize
+        last = runs[-1] if runs else None
+        if last and last[1] == lo and hi - last[0] <= RUN_BYTES:
+            runs[-1] = (last[0], hi)
+        else:
+            runs.append((lo, hi))
+    return [run for run in runs if run]
+
+
+def interface_bursts(runs):
+    """(AxADDR, AxLEN, AxSIZE) of runs cut by Interface, Bursts: 64-byte beats from the first
+    byte up to the last 64-byte boundary, the rest in 16-byte beats, at most 16 beats, never
+    across 4 KiB."""
+    bursts = []
+    for lo, hi in runs:
+        addr = lo
+        wide_end = hi & ~63
+        while addr < wide_end:
+            first = addr & ~63
+            beats = min(16, (wide_end - first) // 64, (PAGE - first % PAGE) // 64)
+            bursts.append((addr, beats - 1, 6))
+            addr = first + 64 * beats
+        if addr < hi:
+            bursts.append((addr, (hi - addr) // 16 - 1, 4))
+    return bursts
+
+
+PAGE = 4096
+
+# Tensor (base offset, element size, extents, strides), box, tmem placement
+BURST_CASES = [
+    # 64 contiguous 16-byte rows into tmem at stride 2
+    ((0x1000, 2, [8, 64, 1, 1], [0, 16, 1024, 1024]), ([0, 0, 0, 0], [8, 64, 1, 1]), (0, 2, 0)),
+    # 16 contiguous 64-byte rows at tmem stride 8
+    ((0x2000, 2, [32, 16, 1, 1], [0, 64, 1024, 1024]), ([0, 0, 0, 0], [32, 16, 1, 1]),
+     (200, 8, 3)),
+    # one 16-byte row from 0x30 to 0x40
+    ((0x3030, 2, [8, 1, 1, 1], [0, 16, 16, 16]), ([0, 0, 0, 0], [8, 1, 1, 1]), (400, 1, 0)),
+    # one 976-byte row from 0x50
+    ((0x4050, 2, [488, 1, 1, 1], [0, 976, 976, 976]), ([0, 0, 0, 0], [488, 1, 1, 1]),
+     (500, 61, 6)),
+    # 48-byte rows from 0x10, several to a beat, at a tmem stride of 5
+    ((0x5010, 4, [12, 40, 1, 1], [0, 48, 1920, 1920]), ([0, 0, 0, 0], [12, 40, 1, 1]),
+     (600, 5, 6)),
+    # 32-byte rows, a lead cut off by the tensor start, crossing a 4 KiB boundary
+    ((0x6f20, 1, [32, 24, 1, 1], [0, 32, 768, 768]), ([-16, 0, 0, 0], [48, 24, 1, 1]),
+     (900, 4, 2)),
+    # three contiguous rows of 1,008 bytes, two of which fit a 2 KiB run
+    ((0x8040, 4, [252, 3, 1, 1], [0, 1008, 3024, 3024]), ([0, 0, 0, 0], [252, 3, 1, 1]),
+     (1200, 64, 0)),
+]
+
+
+def burst_case(index):
+    (offset, esize, extent, stride), (start, size), (base, tstride, mode) = BURST_CASES[index]
+    return (Tensor(MEM_BASE + offset, esize, extent, stride), Box(start, size),
+            TmemDesc(base, tstride, mode))
+
+
+async def check_burst_shapes(dut, kind):
+    env = Env(dut, 34)
+    await env.start()
+    env.axi.fill_random(25)
+    env.tmem_write_random(26)
+    initial = env.axi.mem.copy()
+    wrong = []
+    for slot in range(len(BURST_CASES)):
+        tensor, box, tmem = burst_case(slot)
+        expected = interface_bursts(interface_runs(tensor, box))
+        if kind == "load":
+            env.axi.read_allowed |= read_allowed(tensor, box)
+            image, nbytes = expect_load(env.axi.mem, MEM_BASE, tensor, box, tmem)
+            issued = len(env.axi.ar_log)
+            await env.send("load", load_req(slot, tensor, box, tmem))
+            await env.wait_done("load", slot + 1)
+            done = env.load_done[slot]
+            assert (done["err"], done["bytes"]) == (ERR["NONE"], nbytes), done
+            check_tmem(env, physical(image, tmem.swizzle))
+            got = env.axi.ar_log[issued:]
+        else:
+            image = expect_store(lambda a, m=tmem.swizzle: env.tmem_byte(a, m), tensor, box,
+                                 tmem)
+            env.axi.write_allowed |= set(image)
+            issued = len(env.axi.aw_log)
+            await env.send("store", store_req(slot, tensor, box, tmem))
+            await env.wait_done("store", slot + 1)
+            assert env.store_done[slot]["err"] == ERR["NONE"], env.store_done[slot]
+            got = [(w["addr"], w["len"], w["size"]) for w in env.axi.aw_log[issued:]]
+        if got != expected:
+            wrong.append(f"case {slot}: {[(hex(a), n, s) for a, n, s in got[:6]]} "
+                         f"({len(got)} bursts), expected "
+                         f"{[(hex(a), n, s) for a, n, s in expected[:6]]} ({len(expected)})")
+    if kind == "store":
+        await ClockCycles(dut.clk_i, 20)
+        every = {}
+        for slot in range(len(BURST_CASES)):
+            tensor, box, tmem = burst_case(slot)
+            every.update(expect_store(lambda a, m=tmem.swizzle: env.tmem_byte(a, m), tensor, box,
+                                      tmem))
+        check_memory(env, every, initial)
+        twice = [a for a, n in env.axi.written.items() if n != 1]
+        assert not twice, f"{len(twice)} bytes written more than once, first {twice[0]:#x}"
+    env.check_axi()
+    assert not wrong, "\n".join(wrong)
+
+
+@cocotb.test()
+async def load_burst_shapes(dut):
+    """LOAD bursts of contiguous rows at any tmem stride, and of unaligned rows, have the
+    shapes of Interface, Bursts, and every byte lands at its place in tmem."""
+    await check_burst_shapes(dut, "load")
+
+
+@cocotb.test()
+async def store_burst_shapes(dut):
+    """STORE bursts of the same boxes have the same shapes, with WSTRB exactly the box."""
+    await check_burst_shapes(dut, "store")

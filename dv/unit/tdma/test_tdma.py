@@ -40,6 +40,8 @@ TESTS = [
     "dim3_walk",
     "load_fill_both_sides",
     "load_abort_drops_overlap",
+    "load_burst_shapes",
+    "store_burst_shapes",
 ]
 
 
