@@ -187,14 +187,30 @@ Load
 
 The box walker enumerates box rows in order and splits each row into the
 part inside the tensor, which becomes AR bursts, and the parts outside,
-which become zero-fill chunk writes. Each burst takes a free read tag that
-records its command slot and tmem placement, and the tag is its ARID. R
+which become zero-fill chunk writes. Rows that are contiguous in memory are
+merged into one run whatever their tmem stride, and the cutter cuts each run
+into the bursts that Interface, Bursts gives. Each burst takes a free read
+tag that records its command slot and tmem placement, and the tag is its
+ARID. R
 beats arrive in any order across tags and are written straight into tmem
 through the 4-lane DMA write port, one beat (four chunks) per cycle. A
 small beat buffer absorbs tmem stalls, and RREADY drops only when it is
 full. A LOAD is done when all its bursts and fills have landed. Several
 LOADs can be in flight, and a LOAD whose tmem range overlaps an earlier one
 still in flight is held back until that one is done.
+
+A run of rows keeps its row structure in tmem. The tag holds the tmem chunk
+of its next beat and that chunk's column in its row, and each context holds
+its in-bounds row length in chunks and its tmem stride. From these the R path
+places each lane of a beat, so one beat can write into up to four tmem rows
+(16-byte rows), and a first beat that starts inside its 64 bytes writes only
+its upper lanes. The cutter finds the tmem place of each burst of a run by
+stepping over the chunks of the burst before it, four chunks or up to the
+end of a row per cycle, so no divide by the row length is needed. The next
+burst of a run of 16-byte rows therefore follows a 16-beat burst after 17
+cycles, about the time its data takes to arrive at one beat per cycle. A
+burst that stays within one row or ends with it is stepped over in one
+cycle, and the last burst of a run is not stepped over at all.
 
 An aborted LOAD is done once the engine holds nothing of it, and all its
 accepted writes have landed. A live LOAD that waits at the range gate holds
@@ -205,8 +221,9 @@ range and then complete over it with its own data.
 Store
 ~~~~~
 
-The store walker enumerates the box the same way. A STORE reads its source
-chunks through the 4-lane DMA read port. A STORE_ACC first sends the
+The store walker enumerates the box the same way and merges and cuts rows as
+the load engine does. A STORE reads its source chunks through the 4-lane DMA
+read port, placed as the chunks of a LOAD beat are. A STORE_ACC first sends the
 epilogue its parameters and the in-bounds row and column ranges, then
 consumes epilogue beats (one row at a time, up to 64 bytes per beat, then
 the absolute-maximum word). The realign stage shifts each epilogue beat

@@ -201,7 +201,9 @@ the same file. The top-level test files get the shipped builds from
        and in the first cycle after it
    * - ``dv/unit/tdma/test_tdma.py``
      - LOAD edges and zero fill for every element size, merged rows,
-       overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
+       the AR and AW shapes of LOAD and STORE boxes against bursts cut from
+       the Interface rule (contiguous rows at any tmem stride, unaligned
+       rows), overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
        walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and its absolute-maximum
        write, STORE_ACC with WREADY toggling every cycle and at random
        (every byte strobed exactly once), AXI errors with the tags full and with older LOADs in flight,

@@ -34,8 +34,9 @@ module ywm_tdma_load
     logic [CtxWidth-1:0] ctx;
     logic wide;
     logic [3:0] left;  // beats after this one
-    logic [AxiAddrWidth-1:0] addr;  // current beat
-    logic [ChunkAddrWidth-1:0] chunk;  // current beat
+    logic [AxiAddrWidth-1:0] addr;  // current beat, as AXI gives it
+    logic [ChunkAddrWidth-1:0] chunk;  // first chunk of the current beat
+    logic [RowChunksWidth-1:0] col;
   } read_tag_t;
 
   // CONTEXTS
@@ -44,7 +45,8 @@ module ywm_tdma_load
   err_e [NumCtx-1:0] ctx_err_q;
   logic [NumCtx-1:0][AxiAddrWidth-1:0] ctx_addr_q;
   logic [NumCtx-1:0][ByteCountWidth-1:0] ctx_expected_q, ctx_written_q;
-  swizzle_e [NumCtx-1:0] ctx_mode_q;
+  swizzle_e   [NumCtx-1:0] ctx_mode_q;
+  run_shape_t [NumCtx-1:0] ctx_shape_q;
   logic [NumCtx-1:0][15:0] ctx_lo_q, ctx_hi_q;
   logic [CtxWidth-1:0] head_q, tail_q;
   logic [CtxWidth:0] ctx_count_q;
@@ -148,6 +150,10 @@ module ywm_tdma_load
     row_seg.exact = 1'b1;
     row_seg.addr = row.addr;
     row_seg.tchunk = row.tchunk + ChunkAddrWidth'(row.lead >> 4);
+    row_seg.col = '0;
+    row_seg.shape.chunks = RowChunksWidth'(row.in_bytes >> 4);
+    row_seg.shape.skip = row.stride - ChunkAddrWidth'(row.in_bytes >> 4);
+    row_seg.shape.skip3 = row_seg.shape.skip + (row_seg.shape.skip << 1);
     row_seg.bytes = SegBytesWidth'(row.in_bytes);
     fill_in = '0;
     fill_in.ctx = row.ctx;
@@ -161,10 +167,11 @@ module ywm_tdma_load
     end
   end
 
+  // The rows of a run follow each other in the walk, so their tmem rows are one stride apart
+  // whatever the stride.
   assign mergeable = pend_valid_q && !pend_closed_q && (pend_q.ctx == row.ctx) && row.in
                      && (row.addr == pend_q.addr + AxiAddrWidth'(pend_q.bytes))
-                     && (row_seg.tchunk == pend_q.tchunk + ChunkAddrWidth'(pend_q.bytes >> 4))
-                     && (pend_q.bytes < SegBytesWidth'(MergeBytes));
+                     && (pend_q.bytes + SegBytesWidth'(row.in_bytes) <= SegBytesWidth'(MergeBytes));
   assign row_breaks = row_valid && row_live && row.in && !mergeable;
   assign pend_drop = pend_valid_q && ctx_killed_q[pend_q.ctx];
   assign pend_push = pend_valid_q && !pend_drop && seg_ready && (pend_closed_q || row_breaks);
@@ -266,7 +273,12 @@ module ywm_tdma_load
   // R BEATS
   axi_r_t r_q;
   logic r_valid_q, r_adv, r_drop, r_error;
-  read_tag_t r_tag;
+  read_tag_t  r_tag;
+  run_shape_t r_shape;
+  tmem_pos_t r_pos, r_next;
+  tmem_pos_t [DmaLanes:1] r_ahead;  // chunks after the first of the beat
+  logic [1:0] r_first;  // lane of the first chunk
+  logic [AxiAddrWidth-1:0] r_next_addr;
   chunk_wr_t beat_wr;
   logic bb_full, bb_empty, bb_pop;
   chunk_wr_t bb_head, bb_next_unused;
@@ -274,24 +286,36 @@ module ywm_tdma_load
   logic [$clog2(BeatBufDepth+1)-1:0] bb_count_unused;
 
   assign r_tag = tag_q[r_q.id];
+  assign r_shape = ctx_shape_q[r_tag.ctx];
+  assign r_pos.chunk = r_tag.chunk;
+  assign r_pos.col = r_tag.col;
+  assign r_first = r_tag.wide ? r_tag.addr[5:4] : 2'd0;
   assign r_error = r_q.resp[1];
   assign r_drop = ctx_killed_q[r_tag.ctx] || r_error;
   assign r_adv = r_valid_q && (r_drop || !bb_full);
   assign r_ready_o = !r_valid_q || r_adv;
 
+  // BEAT PLACEMENT
+  // The chunks of one beat may belong to up to four rows of a run, each row placed at its own
+  // tmem stride. A first beat that starts inside its 64 bytes fills only its upper lanes.
   always_comb begin
+    for (int k = 1; k <= DmaLanes; k++) r_ahead[k] = tmem_step(r_pos, r_shape, 3'(k));
     beat_wr = '0;
     beat_wr.ctx = r_tag.ctx;
     if (r_tag.wide) begin
-      beat_wr.en = '1;
       for (int l = 0; l < DmaLanes; l++) begin
-        beat_wr.chunk[l] = r_tag.chunk + ChunkAddrWidth'(l);
-        beat_wr.data[l]  = r_q.data[l*ChunkWidth+:ChunkWidth];
+        beat_wr.en[l] = (2'(l) >= r_first);
+        beat_wr.chunk[l] = (2'(l) == r_first) ? r_tag.chunk : r_ahead[3'(2'(l)-r_first)].chunk;
+        beat_wr.data[l] = r_q.data[l*ChunkWidth+:ChunkWidth];
       end
+      r_next = r_ahead[3'd4-3'(r_first)];
+      r_next_addr = {r_tag.addr[AxiAddrWidth-1:6] + 1'b1, 6'd0};
     end else begin
       beat_wr.en = 4'b0001;
       beat_wr.chunk[0] = r_tag.chunk;
       beat_wr.data[0] = r_q.data[r_tag.addr[5:4]*ChunkWidth+:ChunkWidth];
+      r_next = r_ahead[1];
+      r_next_addr = r_tag.addr + AxiAddrWidth'(16);
     end
   end
 
@@ -313,9 +337,10 @@ module ywm_tdma_load
         r_q <= r_i;
       end
       if (r_adv) begin
-        tag_q[r_q.id].addr <= r_tag.addr + (r_tag.wide ? AxiAddrWidth'(64) : AxiAddrWidth'(16));
-        tag_q[r_q.id].chunk <= r_tag.chunk + (r_tag.wide ? ChunkAddrWidth'(4) : ChunkAddrWidth'(1));
-        tag_q[r_q.id].left <= r_tag.left - 1'b1;
+        tag_q[r_q.id].addr  <= r_next_addr;
+        tag_q[r_q.id].chunk <= r_next.chunk;
+        tag_q[r_q.id].col   <= r_next.col;
+        tag_q[r_q.id].left  <= r_tag.left - 1'b1;
         if (r_q.last) tag_valid_q[TagIndexWidth'(r_q.id)] <= 1'b0;
       end
       if (ar_load) begin
@@ -325,6 +350,7 @@ module ywm_tdma_load
         tag_q[free_tag].left <= burst.len;
         tag_q[free_tag].addr <= burst.addr;
         tag_q[free_tag].chunk <= burst.tchunk;
+        tag_q[free_tag].col <= burst.col;
       end
     end
   end
@@ -484,6 +510,7 @@ module ywm_tdma_load
       ctx_expected_q <= '0;
       ctx_written_q <= '0;
       ctx_mode_q <= {NumCtx{SWZ_NONE}};
+      ctx_shape_q <= '0;
       ctx_lo_q <= '0;
       ctx_hi_q <= '0;
       head_q <= '0;
@@ -507,6 +534,7 @@ module ywm_tdma_load
       if (row_valid && row_ready) begin
         ctx_expected_q[row.ctx] <= ctx_expected_q[row.ctx] + ByteCountWidth'(row.row_bytes);
         if (row.last) ctx_walked_q[row.ctx] <= 1'b1;
+        if (row.in) ctx_shape_q[row.ctx] <= row_seg.shape;
       end
       if (walk_abandon) ctx_walked_q[walk_abandon_ctx] <= 1'b1;
       for (int c = 0; c < NumCtx; c++) begin
@@ -563,14 +591,13 @@ module ywm_tdma_load
   `YWM_ASSERT_HANDSHAKE(req_hs, req_valid_i, req_ready_o, req_i)
   `YWM_ASSERT(r_tag_known, r_valid_q |-> tag_valid_q[TagIndexWidth'(r_q.id)])
   `YWM_ASSERT(r_last_matches_len, r_valid_q |-> (r_q.last == (r_tag.left == '0)))
+  `YWM_ASSERT(r_col_in_row, r_valid_q |-> (r_tag.col < r_shape.chunks))
   `YWM_ASSERT(tag_alloc_free, ar_load |-> !tag_valid_q[TagIndexWidth'(free_tag)])
   `YWM_ASSERT(ar_len_max, ar_valid_o |-> (ar_o.len <= 8'd15))
   `YWM_ASSERT(
       ar_no_page_cross,
-      ar_valid_o |-> ({1'b0, ar_o.addr[11:0]} + ((13'(ar_o.len) + 13'd1) << ar_o.size)) <= 13'd4096)
-  `YWM_ASSERT(
-      ar_aligned,
-      ar_valid_o |-> (ar_o.size == AxiSizeWide) ? (ar_o.addr[5:0] == '0) : (ar_o.addr[3:0] == '0))
+      ar_valid_o |-> ({1'b0, ar_o.addr[11:0]} + ((13'(ar_o.len) + 13'd1) << ar_o.size) - ((ar_o.size == AxiSizeWide) ? 13'(ar_o.addr[5:0]) : 13'd0)) <= 13'd4096)
+  `YWM_ASSERT(ar_chunk_aligned, ar_valid_o |-> (ar_o.addr[3:0] == '0))
   `YWM_ASSERT(
       write_within_expected,
       (ctx_valid_q[head_q] && !ctx_killed_q[head_q]) |-> (ctx_written_q[head_q] <= ctx_expected_q[head_q]))

@@ -47,7 +47,8 @@ module ywm_tdma_store
   err_e [NumCtx-1:0] ctx_err_q;
   logic [NumCtx-1:0][AxiAddrWidth-1:0] ctx_addr_q;
   logic [NumCtx-1:0][ByteCountWidth-1:0] ctx_expected_q, ctx_done_bytes_q;
-  swizzle_e [NumCtx-1:0] ctx_mode_q;
+  swizzle_e   [NumCtx-1:0] ctx_mode_q;
+  run_shape_t [NumCtx-1:0] ctx_shape_q;
   logic [CtxWidth-1:0] head_q, tail_q;
   logic [CtxWidth:0] ctx_count_q;
   logic fault_q;
@@ -213,14 +214,19 @@ module ywm_tdma_store
     row_seg.exact = !ctx_acc_q[row.ctx];
     row_seg.addr = row.addr;
     row_seg.tchunk = row.tchunk + ChunkAddrWidth'(row.lead >> 4);
+    row_seg.col = '0;
+    row_seg.shape.chunks = RowChunksWidth'(row.in_bytes >> 4);
+    row_seg.shape.skip = row.stride - ChunkAddrWidth'(row.in_bytes >> 4);
+    row_seg.shape.skip3 = row_seg.shape.skip + (row_seg.shape.skip << 1);
     row_seg.bytes = SegBytesWidth'(row.in_bytes);
   end
 
+  // The rows of a run follow each other in the walk, so their tmem rows are one stride apart
+  // whatever the stride.
   assign mergeable = pend_valid_q && !pend_closed_q && pend_q.exact && row_seg.exact
                      && (pend_q.ctx == row.ctx) && row.in
                      && (row.addr == pend_q.addr + AxiAddrWidth'(pend_q.bytes))
-                     && (row_seg.tchunk == pend_q.tchunk + ChunkAddrWidth'(pend_q.bytes >> 4))
-                     && (pend_q.bytes < SegBytesWidth'(MergeBytes));
+                     && (pend_q.bytes + SegBytesWidth'(row.in_bytes) <= SegBytesWidth'(MergeBytes));
   assign row_breaks = row_valid && row_live && row.in && !mergeable;
   assign pend_drop = pend_valid_q && drop_early[pend_q.ctx];
   assign pend_push = pend_valid_q && !pend_drop && seg_ready && (pend_closed_q || row_breaks);
@@ -322,6 +328,7 @@ module ywm_tdma_store
       .burst_ready_o(rb_ready),
       .burst_i      (rb_head),
       .mode_i       (ctx_mode_q),
+      .shape_i      (ctx_shape_q),
       .tmem_rd_req_o(tmem_rd_req_o),
       .tmem_rd_rdy_i(tmem_rd_rdy_i),
       .tmem_rd_rsp_i(tmem_rd_rsp_i),
@@ -427,6 +434,7 @@ module ywm_tdma_store
       ctx_expected_q <= '0;
       ctx_done_bytes_q <= '0;
       ctx_mode_q <= {NumCtx{SWZ_NONE}};
+      ctx_shape_q <= '0;
       head_q <= '0;
       tail_q <= '0;
       ctx_count_q <= '0;
@@ -451,6 +459,7 @@ module ywm_tdma_store
       if (row_valid && row_ready) begin
         if (row.in) begin
           ctx_expected_q[row.ctx] <= ctx_expected_q[row.ctx] + ByteCountWidth'(row.in_bytes);
+          ctx_shape_q[row.ctx] <= row_seg.shape;
         end
         if (row.last) ctx_walked_q[row.ctx] <= 1'b1;
       end

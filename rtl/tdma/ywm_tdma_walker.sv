@@ -255,6 +255,7 @@ module ywm_tdma_walker
         row_q.lead <= lead_q;
         row_q.in_bytes <= in_q;
         row_q.row_bytes <= row_bytes_q;
+        row_q.stride <= cmd_q.tmem.stride;
         tchunk_q <= tchunk_q + cmd_q.tmem.stride;
         if (!index_end[1]) begin
           index_q[1] <= index_q[1] + 1'b1;

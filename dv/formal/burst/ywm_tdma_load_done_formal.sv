@@ -210,8 +210,7 @@ module ywm_tdma_load_done_formal
       if (u_load.pend_push && u_load.pend_q.ctx == watch)
         into_cutter <= into_cutter + chunks_t'(u_load.pend_q.bytes >> 4);
       if (u_load.ar_load && u_load.burst.ctx == watch)
-        into_tags <= into_tags
-                     + ((chunks_t'(u_load.burst.len) + 1'b1) << (u_load.burst.wide ? 2 : 0));
+        into_tags <= into_tags + chunks_t'(u_load.burst.bytes >> 4);
       if (u_load.r_adv && !u_load.r_drop && u_load.r_tag.ctx == watch)
         into_beats <= into_beats + chunks_t'($countones(u_load.beat_wr.en));
       if (u_load.u_fill.fill_pop && u_load.u_fill.fill_head.ctx == watch) begin
@@ -251,7 +250,10 @@ module ywm_tdma_load_done_formal
     for (int t = 0; t < ProofTags; t++) begin
       if (u_load.tag_valid_q[t] && u_load.tag_q[t].ctx == watch)
         tags_held = tags_held
-                    + ((chunks_t'(u_load.tag_q[t].left) + 1'b1) << (u_load.tag_q[t].wide ? 2 : 0));
+                    + (u_load.tag_q[t].wide
+                       ? ((chunks_t'(u_load.tag_q[t].left) + 1'b1) << 2)
+                         - chunks_t'(u_load.tag_q[t].addr[5:4])
+                       : chunks_t'(u_load.tag_q[t].left) + 1'b1);
     end
 
     beats_held = '0;

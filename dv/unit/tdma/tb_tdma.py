@@ -365,7 +365,7 @@ async def load_overlapping_tmem(dut):
 
 @cocotb.test()
 async def load_unaligned_ends(dut):
-    """Rows whose in-bounds start and end are not 64-byte aligned use 16-byte beats."""
+    """Rows whose in-bounds start and end are not 64-byte aligned land exactly."""
     env = Env(dut, 15)
     await env.start()
     rng = env.rng

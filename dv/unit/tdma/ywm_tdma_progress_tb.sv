@@ -156,7 +156,7 @@ module ywm_tdma_progress_tb
       r.id = pick;
       r.last = u_harness.owed_q[pick] == '0;
       r.data = {16{data_q}};
-      if (coin_q[15:10] == 6'd0) r.resp = coin_q[16] ? AxiRespDecErr : AxiRespSlvErr;
+      if (coin_q[15:11] == 5'd0) r.resp = coin_q[16] ? AxiRespDecErr : AxiRespSlvErr;
     end
   end
 
