@@ -1876,9 +1876,10 @@ work small:
   registers, or the in-bounds rows left for a STORE) and the row in its
   output register;
 * a LOAD row splits into the merge register and the zero-fill queue, the
-  merge register feeds the cutter, the cutter the read tags, the tags the
-  beat buffer (beats left times beat size, the beat in the R register
-  included), the zero-fill queue (lead and tail pieces apart) the piece
+  merge register feeds the cutter, the cutter the read tags (by the bytes
+  of each burst), the tags the beat buffer (beats left times beat size,
+  less the lanes below the start of a first 64-byte beat, the beat in the
+  R register included), the zero-fill queue (lead and tail pieces apart) the piece
   being filled, and the beat buffer and the fill piece the tile-memory
   write stage, which ends in the chunks tile memory accepts, and those
   end in the chunks it reports done;
