@@ -201,7 +201,9 @@ the same file. The top-level test files get the shipped builds from
        and in the first cycle after it
    * - ``dv/unit/tdma/test_tdma.py``
      - LOAD edges and zero fill for every element size, merged rows,
-       overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
+       the AR and AW shapes of LOAD and STORE boxes against bursts cut from
+       the Interface rule (contiguous rows at any tmem stride, unaligned
+       rows), overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
        walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and its absolute-maximum
        write, STORE_ACC with WREADY toggling every cycle and at random
        (every byte strobed exactly once), AXI errors with the tags full and with older LOADs in flight,
@@ -1911,9 +1913,10 @@ work small:
   registers, or the in-bounds rows left for a STORE) and the row in its
   output register;
 * a LOAD row splits into the merge register and the zero-fill queue, the
-  merge register feeds the cutter, the cutter the read tags, the tags the
-  beat buffer (beats left times beat size, the beat in the R register
-  included), the zero-fill queue (lead and tail pieces apart) the piece
+  merge register feeds the cutter, the cutter the read tags (by the bytes
+  of each burst), the tags the beat buffer (beats left times beat size,
+  less the lanes below the start of a first 64-byte beat, the beat in the
+  R register included), the zero-fill queue (lead and tail pieces apart) the piece
   being filled, and the beat buffer and the fill piece the tile-memory
   write stage, which ends in the chunks tile memory accepts, and those
   end in the chunks it reports done;

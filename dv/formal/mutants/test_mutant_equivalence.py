@@ -24,10 +24,6 @@ SUFFIX = "_mutant"
 MUTANTS = {
     # The clamp of the tile memory range gives 16'hFFFF for an end of 16'hFFFF either way.
     1: ("ywm_tdma_walker", ""),
-    # A segment of exactly narrow_beats beats keeps the same count.
-    8: ("ywm_tdma_cutter", ""),
-    # A segment of exactly 16 chunks gets the same cut from either branch.
-    15: ("ywm_tdma_cutter", ""),
 }
 
 # Register correspondence (scorr) merges the unchanged logic of the two copies before PDR.
@@ -201,9 +197,11 @@ def test_mutant_equivalence(mutant_id):
 
 
 def test_miter_finds_cutter_fault():
-    """The miter of row 8 with its comparison reversed, which changes the count, must fail."""
-    row = table_row(8)
-    row["new"] = row["old"].replace(" < ", " > ", 1)
-    log, returncode = prove(row, MUTANTS[8], "formal_mutant_8_reversed")
+    """The miter of the cutter with the 16-beat limit of a burst reversed, which changes the
+    cut, must fail."""
+    old = "if (blocks < SegBytesWidth'(16)) wide_beats = 5'(blocks);"
+    row = {"id": "0", "unit": "tdma", "file": "rtl/tdma/ywm_tdma_cutter.sv", "line": "0",
+           "old": old, "new": old.replace(" < ", " > ", 1)}
+    log, returncode = prove(row, ("ywm_tdma_cutter", ""), "formal_cutter_fault")
     assert returncode != 0, log[-4000:]
     assert "DONE (FAIL" in log, log[-4000:]

@@ -42,6 +42,8 @@ TESTS = [
     "load_abort_drops_overlap",
     "store_top_of_memory",
     "store_in_fault_cycle",
+    "load_burst_shapes",
+    "store_burst_shapes",
 ]
 
 
