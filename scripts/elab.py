@@ -36,14 +36,31 @@ PORT_PROOFS = {
     ]),
 }
 
+# Runs that read a module with SYNTHESIS defined, as the flow does. In the netlist the output of
+# the reset synchronizer must be the Q of the last flop of a chain that rst_ni clears, with no
+# logic between, so that a low pulse on rst_ni too short to clear the flops cannot end the
+# reset of the units unsynchronized. The flops are mapped to single bits as synthesis maps
+# them, so that each step of a cone search is one flop.
+SYNTHESIS_PROOFS = {
+    "ywm_rst_sync": ({"Stages": 2}, [
+        "opt",
+        "techmap",
+        "splitnets",
+        "opt_clean -purge",
+        "select -assert-count 1 o:rst_no %ci1 t:$_DFF_PN0_ %i",
+        "select -assert-count 2 o:rst_no %ci*:+$_DFF_PN0_[D,Q] t:$_DFF_PN0_ %i i:rst_ni %co1 %i",
+        "select -assert-none o:* %cie* i:* %i",
+    ]),
+}
 
-def script(name, top, params, boxed, checks=None):
+
+def script(name, top, params, boxed, checks=None, synthesis=False):
     overrides = " ".join(f"-G {param}={value}" for param, value in params.items())
     boxes = " ".join(f"--blackboxed-module {module}" for module in BLACK_BOXES if boxed)
     lines = [
         # Loops over the array and its lanes unroll well past the frontend's default limit.
-        f"read_slang -U SYNTHESIS -D YWM_NO_ASSERT --unroll-limit 1000000 --top {top} "
-        f"{overrides} {boxes} -f rtl/ywm_top.f",
+        f"read_slang {'-D' if synthesis else '-U'} SYNTHESIS -D YWM_NO_ASSERT "
+        f"--unroll-limit 1000000 --top {top} {overrides} {boxes} -f rtl/ywm_top.f",
         f"hierarchy -check -top {top}",
         "proc",
         # Loops through ports of two modules are only visible in one netlist.
@@ -136,6 +153,11 @@ def main():
                                                            PORT_PROOFS[module][1]),
                                  args.timeout),
             PORT_PROOFS)))
+        failures.update(zip([f"synthesis_{module}" for module in SYNTHESIS_PROOFS], pool.map(
+            lambda module: yosys(f"synthesis_{module}", script(
+                f"synthesis_{module}", module, SYNTHESIS_PROOFS[module][0], False,
+                SYNTHESIS_PROOFS[module][1], synthesis=True), args.timeout),
+            SYNTHESIS_PROOFS)))
 
     # BLACK-BOX INPUTS
     # An input left open or tied to x would have been an undriven net of the flattened build.

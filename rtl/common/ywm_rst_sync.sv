@@ -21,9 +21,15 @@ module ywm_rst_sync #(
     end
   end
 
-  // Gating with rst_ni keeps the output low from time zero in simulation,
-  // before the first clock edge has loaded the flops.
+  // Simulation alone gates the output with rst_ni. A simulator sees no falling
+  // edge on an rst_ni that is low from time zero, so the flops keep their
+  // random initial value until the first clock edge. The netlist takes the
+  // last flop alone, so that every release is synchronized.
+`ifdef SYNTHESIS
+  assign rst_no = sync_q[Stages-1];
+`else
   assign rst_no = rst_ni & sync_q[Stages-1];
+`endif
 
   // CHECKS
   `YWM_ASSERT(release_in_order, rst_no |-> &sync_q)
