@@ -914,7 +914,8 @@ the RTL's and has not been checked against a synthesized path.
      -
 
 The timer of ``make synth`` lists the crossings of the assembled block in
-its report and times each one. A unit output is on the list when its fan-in
+its report and times each one for setup at the slow corner and for hold at
+the fast corner. A unit output is on the list when its fan-in
 inside the unit holds a gate other than a buffer or an inverter, or when it
 is driven from an input of its own unit, so any gate after the register puts
 the output on the list. It is paired with each input of another unit that
@@ -922,10 +923,11 @@ it reaches through the top level without a register and that meets such a
 gate before a register, and with each block output that it reaches in the
 same way. Each block input is paired with unit inputs in the same way. The
 list is therefore wider than the rows marked No. ``make synth`` fails when a
+crossing has a negative setup or hold slack or no timed path, when a
 crossing between units has no row above for its unit, receiver and port,
 when a block output on the list has no row in Block ports, when a block
-input reaches a block output, and when the report has no crossing list or a
-line that the check cannot read.
+input reaches a block output, and when the report lacks either crossing
+list or has a line that the check cannot read.
 
 This check has not yet run on the full-size block. The last full-size run,
 on the RTL before seq's write register, found 13 port pairs between units

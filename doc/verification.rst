@@ -2544,15 +2544,20 @@ Make targets
    * - ``make synth``
      - Synthesis of every unit once on ASAP7 and timing of the whole block
        in OpenSTA, the 64 dot units as one unit's timing model. The timer
-       also lists and times the unregistered paths between units, and the
-       target fails when one has no row in Architecture (Unit boundaries,
-       Block ports) or the report has no crossing list or a line that the
-       check cannot read. The report breaks seq down into its ASAP7 flops
+       also lists and times the unregistered paths between units. Setup is
+       checked at the slow corner and hold at the fast corner, for the
+       whole block, for the endpoints of every unit (the dot unit in its
+       own run), for the paths into every unit and for every crossing. The
+       target fails on a negative slack or a group without a timed path,
+       and when a crossing has no row in Architecture (Unit boundaries,
+       Block ports) or the report lacks a crossing list or has a line that
+       the check cannot read. The report breaks seq down into its ASAP7 flops
        by register, from the timer's register list, and its generic gates
        as ``make -C syn seq-breakdown`` does
    * - ``make -C syn synth-unit``
      - Synthesis and timing of one unit alone (``UNIT``, by default
-       ``ywm_dot_unit``)
+       ``ywm_dot_unit``), failing on a negative setup or hold slack as
+       ``make synth`` does
    * - ``make -C syn seq-breakdown``
      - A quick area estimate of seq: Yosys maps it to generic gates without
        a library, and ``syn/seq_breakdown.py`` counts the gates by
@@ -3044,8 +3049,10 @@ Not covered yet
 * ``make synth`` times the block after synthesis only. Wires, placement
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
-  of one unit. Its crossing list and the check of that list against
-  Architecture (Unit boundaries) have not yet run on the full-size block. bar passes its layout (``make pnr-bar``, at 4 barriers).
+  of one unit. Its crossing list, the check of that list against
+  Architecture (Unit boundaries) and the hold checks of the units, of the
+  paths into them and of the crossings have not yet run on the full-size
+  block. bar passes its layout (``make pnr-bar``, at 4 barriers).
   The dot unit passed its layout before its inputs were registered, with
   the platform's default power grid and routing up to M7. Neither the dot
   unit nor the 2 x 2 dot array has been laid out with the present grids,

@@ -35,7 +35,7 @@ SEQ_JSON := $(BREAKDOWN)/ywm_seq.json
 # a netlist of all of them takes about 14 GB in the timer.
 MODEL_UNITS := ywm_dot_unit
 NETLIST_UNITS := $(filter-out $(MODEL_UNITS),$(UNITS))
-MODEL_STAMPS := $(foreach unit,$(MODEL_UNITS),$(MODELS)/$(unit).cells)
+MODEL_STAMPS := $(foreach unit,$(MODEL_UNITS),$(MODELS)/$(unit).cells $(MODELS)/$(unit).status)
 
 # Most units are mapped with the flow's speed script. The largest control
 # units take its area script, which maps several times faster. seq and tmem
@@ -96,13 +96,17 @@ $(BLOCK_NETLIST): $(foreach unit,$(NETLIST_UNITS),$(RESULTS)/$(unit)/base/1_2_yo
 
 # A unit that enters as a model is timed alone first, which reports its
 # stages and writes one model per corner, with the ports that meet logic
-# inside it for the crossings.
-$(MODELS)/%.cells: $(RESULTS)/%/base/1_2_yosys.v
+# inside it for the crossings. The exit status of that run is kept beside
+# the model, so that a unit failing its own checks still fails the timing
+# of the block when the model is up to date.
+$(MODELS)/%.cells $(MODELS)/%.status: $(RESULTS)/%/base/1_2_yosys.v
 	@mkdir -p $(MODELS) $(REPORTS)
-	@if [ ! $@ -nt $< ] || [ ! -s $(MODELS)/$*.ports ]; then \
+	@if [ ! $@ -nt $< ] || [ ! -s $(MODELS)/$*.ports ] || [ ! -s $(MODELS)/$*.status ]; then \
 		echo "timing $* alone and writing its model"; \
+		rm -f $(MODELS)/$*.status; \
 		$(STA_ENV) DESIGN_NAME=$* BLOCK_NETLIST=$< TIMING_REPORT=$(REPORTS)/$*_timing.rpt MODEL_UNITS= \
 			WRITE_MODEL=1 $(call STA,1) > $(LOGS)/$*_timing.log 2>&1; \
+		echo $$? > $(MODELS)/$*.status; \
 		tail -1 $(LOGS)/$*_timing.log; \
 		[ -s $(MODELS)/$*_WC.lib ] && [ -s $(MODELS)/$*_BC.lib ] && [ -s $(MODELS)/$*.ports ] || exit 1; \
 	fi
@@ -120,7 +124,11 @@ timing:
 		MODEL_UNITS="$(MODEL_UNITS)" REGISTER_UNIT=$(BREAKDOWN_UNIT) REGISTER_LIST=$(SEQ_REGISTERS) \
 		$(call STA,$(NUM_CORES)) > $(LOGS)/block_timing.log 2>&1; status=$$?; \
 	tail -1 $(LOGS)/block_timing.log >> $(REPORT); \
-	for unit in $(MODEL_UNITS); do cat $(REPORTS)/$${unit}_timing.rpt >> $(REPORT); done; \
+	for unit in $(MODEL_UNITS); do \
+		cat $(REPORTS)/$${unit}_timing.rpt >> $(REPORT) || status=1; \
+		[ "$$(cat $(MODELS)/$${unit}.status)" = 0 ] || \
+			{ echo "$$unit has no passing timing run of its own" >> $(REPORT); status=1; }; \
+	done; \
 	$(PYTHON) check_crossings.py $(REPORT) $(REPO)/doc/architecture.rst >> $(REPORT) || status=1; \
 	(cd $(REPO) && $(PYTHON) $(CURDIR)/seq_breakdown.py $(SEQ_JSON) --asap7 $(SEQ_REGISTERS) && \
 		cat $(BREAKDOWN)/run_time.txt) >> $(REPORT) || status=1; \

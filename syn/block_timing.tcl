@@ -137,10 +137,13 @@ proc path_levels { path } {
 }
 
 set failures 0
+set checks [list max $setup_corner setup min $hold_corner hold]
 
-proc worst_line { label args } {
-  global setup_corner failures
-  set path [lindex [find_timing_paths -path_delay max -corner $setup_corner {*}$args] 0]
+# Worst path of a group, maximum delays at the setup corner or minimum
+# delays at the hold corner
+proc worst_line { label delay corner args } {
+  global failures
+  set path [lindex [find_timing_paths -path_delay $delay -corner $corner {*}$args] 0]
   if { $path eq "" } {
     incr failures
     return [format "%-24s no constrained path" $label]
@@ -202,71 +205,81 @@ if { $hierarchical } {
 puts $report [format "%-16s %9s %12s %7d %11d" total "" "" $total_macros $total_cells]
 puts $report ""
 
-# WORST SETUP PATH OF EVERY UNIT
-puts $report [format "%-24s %8s %6s  %s" "endpoints in" "slack" levels "startpoint -> endpoint"]
-foreach module [concat $order glue] {
-  if { ![dict exists $by_unit $module] } {
-    if { $module ne "glue" } {
-      puts $report [format "%-24s no endpoints" $module]
-      incr failures
-    }
-    continue
-  }
-  puts $report [worst_line $module -to [dict get $by_unit $module]]
-}
-puts $report ""
-
-# WORST SETUP PATH INTO EVERY UNIT
-if { $hierarchical } {
-  puts $report [format "%-24s %8s %6s  %s" "entering" "slack" levels "startpoint -> endpoint"]
-  foreach module $order {
-    if { $module in $model_units } {
-      puts $report [worst_line $module -to [dict get $by_unit $module]]
-      continue
-    }
-    set inputs {}
-    foreach instance [dict get $units $module] {
-      foreach pin [get_pins $instance/* -filter "direction == input"] {
-        if { ![regexp {/(clk_i|rst_ni)$} [get_full_name $pin]] } {
-          lappend inputs $pin
-        }
-      }
-    }
-    puts $report [worst_line $module -through $inputs]
-  }
-  puts $report ""
-}
-
-# WORST SETUP PATH OF EVERY DOT STAGE
-if { [dict size $by_stage] > 0 } {
-  puts $report [format "%-24s %8s %6s  %s" "dot stage ending in" "slack" levels \
-    "startpoint -> endpoint"]
-  foreach stage [lsort -dictionary [dict keys $by_stage]] {
-    set pins [dict get $by_stage $stage]
-    switch $stage {
-      out { set label "d_o ([llength $pins])" }
-      other { set label "other ([llength $pins])" }
-      default { set label "s${stage}_* ([llength $pins])" }
-    }
-    puts $report [worst_line $label -to $pins]
-  }
-  puts $report ""
-}
-
-# WHOLE BLOCK
 # Path ends found earlier are freed by the next search, so each is read at once.
 proc worst_slack_of { delay corner } {
+  global failures
   set path [lindex [find_timing_paths -path_delay $delay -corner $corner] 0]
   if { $path eq "" } {
+    incr failures
     return "none"
   }
-  return [format "%.1f ps" [get_property $path slack]]
+  set slack [get_property $path slack]
+  if { $slack < 0 } {
+    incr failures
+  }
+  return [format "%.1f ps" $slack]
 }
 
-puts $report "worst setup slack at $setup_corner: [worst_slack_of max $setup_corner]"
-puts $report "worst hold slack at $hold_corner: [worst_slack_of min $hold_corner]"
-puts $report [format "total negative setup slack at %s: %.1f ps" $setup_corner \
-  [total_negative_slack -corner $setup_corner -max]]
+foreach { delay corner check } $checks {
+  puts $report "[string toupper $check] AT $corner"
+
+  # WORST PATH OF EVERY UNIT
+  puts $report [format "%-24s %8s %6s  %s" "endpoints in" "slack" levels "startpoint -> endpoint"]
+  foreach module [concat $order glue] {
+    if { ![dict exists $by_unit $module] } {
+      if { $module ne "glue" } {
+        puts $report [format "%-24s no endpoints" $module]
+        incr failures
+      }
+      continue
+    }
+    puts $report [worst_line $module $delay $corner -to [dict get $by_unit $module]]
+  }
+  puts $report ""
+
+  # WORST PATH INTO EVERY UNIT
+  if { $hierarchical } {
+    puts $report [format "%-24s %8s %6s  %s" "entering" "slack" levels "startpoint -> endpoint"]
+    foreach module $order {
+      if { $module in $model_units } {
+        puts $report [worst_line $module $delay $corner -to [dict get $by_unit $module]]
+        continue
+      }
+      set inputs {}
+      foreach instance [dict get $units $module] {
+        foreach pin [get_pins $instance/* -filter "direction == input"] {
+          if { ![regexp {/(clk_i|rst_ni)$} [get_full_name $pin]] } {
+            lappend inputs $pin
+          }
+        }
+      }
+      puts $report [worst_line $module $delay $corner -through $inputs]
+    }
+    puts $report ""
+  }
+
+  # WORST PATH OF EVERY DOT STAGE
+  if { [dict size $by_stage] > 0 } {
+    puts $report [format "%-24s %8s %6s  %s" "dot stage ending in" "slack" levels \
+      "startpoint -> endpoint"]
+    foreach stage [lsort -dictionary [dict keys $by_stage]] {
+      set pins [dict get $by_stage $stage]
+      switch $stage {
+        out { set label "d_o ([llength $pins])" }
+        other { set label "other ([llength $pins])" }
+        default { set label "s${stage}_* ([llength $pins])" }
+      }
+      puts $report [worst_line $label $delay $corner -to $pins]
+    }
+    puts $report ""
+  }
+
+  # WHOLE BLOCK
+  puts $report "worst $check slack at $corner: [worst_slack_of $delay $corner]"
+  puts $report [format "total negative %s slack at %s: %.1f ps" $check $corner \
+    [total_negative_slack -corner $corner -$delay]]
+  puts $report ""
+}
 
 report_checks -path_delay max -corner $setup_corner -format full_clock_expanded \
   -fields {fanout cap slew} > [file rootname $::env(TIMING_REPORT)]_worst_path.rpt
@@ -453,32 +466,33 @@ if { $hierarchical } {
 
   # Each crossing is timed from the start points behind its source bits,
   # through those bits, to the endpoints that it reaches.
-  puts $report ""
-  puts $report "UNIT-BOUNDARY CROSSINGS"
-  puts $report [format "%-8s %-20s %-8s %-24s %5s %8s  %s" from port to ports bits slack \
-    "startpoint -> endpoint"]
-  foreach key [lsort [dict keys $bits]] {
-    lassign $key from port to
-    set through [lsort -unique [dict get $bits $key]]
-    set path [lindex [find_timing_paths -path_delay max -corner $setup_corner \
-      -from [get_fanin -to $through -flat -startpoints_only] -through $through \
-      -to [lsort -unique [dict get $ends $key]]] 0]
-    set line [format "%-8s %-20s %-8s %-24s %5d" [string map {ywm_ ""} $from] $port \
-      [string map {ywm_ ""} $to] [join [lsort -unique [dict get $ports $key]] ,] [llength $through]]
-    if { $path eq "" } {
-      incr failures
-      puts $report [format "%s %8s  - -> -" $line none]
-      continue
+  foreach { delay corner check } $checks {
+    puts $report "UNIT-BOUNDARY CROSSINGS, [string toupper $check] AT $corner"
+    puts $report [format "%-8s %-20s %-8s %-24s %5s %8s  %s" from port to ports bits slack \
+      "startpoint -> endpoint"]
+    foreach key [lsort [dict keys $bits]] {
+      lassign $key from port to
+      set through [lsort -unique [dict get $bits $key]]
+      set path [lindex [find_timing_paths -path_delay $delay -corner $corner \
+        -from [get_fanin -to $through -flat -startpoints_only] -through $through \
+        -to [lsort -unique [dict get $ends $key]]] 0]
+      set line [format "%-8s %-20s %-8s %-24s %5d" [string map {ywm_ ""} $from] $port \
+        [string map {ywm_ ""} $to] [join [lsort -unique [dict get $ports $key]] ,] [llength $through]]
+      if { $path eq "" } {
+        incr failures
+        puts $report [format "%s %8s  - -> -" $line none]
+        continue
+      }
+      set slack [get_property $path slack]
+      if { $slack < 0 } {
+        incr failures
+      }
+      puts $report [format "%s %8.1f  %s -> %s" $line $slack \
+        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
     }
-    set slack [get_property $path slack]
-    if { $slack < 0 } {
-      incr failures
-    }
-    puts $report [format "%s %8.1f  %s -> %s" $line $slack \
-      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    puts $report "crossings: [dict size $bits]"
+    puts $report ""
   }
-  puts $report "crossings: [dict size $bits]"
-  puts $report ""
 }
 
 # REGISTERS OF ONE UNIT
@@ -510,7 +524,8 @@ if { [info exists ::env(WRITE_MODEL)] } {
   close $file
 }
 
-# A unit without constrained endpoints or a negative setup slack fails the target.
+# A unit or crossing without a constrained path, or a negative setup or hold
+# slack, fails the target.
 if { $failures > 0 } {
   puts $report "failing checks: $failures"
 }

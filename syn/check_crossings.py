@@ -5,7 +5,8 @@ import re
 import sys
 from pathlib import Path
 
-TITLE = "UNIT-BOUNDARY CROSSINGS"
+TITLE = re.compile(r"^UNIT-BOUNDARY CROSSINGS, (SETUP|HOLD) AT \w+$")
+CHECKS = ("SETUP", "HOLD")
 HEADER = ["from", "port", "to", "ports", "bits", "slack", "startpoint", "->", "endpoint"]
 SLACK = re.compile(r"^(-?\d+\.\d|none)$")
 LITERAL = re.compile(r"``([^`]+)``")
@@ -18,20 +19,16 @@ class CheckError(Exception):
 
 
 # TIMING REPORT
-def read_crossings(path):
-    lines = Path(path).read_text().splitlines()
-    starts = [index for index, line in enumerate(lines) if line == TITLE]
-    if len(starts) != 1:
-        raise CheckError(f"{path}: {len(starts)} sections {TITLE}, expected one")
-    start = starts[0] + 1
+def read_table(path, lines, start, title):
     if start >= len(lines) or lines[start].split() != HEADER:
-        raise CheckError(f"{path}: no header line under {TITLE}")
+        raise CheckError(f"{path}: no header line under {title}")
     crossings = []
     for line in lines[start + 1:]:
         match = re.fullmatch(r"crossings: (\d+)", line)
         if match:
             if int(match.group(1)) != len(crossings):
-                raise CheckError(f"{path}: {len(crossings)} crossings listed, {match.group(1)} counted")
+                raise CheckError(f"{path}: {title}: {len(crossings)} crossings listed, "
+                                 f"{match.group(1)} counted")
             return crossings
         fields = line.split()
         if (len(fields) != len(HEADER) or not fields[4].isdigit() or not SLACK.match(fields[5])
@@ -39,7 +36,25 @@ def read_crossings(path):
             raise CheckError(f"{path}: unparsed line: {line}")
         crossings.append({"from": fields[0], "port": fields[1], "to": fields[2],
                           "ports": fields[3].split(",")})
-    raise CheckError(f"{path}: {TITLE} has no count line")
+    raise CheckError(f"{path}: {title} has no count line")
+
+
+def read_crossings(path):
+    """Crossings of the setup table, which the hold table must list in the same order."""
+    lines = Path(path).read_text().splitlines()
+    tables = {}
+    for index, line in enumerate(lines):
+        match = TITLE.match(line)
+        if match:
+            if match.group(1) in tables:
+                raise CheckError(f"{path}: two crossing sections of {match.group(1).lower()}")
+            tables[match.group(1)] = read_table(path, lines, index + 1, line)
+    for check in CHECKS:
+        if check not in tables:
+            raise CheckError(f"{path}: no crossing section of {check.lower()}")
+    if tables["SETUP"] != tables["HOLD"]:
+        raise CheckError(f"{path}: the setup and hold sections list different crossings")
+    return tables["SETUP"]
 
 
 # ARCHITECTURE NOTES
