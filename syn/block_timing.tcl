@@ -294,8 +294,10 @@ report_checks -path_delay max -corner $setup_corner -format full_clock_expanded 
 # own run.
 set cell_kinds {}
 
+# An empty scope is the whole design. Tcl finds no empty string in a name,
+# so it is tested first.
 proc inside { scope name } {
-  return [expr { [string first $scope $name] == 0 }]
+  return [expr { $scope eq "" || [string first $scope $name] == 0 }]
 }
 
 proc cell_kind { cell } {
