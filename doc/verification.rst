@@ -2237,6 +2237,14 @@ cannot see through either. If an output comes to depend on an input without a re
 between them, the unit run fails and names both ports. That module must
 then come off the black-box list in ``scripts/elab.py``.
 
+The reset synchronizer (``ywm_rst_sync``) is also read alone with
+``SYNTHESIS`` defined, as the flow reads it, and mapped to single-bit flops.
+Its output must be the Q of an asynchronously cleared flop behind a chain of
+two such flops that ``rst_ni`` clears, and no input may reach it through
+logic. In simulation the output is also gated with ``rst_ni``, because the
+testbench holds reset from time zero and Verilator sees no falling edge to
+clear the flops before the first clock edge.
+
 cmd drives the command and APB outputs of the block, and a third kind of run
 checks its ports. ``ywm_cmd`` is read alone at full size (32 entries per
 queue, 32 barriers) and must hold no memory or unresolved instance, as in a
