@@ -253,6 +253,10 @@ the same file. The top-level test files get the shipped builds from
        and timing cases again, the timing cases with dense steps only.
    * - ``dv/top/test_top.py``
      - The top-level tests listed below
+   * - ``dv/top/test_burst_rule.py``
+     - The burst rule of ``dv/top/bursts.py`` on its own, without a
+       simulator: the exact lists of the burst cases below, lists that
+       break the rule, and two cuts of a 3 KiB chain into runs
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
      - The format, timing, epilogue and GEMM tests listed under Formats
        and the epilogue
@@ -666,7 +670,8 @@ memory adds random latency, random ready and valid gaps and out-of-order
 completion. Every test runs these checks:
 
 * an AXI checker on every AR, AW and W beat: burst type, size, length,
-  4 KiB crossing, the constant AxCACHE, AxPROT, AxLOCK and AxQOS values,
+  4 KiB crossing, 16-byte beats only in a tail that ends inside its
+  64-byte line, the constant AxCACHE, AxPROT, AxLOCK and AxQOS values,
   tag range and reuse, payload and W data held stable until ready, WLAST,
   and no W beat presented before its AW has been accepted;
 * a box checker that matches every burst to one command, the oldest
@@ -745,10 +750,55 @@ completion. Every test runs these checks:
    * - ``store_acc_one_burst_per_row``
      - A 64 × 8 FP32 STORE_ACC whose rows are contiguous in memory still
        writes each row in a burst of its own (64 bursts)
+   * - ``bursts_rows_16b_tmem_stride_2``
+     - LOAD and STORE of 64 contiguous 16-byte rows at a tmem stride of 2
+       chunks, one burst of 16 64-byte beats each
+   * - ``bursts_rows_64b_tmem_stride_8``
+     - LOAD and STORE of 16 contiguous 64-byte rows at a tmem stride of 8
+       chunks, one burst of 16 beats each
+   * - ``bursts_row_16b_to_line_end``
+     - One 16-byte row at 0x30, one 64-byte beat (AxSIZE 6) at 0x30
+   * - ``bursts_row_976b_from_0x50``
+     - One 976-byte row at 0x50, a burst of 15 64-byte beats at 0x50 and
+       a tail of two 16-byte beats at 0x400
+   * - ``bursts_clipped_rows_merge``
+     - A box over every edge of a tensor of contiguous 64-byte rows, its
+       32 in-bounds rows read and written as one 2 KiB run of two bursts
+   * - ``bursts_clipped_rows_apart``
+     - Rows clipped 16 bytes into each tensor row, one burst of one 64-byte
+       beat per row from its first in-bounds byte
+   * - ``bursts_run_limit``
+     - 3 KiB of contiguous 16-byte rows from 0x450 over a 4 KiB boundary,
+       cut into runs of up to 2 KiB
    * - ``gemm_fp16_256`` (``dv/top/tb_gemm.py``)
      - 256 × 256 × 256 FP16 GEMM from plain row-major operands at 160
        cycles of latency, store included. ``test_gemm_utilization``
        fails below 85%.
+
+Each ``bursts_*`` case runs a LOAD of a box and then a STORE of the same
+box, from the same tmem rows, into a copy of the tensor, under random
+latency and backpressure. The copy is compared with the model, so the
+data of both is checked. The AR bursts of the LOAD and the AW bursts of
+the STORE are checked against the rule of Interface, Bursts, which
+``dv/top/bursts.py`` holds as a Python function written from that text
+alone:
+
+* The in-bounds part of a box row joins the run of the row before it
+  where it starts at the byte after that row's in-bounds end, whatever
+  tmem rows the two use.
+* A run is read in 64-byte beats up to its last 64-byte boundary, with
+  the fewest bursts that the 16-beat and 4 KiB rules allow, and a run
+  that ends off that boundary ends with one burst of 16-byte beats.
+* A chain of contiguous rows over 2 KiB is cut into runs of up to 2 KiB,
+  and no two neighbouring runs fit in 2 KiB together.
+
+Where the text fixes the list, the seen bursts must equal it. That is the
+case for every chain of up to 2 KiB whose 64-byte beats fill at most one
+burst per 4 KiB page, or only full bursts. The text does not say where a
+longer chain is cut into runs, where the bursts of a page are cut, or
+whether a row without in-bounds bytes separates the rows around it.
+There the bursts must meet the rules above under some choice of these
+(``bursts_run_limit``).
 
 The requirements' corner cases map to these tests: tile edges with zero
 fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load

@@ -145,6 +145,7 @@ class AxiChecker:
         self.aw_cycles = []
         self.max_reads = 0
         self.max_writes = 0
+        self.bursts = {"AR": [], "AW": []}  # (address, len, size) of every handshake
         self.reset_state()
 
     def reset_state(self):
@@ -294,6 +295,12 @@ class AxiChecker:
         low, high = burst_range(address, length, size)
         if (low >> 12) != ((high - 1) >> 12):
             fail(f"{kind} {address:#x} len {length} crosses a 4 KiB boundary")
+        # 16-byte beats only read or write the tail of a row or run past its last 64-byte
+        # boundary, so such a burst never reaches the end of its 64-byte line
+        if size == 4 and high // BEAT_BYTES != low // BEAT_BYTES:
+            fail(f"{kind} {address:#x} len {length} of 16-byte beats is not the tail of a row "
+                 f"or run")
+        self.bursts[kind].append((address, length, size))
         if ident >= tags:
             fail(f"{kind} ID {ident} beyond {tags} tags")
         return ident, address, length, size, low, high

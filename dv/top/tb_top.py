@@ -4,7 +4,8 @@ from cocotb.triggers import RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 import stimulus as st
-from env import (Env, MemoryTiming, REG_BUILD, REG_FREE, REG_HALT_CLEAR,
+from bursts import check_bursts, expected_bursts
+from env import (CheckFailure, Env, MemoryTiming, REG_BUILD, REG_FREE, REG_HALT_CLEAR,
                  REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_QSTATUS, REG_VERSION,
                  REG_WDOG_LIMIT0, Sync, watchdog)
 from model import commands as cm
@@ -664,3 +665,128 @@ async def store_acc_one_burst_per_row(dut):
     await env.run_stream(builder.stream, timeout_cycles=20000)
     writes = env.checker.aw_count
     assert writes == 64, f"{writes} write bursts for 64 rows of 32 bytes"
+
+
+# LOAD AND STORE BURSTS
+# esize, tensor base, extent[0:2], row stride in bytes, box start[0:2], box size[0:2] (the
+# whole tensor where None), tmem stride
+BURST_CASES = {
+    "bursts_rows_16b_tmem_stride_2": (cm.ESZ_1, 0x6000_0000, (16, 64), 16, (0, 0), None, 2),
+    "bursts_rows_64b_tmem_stride_8": (cm.ESZ_1, 0x6000_0000, (64, 16), 64, (0, 0), None, 8),
+    "bursts_row_16b_to_line_end": (cm.ESZ_1, 0x6000_0030, (16, 1), 16, (0, 0), None, 1),
+    "bursts_row_976b_from_0x50": (cm.ESZ_1, 0x6000_0050, (976, 1), 976, (0, 0), None, 64),
+    "bursts_clipped_rows_merge": (cm.ESZ_2, 0x6000_0000, (32, 32), 64, (-8, -2), (48, 36), 6),
+    "bursts_clipped_rows_apart": (cm.ESZ_2, 0x6000_0000, (32, 8), 64, (8, 0), (32, 8), 4),
+    "bursts_run_limit": (cm.ESZ_1, 0x6000_0450, (16, 192), 16, (0, 0), None, 2),
+}
+BURST_COPY = 0x100_0000  # destination of the STORE, above the source
+
+
+def burst_problems(kind, seen, tensor, copy):
+    """Problems of one command's bursts against the rule and, where the text fixes it,
+    against the exact list."""
+    seen = sorted(seen)
+    problems = [f"{kind}: {problem}" for problem in check_bursts(seen, tensor, copy)]
+    expected = expected_bursts(tensor, copy)
+    if expected is not None and seen != expected:
+        problems.append(f"{kind}: {len(seen)} bursts, not the {len(expected)} of the exact list")
+    if problems:
+        shown = ", ".join(f"{address:#x}/{length}/{size}" for address, length, size in seen[:8])
+        more = f" and {len(seen) - 8} more" if len(seen) > 8 else ""
+        wanted = "open" if expected is None else ", ".join(
+            f"{address:#x}/{length}/{size}" for address, length, size in expected)
+        problems.append(f"{kind} seen (address/len/size) {shown}{more}; expected {wanted}")
+    return problems
+
+
+async def burst_case(dut, name, seed):
+    """A LOAD of a box, then a STORE of the same box from the same tmem rows into a copy of
+    the tensor. The AR bursts of the LOAD and the AW bursts of the STORE are checked against
+    Interface, Bursts, and the copy in memory against the model."""
+    esize, base, extent, row_stride, start_at, size, tmem_stride = BURST_CASES[name]
+    env = await start(dut, seed, MemoryTiming(read_latency=(4, 40), r_stall=0.2, w_stall=0.2,
+                                              b_stall=0.2))
+    rng = np.random.default_rng(seed)
+    builder = st.Builder()
+    size = size or extent
+    extent4 = [extent[0], extent[1], 1, 1]
+    strides = [row_stride, row_stride * extent[1], row_stride * extent[1]]
+    page = base - base % 4096
+    span = -(-(base + row_stride * extent[1] - page) // 4096) * 4096 + 4096
+    for address in (page, page + BURST_COPY):
+        st.fill_random(env.initial, rng, address, span)
+    source = builder.load_tensor(0, esize, base, extent4, strides)
+    target = builder.store_tensor(1, esize, base + BURST_COPY, extent4, strides)
+    box_bytes = size[0] * size[1] * cm.ESIZE_BYTES[esize]
+    loaded = builder.barrier(1, box_bytes)
+    builder.sync(idle=True)
+    tmem = cm.TmemDesc(128, tmem_stride, cm.SWZ_NONE)
+    box = dict(start=[start_at[0], start_at[1], 0, 0], size=[size[0], size[1], 1, 1], tmem=tmem)
+    load = builder.add(cm.Load(tensor=0, **box).arrive(loaded))
+    store = builder.add(cm.Store(tensor=1, **box).wait(loaded, 0))
+    begin(env)
+
+    problems = []
+    try:
+        await env.run_stream(builder.stream, barriers=(loaded,), timeout_cycles=20000)
+    except CheckFailure as failure:
+        # The traffic is finished and the data compared after a burst failure too, so the
+        # report tells a wrong shape from wrong data.
+        problems.append(str(failure))
+        await env.wait_axi_quiet(400)
+        env.errors.clear()
+        try:
+            await env.scoreboard((loaded,))
+        except CheckFailure as data:
+            problems.append(f"data: {data}")
+        else:
+            problems.append("data: retirements, barrier and memory agree with the model")
+    problems += burst_problems("LOAD", env.checker.bursts["AR"], source, load)
+    problems += burst_problems("STORE", env.checker.bursts["AW"], target, store)
+    if problems:
+        raise CheckFailure("\n".join(problems))
+
+
+@cocotb.test()
+async def bursts_rows_16b_tmem_stride_2(dut):
+    """64 contiguous 16-byte rows into tmem at stride 2 chunks take one burst of 16 beats."""
+    await burst_case(dut, "bursts_rows_16b_tmem_stride_2", 19)
+
+
+@cocotb.test()
+async def bursts_rows_64b_tmem_stride_8(dut):
+    """16 contiguous 64-byte rows into tmem at stride 8 chunks take one burst of 16 beats."""
+    await burst_case(dut, "bursts_rows_64b_tmem_stride_8", 20)
+
+
+@cocotb.test()
+async def bursts_row_16b_to_line_end(dut):
+    """One 16-byte row from 0x30 ends on a 64-byte boundary, so it takes one 64-byte beat."""
+    await burst_case(dut, "bursts_row_16b_to_line_end", 21)
+
+
+@cocotb.test()
+async def bursts_row_976b_from_0x50(dut):
+    """A 976-byte row from 0x50 takes 15 64-byte beats to 0x400 and two 16-byte beats."""
+    await burst_case(dut, "bursts_row_976b_from_0x50", 22)
+
+
+@cocotb.test()
+async def bursts_clipped_rows_merge(dut):
+    """Rows clipped at the left edge of a tensor of contiguous rows, and rows out of bounds
+    above and below, leave one contiguous 2 KiB run of two full bursts."""
+    await burst_case(dut, "bursts_clipped_rows_merge", 23)
+
+
+@cocotb.test()
+async def bursts_clipped_rows_apart(dut):
+    """Rows clipped 16 bytes into each tensor row are not contiguous, so each of them takes
+    one 64-byte-beat burst from its first in-bounds byte."""
+    await burst_case(dut, "bursts_clipped_rows_apart", 24)
+
+
+@cocotb.test()
+async def bursts_run_limit(dut):
+    """3 KiB of contiguous 16-byte rows from 0x450, over a 4 KiB boundary, split into runs of
+    up to 2 KiB."""
+    await burst_case(dut, "bursts_run_limit", 25)

@@ -36,6 +36,13 @@ TOP_TESTS = [
     "halt_clear_then_immediate_command",
     "chained_k16_idle_cycles",
     "store_acc_one_burst_per_row",
+    "bursts_rows_16b_tmem_stride_2",
+    "bursts_rows_64b_tmem_stride_8",
+    "bursts_row_16b_to_line_end",
+    "bursts_row_976b_from_0x50",
+    "bursts_clipped_rows_merge",
+    "bursts_clipped_rows_apart",
+    "bursts_run_limit",
 ]
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.

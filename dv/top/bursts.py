@@ -1,0 +1,266 @@
+from functools import lru_cache
+
+from model import commands as cm
+
+LINE = 64  # bytes of a 64-byte beat
+CHUNK = 16
+PAGE = 4096
+RUN_LIMIT = 2048
+MAX_BEATS = 16
+
+
+# BOX GEOMETRY
+def row_ranges(tensor, copy):
+    """In-bounds byte range (low, high) of every box row of a LOAD or STORE, in row order,
+    None for a row with no in-bounds byte."""
+    esize = cm.ESIZE_BYTES[tensor.esize]
+    strides = (0, *tensor.stride)
+    low_element = max(copy.start[0], 0)
+    high_element = min(copy.start[0] + copy.size[0], tensor.extent[0])
+    ranges = []
+    for i3 in range(copy.size[3]):
+        for i2 in range(copy.size[2]):
+            for i1 in range(copy.size[1]):
+                coords = (copy.start[1] + i1, copy.start[2] + i2, copy.start[3] + i3)
+                inside = all(0 <= c < tensor.extent[d + 1] for d, c in enumerate(coords))
+                if not inside or high_element <= low_element:
+                    ranges.append(None)
+                    continue
+                row = tensor.base + sum(c * strides[d + 1] for d, c in enumerate(coords))
+                ranges.append((row + low_element * esize, row + high_element * esize))
+    return ranges
+
+
+def chains(ranges, across_empty):
+    """Rows merged where a row starts at the byte after the row before it ends.
+
+    A row with no in-bounds byte reads nothing. Whether it still separates its neighbours is
+    not fixed by Interface, Bursts, so across_empty picks the reading.
+    """
+    found = []
+    gap = False
+    for rows in ranges:
+        if rows is None:
+            gap = True
+            continue
+        if found and found[-1][-1][1] == rows[0] and (across_empty or not gap):
+            found[-1].append(rows)
+        else:
+            found.append([rows])
+        gap = False
+    return found
+
+
+def readings(tensor, copy):
+    """The chain lists that the possible readings of Interface, Bursts give, distinct only."""
+    ranges = row_ranges(tensor, copy)
+    inside = sorted(rows for rows in ranges if rows is not None)
+    for before, after in zip(inside, inside[1:]):
+        if after[0] < before[1]:
+            raise ValueError(f"box rows overlap in memory at {after[0]:#x}")
+    found = []
+    for across_empty in (False, True):
+        chain_list = chains(ranges, across_empty)
+        if chain_list not in found:
+            found.append(chain_list)
+    return found
+
+
+# RUN TO BURSTS
+def wide_slots(low, high):
+    """64-byte beats from the line of low to high, per 4 KiB page."""
+    slots = []
+    line = low - low % LINE
+    while line < high:
+        page_end = min(high, line - line % PAGE + PAGE)
+        slots.append((line, (page_end - line) // LINE))
+        line = page_end
+    return slots
+
+
+def fewest_wide(low, high):
+    return sum(-(-beats // MAX_BEATS) for _, beats in wide_slots(low, high))
+
+
+def run_bursts(low, high):
+    """Bursts of one run when the text fixes them, else None.
+
+    The run is read in 64-byte beats up to the last 64-byte boundary in it, and a run whose
+    end is off that boundary ends with 16-byte beats from there. A page whose 64-byte beats
+    need several bursts fixes where they are cut only if every burst is full.
+    """
+    wide_end = high - high % LINE
+    bursts = []
+    for line, beats in wide_slots(low, wide_end):
+        if beats > MAX_BEATS and beats % MAX_BEATS:
+            return None
+        for first in range(0, beats, MAX_BEATS):
+            address = max(low, line + first * LINE)
+            bursts.append((address, min(MAX_BEATS, beats - first) - 1, 6))
+    if high % LINE:
+        tail = max(low, wide_end)
+        bursts.append((tail, (high - tail) // CHUNK - 1, 4))
+    return bursts
+
+
+def expected_bursts(tensor, copy):
+    """The exact AR (LOAD) or AW (STORE) bursts by Interface, Bursts, sorted by address,
+    or None where the text leaves the list open."""
+    found = readings(tensor, copy)
+    if len(found) != 1:
+        return None
+    bursts = []
+    for chain in found[0]:
+        low, high = chain[0][0], chain[-1][1]
+        if high - low > RUN_LIMIT:
+            return None
+        cut = run_bursts(low, high)
+        if cut is None:
+            return None
+        bursts += cut
+    return sorted(bursts)
+
+
+# SHAPE OF ONE BURST
+def addressed(burst):
+    address, length, size = burst
+    step = 1 << size
+    return address, address - address % step + (length + 1) * step
+
+
+def shape_problem(burst):
+    """What breaks the rules of a single LOAD or STORE burst, or None."""
+    address, length, size = burst
+    low, high = addressed(burst)
+    if size not in (4, 6):
+        return f"size {size}"
+    if length >= MAX_BEATS:
+        return f"{length + 1} beats"
+    if address % CHUNK:
+        return "address off a 16-byte chunk"
+    if low // PAGE != (high - 1) // PAGE:
+        return "crosses a 4 KiB boundary"
+    if size == 4 and high - high % LINE != low - low % LINE:
+        return "16-byte beats reaching the end of a 64-byte line"
+    return None
+
+
+# CHECK OF A COMMAND'S BURSTS
+def check_bursts(observed, tensor, copy):
+    """Problems of the bursts of one LOAD or STORE against Interface, Bursts.
+
+    Fixed by the text and checked: each burst's shape, every in-bounds byte addressed
+    exactly once, no burst over two chains of contiguous rows, and each chain cut into runs
+    of up to 2 KiB (a single longer row may be a run alone) where no two neighbouring runs
+    fit in 2 KiB together. A run takes the fewest 64-byte-beat bursts that the 16-beat and
+    4 KiB rules allow, with 16-byte beats only for its tail past its last 64-byte boundary.
+    Left open and accepted either way: where a run is cut, where a page's bursts are cut,
+    and whether a row without in-bounds bytes separates its neighbours.
+    """
+    bursts = sorted(observed)
+    misshapen = [(burst, shape_problem(burst)) for burst in bursts if shape_problem(burst)]
+    if misshapen:
+        problems = [f"burst {address:#x} len {length} size {size}: {problem}"
+                    for (address, length, size), problem in misshapen[:4]]
+        if len(misshapen) > 4:
+            problems.append(f"and {len(misshapen) - 4} more bursts of a wrong shape")
+        return problems
+
+    found = readings(tensor, copy)
+    inside = sorted(rows for rows in row_ranges(tensor, copy) if rows is not None)
+    if not _same_bytes([addressed(burst) for burst in bursts], inside):
+        return [f"bursts address {_show([addressed(b) for b in bursts])}, in-bounds rows "
+                f"{_show(inside)}"]
+    first = None
+    for chain_list in found:
+        problems = _check_chains(bursts, chain_list)
+        if not problems:
+            return []
+        first = first or problems
+    return first
+
+
+def _same_bytes(ranges, rows):
+    """Whether the ranges cover exactly the bytes of the rows, none twice."""
+    def merged(items):
+        out = []
+        for low, high in sorted(items):
+            if out and out[-1][1] == low:
+                out[-1][1] = high
+            else:
+                out.append([low, high])
+        return out
+    ordered = sorted(ranges)
+    if any(after[0] < before[1] for before, after in zip(ordered, ordered[1:])):
+        return False
+    return merged(ordered) == merged(rows)
+
+
+def _show(ranges):
+    shown = ", ".join(f"{low:#x}..{high:#x}" for low, high in ranges[:8])
+    return shown + (f" and {len(ranges) - 8} more" if len(ranges) > 8 else "")
+
+
+def _check_chains(bursts, chain_list):
+    problems = []
+    remaining = list(bursts)
+    for chain in chain_list:
+        low, high = chain[0][0], chain[-1][1]
+        mine = [burst for burst in remaining if low <= burst[0] < high]
+        remaining = [burst for burst in remaining if not low <= burst[0] < high]
+        if mine and addressed(mine[-1])[1] > high:
+            problems.append(f"burst {mine[-1][0]:#x} runs past the chain {low:#x}..{high:#x}")
+            continue
+        if not _splits_into_runs(tuple(mine), tuple(chain)):
+            problems.append(f"bursts {_describe(mine)} of the chain {low:#x}..{high:#x} "
+                            f"({len(chain)} rows) do not form runs of up to 2 KiB, each "
+                            f"with the fewest bursts")
+    return problems
+
+
+def _describe(bursts):
+    shown = ", ".join(f"{a:#x}/{n}/{s}" for a, n, s in bursts[:6])
+    return shown + (f" and {len(bursts) - 6} more" if len(bursts) > 6 else "")
+
+
+def _valid_run(bursts, rows, low, high):
+    if high - low > RUN_LIMIT and (low, high) not in rows:
+        return False
+    wide = list(bursts)
+    if high % LINE:
+        tail = wide.pop() if wide else None
+        if tail is None or tail[2] != 4 or tail[0] != max(low, high - high % LINE):
+            return False
+    if any(size != 6 for _, _, size in wide):
+        return False
+    return len(wide) == fewest_wide(low, high - high % LINE)
+
+
+@lru_cache(maxsize=64)
+def _splits_into_runs(bursts, rows):
+    """Whether the bursts of one chain, sorted and contiguous, group into valid runs."""
+    count = len(bursts)
+    if count == 0:
+        return False
+    bounds = [bursts[0][0]] + [addressed(burst)[1] for burst in bursts]
+    valid = {}
+
+    def run(first, last):
+        if (first, last) not in valid:
+            valid[(first, last)] = _valid_run(bursts[first:last], rows, bounds[first],
+                                              bounds[last])
+        return valid[(first, last)]
+
+    # states (first, last): the latest run takes bursts first to last - 1
+    reached = {(0, last) for last in range(1, count + 1) if run(0, last)}
+    frontier = list(reached)
+    while frontier:
+        first, last = frontier.pop()
+        for after in range(last + 1, count + 1):
+            state = (last, after)
+            if state in reached or bounds[after] - bounds[first] <= RUN_LIMIT:
+                continue
+            if run(last, after):
+                reached.add(state)
+                frontier.append(state)
+    return any(last == count for _, last in reached)
