@@ -786,19 +786,20 @@ alone:
 * The in-bounds part of a box row joins the run of the row before it
   where it starts at the byte after that row's in-bounds end, whatever
   tmem rows the two use.
-* A run is read in 64-byte beats up to its last 64-byte boundary, with
-  the fewest bursts that the 16-beat and 4 KiB rules allow, and a run
-  that ends off that boundary ends with one burst of 16-byte beats.
+* A run is read in 64-byte beats up to its last 64-byte boundary, in the
+  fewest bursts that the 16-beat and 4 KiB rules allow or in bursts cut
+  at every 1 KiB boundary, and a run that ends off that boundary ends
+  with one burst of 16-byte beats.
 * A chain of contiguous rows over 2 KiB is cut into runs of up to 2 KiB,
   and no two neighbouring runs fit in 2 KiB together.
 
-Where the text fixes the list, the seen bursts must equal it. That is the
-case for every chain of up to 2 KiB whose 64-byte beats fill at most one
-burst per 4 KiB page, or only full bursts. The text does not say where a
-longer chain is cut into runs, where the bursts of a page are cut, or
+The seen bursts must equal the exact list wherever these rules give only
+one, which is the case for a chain of up to 2 KiB where cutting at every
+1 KiB boundary also gives the fewest bursts. The text does not say where
+a longer chain is cut into runs, where the bursts of a run are cut, or
 whether a row without in-bounds bytes separates the rows around it.
-There the bursts must meet the rules above under some choice of these
-(``bursts_run_limit``).
+Elsewhere the bursts must meet the rules above under some choice of
+these (``bursts_run_limit``).
 
 The requirements' corner cases map to these tests: tile edges with zero
 fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load

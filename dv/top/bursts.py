@@ -6,6 +6,7 @@ LINE = 64  # bytes of a 64-byte beat
 CHUNK = 16
 PAGE = 4096
 RUN_LIMIT = 2048
+BLOCK = 1024
 MAX_BEATS = 16
 
 
@@ -82,12 +83,24 @@ def fewest_wide(low, high):
     return sum(-(-beats // MAX_BEATS) for _, beats in wide_slots(low, high))
 
 
+def block_cuts(low, high):
+    """64-byte-beat bursts of [low, high) cut at every 1 KiB boundary."""
+    bursts = []
+    start = low
+    while start < high:
+        end = min(high, start - start % BLOCK + BLOCK)
+        bursts.append((start, (end - start + start % LINE) // LINE - 1, 6))
+        start = end
+    return bursts
+
+
 def run_bursts(low, high):
-    """Bursts of one run when the text fixes them, else None.
+    """Bursts of one run where only one list keeps the rule, else None.
 
     The run is read in 64-byte beats up to the last 64-byte boundary in it, and a run whose
-    end is off that boundary ends with 16-byte beats from there. A page whose 64-byte beats
-    need several bursts fixes where they are cut only if every burst is full.
+    end is off that boundary ends with 16-byte beats from there. The fewest bursts fix the
+    cuts of a page only if it takes one burst or only full ones, and they must then equal
+    the bursts cut at every 1 KiB boundary.
     """
     wide_end = high - high % LINE
     bursts = []
@@ -97,6 +110,8 @@ def run_bursts(low, high):
         for first in range(0, beats, MAX_BEATS):
             address = max(low, line + first * LINE)
             bursts.append((address, min(MAX_BEATS, beats - first) - 1, 6))
+    if bursts != block_cuts(low, wide_end):
+        return None
     if high % LINE:
         tail = max(low, wide_end)
         bursts.append((tail, (high - tail) // CHUNK - 1, 4))
@@ -105,7 +120,7 @@ def run_bursts(low, high):
 
 def expected_bursts(tensor, copy):
     """The exact AR (LOAD) or AW (STORE) bursts by Interface, Bursts, sorted by address,
-    or None where the text leaves the list open."""
+    or None where the rule leaves more than one list."""
     found = readings(tensor, copy)
     if len(found) != 1:
         return None
@@ -149,13 +164,14 @@ def shape_problem(burst):
 def check_bursts(observed, tensor, copy):
     """Problems of the bursts of one LOAD or STORE against Interface, Bursts.
 
-    Fixed by the text and checked: each burst's shape, every in-bounds byte addressed
-    exactly once, no burst over two chains of contiguous rows, and each chain cut into runs
-    of up to 2 KiB (a single longer row may be a run alone) where no two neighbouring runs
-    fit in 2 KiB together. A run takes the fewest 64-byte-beat bursts that the 16-beat and
-    4 KiB rules allow, with 16-byte beats only for its tail past its last 64-byte boundary.
-    Left open and accepted either way: where a run is cut, where a page's bursts are cut,
-    and whether a row without in-bounds bytes separates its neighbours.
+    Checked: each burst's shape, every in-bounds byte addressed exactly once, no burst over
+    two chains of contiguous rows, and each chain cut into runs of up to 2 KiB (a single
+    longer row may be a run alone) where no two neighbouring runs fit in 2 KiB together.
+    A run takes the fewest 64-byte-beat bursts that the 16-beat and 4 KiB rules allow, or
+    bursts cut at every 1 KiB boundary, with 16-byte beats only for its tail past its last
+    64-byte boundary. Accepted either way, since the text leaves them open: where a chain
+    is cut into runs, where a run's bursts are cut, and whether a row without in-bounds
+    bytes separates its neighbours.
     """
     bursts = sorted(observed)
     misshapen = [(burst, shape_problem(burst)) for burst in bursts if shape_problem(burst)]
@@ -190,6 +206,7 @@ def _same_bytes(ranges, rows):
             else:
                 out.append([low, high])
         return out
+
     ordered = sorted(ranges)
     if any(after[0] < before[1] for before, after in zip(ordered, ordered[1:])):
         return False
@@ -214,7 +231,7 @@ def _check_chains(bursts, chain_list):
         if not _splits_into_runs(tuple(mine), tuple(chain)):
             problems.append(f"bursts {_describe(mine)} of the chain {low:#x}..{high:#x} "
                             f"({len(chain)} rows) do not form runs of up to 2 KiB, each "
-                            f"with the fewest bursts")
+                            f"cut into the fewest bursts or at every 1 KiB boundary")
     return problems
 
 
@@ -233,7 +250,8 @@ def _valid_run(bursts, rows, low, high):
             return False
     if any(size != 6 for _, _, size in wide):
         return False
-    return len(wide) == fewest_wide(low, high - high % LINE)
+    wide_end = high - high % LINE
+    return len(wide) == fewest_wide(low, wide_end) or wide == block_cuts(low, wide_end)
 
 
 @lru_cache(maxsize=64)

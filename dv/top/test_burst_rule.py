@@ -88,3 +88,12 @@ def test_run_limit_open_cut():
     too_many = [(0x450, 2, 6), (0x500, 11, 6), (0x800, 15, 6), (0xC00, 15, 6),
                 (0x1000, 0, 6), (0x1040, 0, 4)]
     assert check_bursts(too_many, tensor, load)
+
+
+def test_open_page_cut():
+    """Sixteen 64-byte rows from 0x440 fill one burst, or two cut at 0x800."""
+    tensor, load = rows_of(cm.ESZ_1, 0x440, (64, 16), 64)
+    assert expected_bursts(tensor, load) is None
+    assert check_bursts([(0x440, 15, 6)], tensor, load) == []
+    assert check_bursts([(0x440, 14, 6), (0x800, 0, 6)], tensor, load) == []
+    assert check_bursts([(0x440, 7, 6), (0x640, 7, 6)], tensor, load)
