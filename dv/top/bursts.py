@@ -2,7 +2,7 @@ from functools import lru_cache
 
 from model import commands as cm
 
-LINE = 64  # bytes of a 64-byte beat
+LINE = 64
 CHUNK = 16
 PAGE = 4096
 RUN_LIMIT = 2048
@@ -15,7 +15,6 @@ def row_ranges(tensor, copy):
     """In-bounds byte range (low, high) of every box row of a LOAD or STORE, in row order,
     None for a row with no in-bounds byte."""
     esize = cm.ESIZE_BYTES[tensor.esize]
-    strides = (0, *tensor.stride)
     low_element = max(copy.start[0], 0)
     high_element = min(copy.start[0] + copy.size[0], tensor.extent[0])
     ranges = []
@@ -27,7 +26,7 @@ def row_ranges(tensor, copy):
                 if not inside or high_element <= low_element:
                     ranges.append(None)
                     continue
-                row = tensor.base + sum(c * strides[d + 1] for d, c in enumerate(coords))
+                row = tensor.base + sum(c * tensor.stride[d] for d, c in enumerate(coords))
                 ranges.append((row + low_element * esize, row + high_element * esize))
     return ranges
 
