@@ -83,7 +83,7 @@ accumulator chain cases included, but not yet the Verible format check (Known is
 | `make formal-long` | the SymbiYosys proofs too long for CI: the retire bound of LOAD progress (six to eight CPU-minutes) |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, the soak of mixed command streams and the random error soak (`YWM_SOAK_SEEDS` seeds each, 100 unless set, from `YWM_SOAK_FIRST_SEED` and `YWM_SOAK_FIRST`), one soak stream from every random initial state of simulator seeds 1 to `YWM_INITIAL_STATES` (64 unless set), and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
-| `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, and a breakdown of seq's cells |
+| `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, setup at WC and hold at BC, failing on any negative slack, and a breakdown of seq's cells |
 | `make -C syn seq-breakdown` | the generic-gate part of seq's breakdown alone, without the flow (about 4 minutes and 1.2 GB) |
 | `make pnr`, `make pnr-UNIT` | ASAP7 layout of the dot unit, of the 2 x 2 dot array from the unit's abstract and of bar, or of one unit (`make pnr-bar`), with the stock OpenROAD flow (outside CI, see Layout) |
 | `make netlist-xcheck` | every unit netlist of `make synth` alone in Icarus with the ASAP7 cell models, started from unknown state, failing on an unknown control output or a missing netlist (`NETLIST_VARIANT=pnr` takes the layout builds of bar, cmd and tdma) |
@@ -167,10 +167,11 @@ is never released and ends only through the queue watchdog.
 
 Because every unit port is budgeted as if a register of the neighbouring unit drove or captured
 it, a path from logic in one unit into logic of another is timed in no layout. The timer of
-`make synth` lists these crossings in its report and times each one in the whole block, and
-`syn/check_crossings.py` fails the target when a crossing has no row in the architecture notes
-(Unit boundaries, Block ports), or when the report has no crossing list or a line that it cannot
-read. The architecture notes say what counts as a crossing and give the reason for each unit
+`make synth` lists these crossings in its report and times each one in the whole block, for setup
+at WC and for hold at BC, and a negative slack of either fails the target, as does one of the
+whole block or of any unit's endpoints. `syn/check_crossings.py` fails the target when a crossing
+has no row in the architecture notes (Unit boundaries, Block ports), when the two crossing lists
+differ, or when the report has no crossing list or a line that it cannot read. The architecture notes say what counts as a crossing and give the reason for each unit
 output that leaves no register.
 
 `make synth` also appends a breakdown of seq to its report. The ASAP7 netlist keeps a name only on
@@ -360,8 +361,8 @@ netlist-top` that builds it, around the same libraries.
 | E4M3 x E5M2 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | FP4 with E8M0 scales fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | Cells per dot unit, ASAP7 | 60,361 | | `make synth` |
-| Dot unit alone at 3,125 ps, ASAP7, after synthesis | worst setup slack 659.3 ps at the slow corner (stage 2), worst hold slack 12.1 ps at the fast corner | 0 ps or more | `make synth` |
-| Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 228.8 ps at the slow corner (dot array result through seq into the acc banks), worst hold slack 15.7 ps at the fast corner | 0 ps or more | `make synth` |
+| Dot unit alone at 3,125 ps, ASAP7, after synthesis | worst setup slack 659.3 ps at the slow corner (stage 2), worst hold slack 12.1 ps at the fast corner, printed by a run that did not yet count hold | 0 ps or more | `make synth` |
+| Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 228.8 ps at the slow corner (dot array result through seq into the acc banks), worst hold slack 15.7 ps at the fast corner, printed by a run that did not yet count hold or time the crossings for it | 0 ps or more | `make synth` |
 | Unregistered paths after synthesis, listed before the timer took over the crossing list | 13 port pairs between units (2,505 bits), worst setup slack 228.8 ps (seq `acc_wr_o` into acc), and 26 pairs at the block ports, worst 1,237.5 ps (`m_axi_bid_i` into tdma) | 0 ps or more | `make synth` |
 | Cells of the whole block after synthesis, ASAP7, before the accumulator write register | 6,399,666 and 192 RAM macros: 64 dot units 3,863,104, seq 960,121, epi 463,695, opc 357,244, cmd 234,634, tmem 192,829, acc 154,460, tdma 131,806, bar 41,473, top-level glue 300 | | `make synth` |
 | `make synth` from an empty work folder, 3 jobs (the default `NUM_CORES=3`), beside other jobs of about 2 to 4 GB | 3,459 s wall time, 12.4 GB peak of its largest process (the timer, 418 s). Unit synthesis 46 minutes for opc (9.0 GB), 35 for seq (3.1 GB) and 24 for epi (3.0 GB). Memory in use on the machine peaked at 15.8 GB | | `make synth` |
