@@ -439,6 +439,16 @@ netlist-top` that builds it, around the same libraries.
   the banks and the row multiplexer of the B returns, and the double-buffered A slice and
   metadata with the kept scale chunk (57,344 flops). A sparse FP4 step uses all 128 bits of a
   metadata chunk, so metadata is kept whole.
+- `make synth` has not been run since the tile DMA carried the end of a write burst in 41 bits,
+  merged contiguous rows whatever their tmem rows and read runs in 64-byte beats from their first
+  byte, since the reset synchronizer drove its output from its last flop alone in synthesis, and
+  since its timer counted hold at BC and took an empty scope as the whole design when classing
+  the ports of the dot unit timed alone. The cell counts and slacks of `make synth` under Measured
+  results are of the earlier RTL and script. A generic Yosys synthesis of tdma gives about 11%
+  more gates than before the row merging (92,344 against 102,569, without technology mapping),
+  and the new placement logic of the load engine's R path has not been timed. The crossings into
+  the dot unit, which the earlier port classes could not find, have not been listed, so the
+  crossing check may find rows that the architecture notes lack.
 - The 2 x 2 dot array (`make pnr-array`) has no finished layout from the routed unit. Its
   run had no setup or hold violation after clock tree synthesis, but was stopped in global
   routing, still in its iterations to remove overflow in the channels, which carry every unit
