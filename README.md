@@ -395,7 +395,7 @@ netlist-top` that builds it, around the same libraries.
 | CI run as above on all eight cores, with the seq netlist libraries building beside it on two jobs, after the soaks, the LOAD progress proofs and the netlist library changes | 1,151 s (19 minutes), passed: tests 524 s (621 passed, six known failures), proofs 106 s, mutants 156 s (four copies), coverage 98.5% of lines and 99.0% of branches | half an hour (aim) | `.ci/run` |
 | CI run as above on all eight cores, on the tree with the registered accumulator write, the reset hold from time zero and the Verible format check, beside the 2 x 2 array layout | 992 s (17 minutes), passed: tests 653 passed and two known failures in 459 s, proofs 20 passed, mutants 27 killed and 3 proved equivalent; largest process 3.8 GB | half an hour (aim) | `.ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
-| 128 KiB LOAD at 160-cycle latency | 58.8 bytes per cycle | | `make test` (tdma unit test) |
+| 128 KiB LOAD at 160-cycle latency | 58.3 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
 
 ## Known issues
