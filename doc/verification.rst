@@ -203,10 +203,15 @@ the same file. The top-level test files get the shipped builds from
      - LOAD edges and zero fill for every element size, merged rows,
        the AR and AW shapes of LOAD and STORE boxes against bursts cut from
        the Interface rule (contiguous rows at any tmem stride, unaligned
-       rows), overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
+       rows, runs ending short of, at and past a 64-byte boundary, a 2 KiB
+       run and one row more, rows split by out-of-bounds rows, rows clipped
+       on either side), with every byte a STORE burst addresses inside the
+       box, overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
        walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and its absolute-maximum
        write, STORE_ACC with WREADY toggling every cycle and at random
        (every byte strobed exactly once), AXI errors with the tags full and with older LOADs in flight,
+       a write error while a younger AW waits for AWREADY, a later STORE_ACC
+       after the queue's abort,
        aborts (also in the first cycles after a LOAD is taken, and with the
        LOAD's writes held in the tile memory lanes before a LOAD of its range
        in the same context), reset in

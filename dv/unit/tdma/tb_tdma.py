@@ -1535,6 +1535,114 @@ async def store_in_fault_cycle(dut):
     assert not failures, "\n".join(failing + failures[:12])
     kinds = {k for k, _ in coincidences}
     assert kinds == {"STORE_ACC", "STORE"}, f"taken in the error cycle only at {coincidences}"
+
+    # the killed STORE_ACCs leave no epilogue request or beat, and a later one runs in full
+    assert not int(dut.epi_req_valid_o.value), "epilogue request still presented"
+    assert not int(dut.u_epi.beat_valid_o.value), "epilogue beat still presented"
+    env.axi.b_rule = None
+    image = expect_store_acc(env.acc_word, acc_tensor, [0, 0, 0, 0], 0, 0, 64)
+    env.axi.write_allowed |= set(image)
+    await env.send("store", store_req(5, acc_tensor, Box([0, 0, 0, 0], [64, 64, 1, 1]),
+                                      acc={"tile": 0, "col_block": 0, "n": 64}))
+    await env.wait_done("store", 1, limit=20_000)
+    assert (env.store_done[0]["slot"], env.store_done[0]["err"]) == (5, ERR["NONE"]), \
+        env.store_done
+    wrong = [a for a, v in image.items() if env.axi.mem[a - MEM_BASE] != v]
+    assert not wrong, f"{len(wrong)} bytes of the later STORE_ACC wrong, first {wrong[0]:#x}"
+    env.check_axi()
+
+
+@cocotb.test()
+async def store_error_aw_held(dut):
+    """A B error arrives while the first AW of a younger STORE or STORE_ACC is presented with
+    AWREADY low. The AW stays valid and unchanged until AWREADY, its W beats carry WSTRB zero,
+    and the younger command issues nothing more."""
+    env = Env(dut, 44, write_latency=(6, 6))
+    await env.start()
+    env.tmem_write_random(32)
+    env.acc_write_random(34)
+    env.axi.fill_random(33)
+    initial = env.axi.mem.copy()
+    tensor = Tensor(MEM_BASE + 0x20000, 4, [256, 8, 1, 1], [0, 4096, 32768, 32768])
+    acc_tensor = Tensor(MEM_BASE + 0x40000, 4, [64, 64, 1, 1], [0, 256, 16384, 16384])
+    older = (Box([0, 0, 0, 0], [16, 1, 1, 1]), TmemDesc(0, 4, 0))
+    younger = (Box([0, 2, 0, 0], [256, 2, 1, 1]), TmemDesc(1000, 64, 0))
+    older_image = expect_store(lambda a: env.tmem_byte(a, 0), tensor, *older)
+    younger_images = {
+        "STORE": expect_store(lambda a: env.tmem_byte(a, 0), tensor, *younger),
+        "STORE_ACC": expect_store_acc(env.acc_word, acc_tensor, [0, 0, 0, 0], 0, 0, 64),
+    }
+    younger_addrs = {"STORE": tensor.base + 2 * 4096, "STORE_ACC": acc_tensor.base}
+    env.axi.write_allowed |= set(older_image)
+    for image in younger_images.values():
+        env.axi.write_allowed |= set(image)
+    error_addr = tensor.base
+    env.axi.write_poison.add(error_addr)
+
+    # AWREADY for the older burst, then low until 8 cycles after the error response
+    def aw_ready(cycle):
+        if not env.axi.aw_log:
+            return True
+        error = env.axi.b_error_cycle
+        return error is not None and cycle > error + 8
+
+    env.axi.aw_ready_rule = aw_ready
+    failures = []
+    for kind in ("STORE", "STORE_ACC"):
+        await env.send("store", store_req(0, tensor, *older))
+        if kind == "STORE":
+            await env.send("store", store_req(1, tensor, *younger))
+        else:
+            await env.send("store", store_req(1, acc_tensor, Box([0, 0, 0, 0], [64, 64, 1, 1]),
+                                              acc={"tile": 0, "col_block": 0, "n": 64}))
+        await env.wait_done("store", 2, limit=20_000)
+        await ClockCycles(dut.clk_i, 40)
+
+        results = [(d["slot"], d["err"]) for d in env.store_done]
+        if results != [(0, ERR["AXI_SLVERR"]), (1, ERR["CANCELLED"])]:
+            failures.append(f"{kind}: slots and codes {results}")
+        if env.store_done[0]["addr"] != error_addr:
+            failures.append(f"{kind}: fault address {env.store_done[0]['addr']:#x}")
+        error = env.axi.b_error_cycle
+        held = [b for b in env.axi.aw_log if b["addr"] != error_addr]
+        if error is None:
+            failures.append(f"{kind}: no error response")
+        elif [b["addr"] for b in held] != [younger_addrs[kind]]:
+            failures.append(f"{kind}: AWs after the older one {[hex(b['addr']) for b in held]}")
+        else:
+            burst = held[0]
+            if not burst["shown_cycle"] <= error < burst["aw_cycle"]:
+                failures.append(f"{kind}: AW shown at {burst['shown_cycle']}, taken at "
+                                f"{burst['aw_cycle']}, error at {error}")
+            if burst["beat"] != burst["len"] + 1:
+                failures.append(f"{kind}: {burst['beat']} W beats of {burst['len'] + 1}")
+            if burst["lo"] is not None:
+                failures.append(f"{kind}: held AW strobed {burst['lo']:#x}..{burst['hi']:#x}")
+        if env.axi.strobed_after_error:
+            failures.append(f"{kind}: {env.axi.strobed_after_error} strobed beats after the "
+                            f"error")
+        if [a for a, v in older_image.items() if env.axi.mem[a - MEM_BASE] != v]:
+            failures.append(f"{kind}: older STORE bytes wrong")
+        changed = [a for a in younger_images[kind]
+                   if env.axi.mem[a - MEM_BASE] != initial[a - MEM_BASE]]
+        if changed:
+            failures.append(f"{kind}: {len(changed)} bytes of the younger command written")
+        failures += [f"{kind}: {text}" for text in env.axi.errors + env.axi.overlap_errors()]
+        env.axi.errors = []
+
+        # abort retires the faulted queue before the next pair
+        dut.store_abort_i.value = 1
+        await ClockCycles(dut.clk_i, 4)
+        dut.store_abort_i.value = 0
+        await ClockCycles(dut.clk_i, 4)
+        env.store_done.clear()
+        env.axi.b_error_cycle = None
+        env.axi.strobed_after_error = 0
+        env.axi.aw_log = []
+        env.axi.written = {}
+    assert not failures, "\n".join(failures)
+
+
 # BURST SHAPES
 RUN_BYTES = 2048
 
@@ -1604,21 +1712,50 @@ BURST_CASES = [
 ]
 
 
-def burst_case(index):
-    (offset, esize, extent, stride), (start, size), (base, tstride, mode) = BURST_CASES[index]
+# Runs that end short of, at or just past a 64-byte boundary, rows split by out-of-bounds
+# rows, and rows clipped on either side
+RUN_EDGE_CASES = [
+    # one row [0x10, 0x30), short of the first 64-byte boundary
+    ((0xA010, 2, [16, 1, 1, 1], [0, 32, 32, 32]), ([0, 0, 0, 0], [16, 1, 1, 1]), (0, 2, 0)),
+    # one row [0x10, 0x40), ending at it
+    ((0xA110, 2, [24, 1, 1, 1], [0, 48, 48, 48]), ([0, 0, 0, 0], [24, 1, 1, 1]), (10, 3, 1)),
+    # one row [0x10, 0x50), one chunk past it
+    ((0xA210, 2, [32, 1, 1, 1], [0, 64, 64, 64]), ([0, 0, 0, 0], [32, 1, 1, 1]), (20, 4, 2)),
+    # 129 contiguous 16-byte rows from 0xC10, a full 2 KiB run across 4 KiB and one row more
+    ((0xBC10, 2, [8, 129, 1, 1], [0, 16, 2064, 2064]), ([0, 0, 0, 0], [8, 129, 1, 1]),
+     (100, 1, 0)),
+    # rows one chunk apart in dimension 2, each followed by an out-of-bounds row of dimension 1
+    ((0xD030, 2, [8, 1, 4, 1], [0, 16, 16, 64]), ([0, 0, 0, 0], [8, 2, 4, 1]), (300, 3, 4)),
+    # the same with out-of-bounds rows in front, behind and in dimension 3
+    ((0xD130, 2, [8, 1, 4, 2], [0, 16, 16, 64]), ([0, -1, -1, 0], [8, 3, 6, 2]), (400, 2, 5)),
+    # packed 48-byte rows, box 16 bytes left of the tensor and 64 bytes wide
+    ((0xE010, 4, [12, 20, 1, 1], [0, 48, 960, 960]), ([-4, 0, 0, 0], [16, 20, 1, 1]),
+     (500, 5, 3)),
+    # the same box clipped on the right
+    ((0xE810, 4, [12, 20, 1, 1], [0, 48, 960, 960]), ([0, 0, 0, 0], [16, 20, 1, 1]),
+     (700, 4, 6)),
+    # the same box 16 bytes in, clipped by two chunks on the right
+    ((0xF010, 4, [12, 20, 1, 1], [0, 48, 960, 960]), ([4, 0, 0, 0], [16, 20, 1, 1]),
+     (900, 4, 0)),
+]
+
+
+def burst_case(cases, index):
+    (offset, esize, extent, stride), (start, size), (base, tstride, mode) = cases[index]
     return (Tensor(MEM_BASE + offset, esize, extent, stride), Box(start, size),
             TmemDesc(base, tstride, mode))
 
 
-async def check_burst_shapes(dut, kind):
+async def check_burst_shapes(dut, kind, cases):
     env = Env(dut, 34)
     await env.start()
     env.axi.fill_random(25)
     env.tmem_write_random(26)
+    env.axi.aw_inside_box = True
     initial = env.axi.mem.copy()
     wrong = []
-    for slot in range(len(BURST_CASES)):
-        tensor, box, tmem = burst_case(slot)
+    for slot in range(len(cases)):
+        tensor, box, tmem = burst_case(cases, slot)
         expected = interface_bursts(interface_runs(tensor, box))
         if kind == "load":
             env.axi.read_allowed |= read_allowed(tensor, box)
@@ -1646,8 +1783,8 @@ async def check_burst_shapes(dut, kind):
     if kind == "store":
         await ClockCycles(dut.clk_i, 20)
         every = {}
-        for slot in range(len(BURST_CASES)):
-            tensor, box, tmem = burst_case(slot)
+        for slot in range(len(cases)):
+            tensor, box, tmem = burst_case(cases, slot)
             every.update(expect_store(lambda a, m=tmem.swizzle: env.tmem_byte(a, m), tensor, box,
                                       tmem))
         check_memory(env, every, initial)
@@ -1661,10 +1798,24 @@ async def check_burst_shapes(dut, kind):
 async def load_burst_shapes(dut):
     """LOAD bursts of contiguous rows at any tmem stride, and of unaligned rows, have the
     shapes of Interface, Bursts, and every byte lands at its place in tmem."""
-    await check_burst_shapes(dut, "load")
+    await check_burst_shapes(dut, "load", BURST_CASES)
 
 
 @cocotb.test()
 async def store_burst_shapes(dut):
     """STORE bursts of the same boxes have the same shapes, with WSTRB exactly the box."""
-    await check_burst_shapes(dut, "store")
+    await check_burst_shapes(dut, "store", BURST_CASES)
+
+
+@cocotb.test()
+async def load_run_edges(dut):
+    """LOAD runs short of, at and past a 64-byte boundary, a 2 KiB run and one row more, rows
+    split by out-of-bounds rows and rows clipped on either side: bursts address only box
+    bytes, every in-bounds row lands in its own tmem row and the rest is zero filled."""
+    await check_burst_shapes(dut, "load", RUN_EDGE_CASES)
+
+
+@cocotb.test()
+async def store_run_edges(dut):
+    """STOREs of the same boxes address only box bytes and write exactly the in-bounds ones."""
+    await check_burst_shapes(dut, "store", RUN_EDGE_CASES)

@@ -36,6 +36,9 @@ class AxiMemory:
         self.written = {}  # byte address -> times strobed
         self.ready_prob = 0.7
         self.w_ready_rule = None  # cycle -> WREADY while a burst is open, in place of ready_prob
+        self.aw_ready_rule = None  # cycle -> AWREADY, in place of ready_prob
+        self.aw_inside_box = False  # every byte an AW addresses must be in write_allowed
+        self.aw_shown_cycle = None  # first cycle the AW on the port was seen valid
         self.b_rule = None  # due bursts -> burst to answer or None, in place of the random pick
         self.beat_prob = 0.85
         self.outstanding_writes = []  # (lo, hi, id) from AW until B handshake
@@ -57,6 +60,7 @@ class AxiMemory:
         self.reads = []
         self.writes = []
         self.aw_queue = []
+        self.aw_shown_cycle = None
         return True
 
     def error(self, text):
@@ -198,17 +202,31 @@ class AxiMemory:
                                        int(dut.m_axi_awburst.value))
                 if addr not in self.write_allowed:
                     self.error(f"AW {addr:#x} starts outside the box")
-                if self.b_error_cycle is not None and self.cycle > self.b_error_cycle + 1:
+                if self.aw_inside_box:
+                    outside = [a for a in range(lo, hi) if a not in self.write_allowed]
+                    if outside:
+                        self.error(f"AW {addr:#x} len {length} size {size} addresses "
+                                   f"{outside[0]:#x} outside the box")
+                # an AW presented before the error must stay until AWREADY
+                shown = self.aw_shown_cycle if self.aw_shown_cycle is not None else self.cycle
+                if self.b_error_cycle is not None and shown > self.b_error_cycle + 1:
                     self.error(f"AW {addr:#x} accepted after a write error")
                 burst = {"id": ident, "addr": addr, "len": length, "size": size, "beat": 0,
-                         "lo": None, "hi": None, "error": False, "aw_cycle": self.cycle}
+                         "lo": None, "hi": None, "error": False, "aw_cycle": self.cycle,
+                         "shown_cycle": shown}
                 self.aw_queue.append(burst)
                 self.aw_log.append(burst)
                 if any(w["id"] == ident for w in self.writes):
                     self.error(f"AWID {ident} reused while outstanding")
                 self.writes.append(burst)
                 self.max_writes_out = max(self.max_writes_out, len(self.writes))
-            dut.m_axi_awready.value = int(self.rng.random() < self.ready_prob)
+                self.aw_shown_cycle = None
+            elif int(dut.m_axi_awvalid.value) and self.aw_shown_cycle is None:
+                self.aw_shown_cycle = self.cycle
+            if self.aw_ready_rule:
+                dut.m_axi_awready.value = int(self.aw_ready_rule(self.cycle))
+            else:
+                dut.m_axi_awready.value = int(self.rng.random() < self.ready_prob)
 
     async def _w(self):
         dut = self.dut

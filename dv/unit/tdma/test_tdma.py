@@ -44,6 +44,9 @@ TESTS = [
     "store_in_fault_cycle",
     "load_burst_shapes",
     "store_burst_shapes",
+    "load_run_edges",
+    "store_run_edges",
+    "store_error_aw_held",
 ]
 
 
