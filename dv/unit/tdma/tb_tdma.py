@@ -504,6 +504,7 @@ async def load_abort_early(dut):
 # STORE TESTS
 async def run_stores(env, count, esizes, overlap=False):
     rng = env.rng
+    env.axi.aw_inside_box = True
     plan = Planner(rng)
     env.tmem_write_random(rng.getrandbits(32))
     env.axi.fill_random(rng.getrandbits(32))
