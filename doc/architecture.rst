@@ -219,7 +219,8 @@ LOADs can be in flight, and a LOAD whose tmem range overlaps an earlier one
 still in flight is held back until that one is done.
 
 A run of rows keeps its row structure in tmem. The tag holds the tmem chunk
-of its next beat and that chunk's column in its row, and each context holds
+of its next beat and that chunk's column in its row, counted from the first
+in-bounds chunk of the row, and each context holds
 its in-bounds row length in chunks and its tmem stride. From these the R path
 places each lane of a beat, so one beat can write into up to four tmem rows
 (16-byte rows), and a first beat that starts inside its 64 bytes writes only
@@ -229,7 +230,11 @@ end of a row per cycle, so no divide by the row length is needed. The next
 burst of a run of 16-byte rows therefore follows a 16-beat burst after 17
 cycles, about the time its data takes to arrive at one beat per cycle. A
 burst that stays within one row or ends with it is stepped over in one
-cycle, and the last burst of a run is not stepped over at all.
+cycle, and the last burst of a run is not stepped over at all. Stepping
+past the end of a row skips the tmem stride less the row's in-bounds
+chunks, so the fill chunks of a clipped row are never written by the run.
+A row with no in-bounds byte closes the pending run, because the cutter
+steps exactly one tmem stride per row.
 
 An aborted LOAD is done once the engine holds nothing of it, and all its
 accepted writes have landed. A live LOAD that waits at the range gate holds

@@ -1684,9 +1684,15 @@ to the beat size. The other address channel fields are constant.
   the tile's own box is thus written twice, and the word stands. The
   STORE_ACC completes, and arrives on its barrier, after the B responses of
   the tile and of this burst.
-* Box rows of a LOAD or STORE that are contiguous in memory are merged into
-  runs of up to 2 KiB, and each run is then cut into bursts by the rules
-  above. A STORE_ACC writes every box row in bursts of its own, because the
+* Box rows of a LOAD or STORE that follow each other in walk order and are
+  contiguous in memory are merged into runs of up to 2 KiB, and each run is
+  then cut into bursts by the rules above, as a row would be. A box row with
+  no in-bounds byte ends the run, and a row that would take the run past
+  2 KiB starts the next one. A run is read from its first byte, so AxADDR
+  need not be aligned, and a 64-byte beat is used only where every byte
+  that AXI assigns to it belongs to the run. A run that reaches no 64-byte
+  boundary after its first byte is therefore sent in 16-byte beats. A
+  STORE_ACC writes every box row in bursts of its own, because the
   epilogue delivers the region row by row. A narrow region therefore takes
   one burst per row.
 
@@ -1736,8 +1742,11 @@ becomes the faulting command, and the younger one retires as cancelled.
 ``m_axi_rready_o`` stays high for dropped beats until every outstanding
 burst of the faulting and younger LOADs has drained.
 
-After a write error the store engine issues no new AW. A write burst
-already on AW finishes its remaining W beats with WSTRB zero, because AXI
+After a write error the store engine issues no new AW. An AW that is
+already presented when the error response arrives stays valid and unchanged
+until AWREADY, and every W beat of its burst carries WSTRB zero. A STORE or
+STORE_ACC that the engine takes in the cycle of the error response is
+cancelled like a younger command. A write burst already on AW finishes its remaining W beats with WSTRB zero, because AXI
 gives no way to drop them. A W beat that is already presented (valid high)
 when the error response arrives keeps its strobes, because AXI requires a
 presented beat to stay stable, and every later beat carries WSTRB zero.
