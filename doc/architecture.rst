@@ -1078,8 +1078,12 @@ reported by the make target that measured them.
 * Load bandwidth. Reloading B for every 64 × 256 FP16 tile needs 40 bytes
   per cycle against the 64 that one beat per cycle gives. At 160 cycles of
   memory latency, about 10 KiB must be in flight. 32 bursts of 1 KiB give
-  32 KiB, 256-byte rows give 8 KiB (51 bytes per cycle), and 64-byte rows
-  only 13 bytes per cycle, so a GEMM schedule must not load short rows.
+  32 KiB. Rows that are contiguous in memory merge into 2 KiB runs, so only
+  rows apart in memory cost a burst each. Such rows of 256 bytes give 8 KiB
+  (51 bytes per cycle), and of 64 bytes only 13 bytes per cycle, so a GEMM
+  schedule must not load short rows that are apart in memory. A 256-byte row
+  that starts off a 64-byte boundary takes two bursts, which halves that
+  figure.
 * Operand bandwidth. tmem delivers 1,024 bytes per cycle as one read per
   cycle, and at N = 8 the number of reads is the tighter limit. A dense
   pass reads two A chunk columns (1 KiB each) and two B chunk columns (128

@@ -1071,3 +1071,89 @@ no idle array cycle. The findings were all in the documents.
      - Documentation
      - The count is marked as predating the write register.
      - ``make synth`` has not been run on the change
+
+Review of row merging in the tile DMA
+-------------------------------------
+
+A reviewer who had not worked on the change read the requirements,
+Architecture and Interface after the tile DMA began to merge rows that are
+contiguous in memory whatever their tmem rows, to read each run in 64-byte
+beats from its first byte, to carry the end of a write burst in 41 bits and
+to cancel a store taken in the cycle of a write error. The cases were
+worked by hand from the documents. None showed wrong data against the RTL,
+but M1 to M3 and M7 could be read in a way that would, so each became a
+directed tdma case whose expected values come from the unit model and the
+Interface rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Interface (Bursts) described the beats of a row, not of a run. A run
+       of [0x10, 0x30) read as one 64-byte beat would address 0x30 to 0x3F,
+       outside the box, and neither the unaligned AxADDR nor the 2 KiB cut
+       was stated.
+     - Documentation
+     - Interface states the run rules, the 64-byte beat only where every
+       byte AXI assigns to it is in the run, and the cut at 2 KiB.
+     - ``load_run_edges`` and ``store_run_edges`` in the tdma unit test,
+       with the AXI model refusing any addressed byte outside the box
+   * - M2
+     - A box whose in-bounds rows are contiguous in memory but separated in
+       walk order by rows outside the tensor. Placed one tmem stride per
+       row of the run, the second row's data would land in the tmem row of
+       the out-of-bounds row.
+     - Documentation (data corruption if built so)
+     - A row with no in-bounds byte ends the run, in Interface and
+       Architecture.
+     - ``load_run_edges`` and ``store_run_edges``
+   * - M3
+     - Packed 48-byte rows under a 64-byte box clipped on the left. If the
+       column of a run counted from the box row start while the row wrap
+       used the in-bounds length, chunks would land one column off.
+     - Documentation (data corruption if built so)
+     - Architecture (Load) counts the column from the first in-bounds
+       chunk and gives the skip at a row end.
+     - ``load_run_edges`` and ``store_run_edges``, clipped on either side
+   * - M4
+     - 16-byte rows contiguous in memory at tmem stride 64 with no swizzle
+       put all four lanes of a beat in one bank (stride 65 with SWZ_2 gives
+       banks 0, 0, 2, 2). One beat then needs several grants of a bank, so
+       the one beat per cycle of Architecture and the DMA head bound of
+       Interface are not met by such a LOAD or STORE alone.
+     - Lesser (rate)
+     - None yet. The stall bounds hold for rows of 64 bytes or more and for
+       descriptors under the conflict-free rule. Listed as a known issue.
+     - Not covered
+   * - M5
+     - The cutter's step of four chunks or up to the end of a row per cycle
+       could be read as never passing a row end, which gives 64 cycles per
+       16-beat burst of 16-byte rows, not the 17 that Architecture states.
+       At 17 cycles per KiB a run of 16-byte rows issues about 60 bytes per
+       cycle.
+     - Documentation
+     - Architecture gives the 17 cycles for 16-byte rows. The worst gap over
+       all row lengths is not stated.
+     - ``load_burst_shapes`` checks the shapes, not the gaps
+   * - M6
+     - Budgets still said that 256-byte and 64-byte rows cost a burst each,
+       which holds now only for rows apart in memory. A 256-byte row that
+       starts 16 bytes into a line takes two bursts.
+     - Documentation
+     - Budgets is corrected.
+     - ``gemm_fp16_256`` (aligned operands). No case of unaligned rows
+   * - M7
+     - A write error while a younger STORE's AW is presented with AWREADY
+       low. Nothing said that the AW stays valid until AWREADY, or that a
+       store taken in the error cycle is cancelled.
+     - Documentation
+     - Interface (AXI errors) states both.
+     - ``store_error_aw_held`` and ``store_in_fault_cycle`` in the tdma
+       unit test, ``write_error_allocation_store`` and
+       ``write_error_allocation_store_acc`` at the top level

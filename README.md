@@ -449,6 +449,10 @@ netlist-top` that builds it, around the same libraries.
   and the new placement logic of the load engine's R path has not been timed. The crossings into
   the dot unit, which the earlier port classes could not find, have not been listed, so the
   crossing check may find rows that the architecture notes lack.
+- A LOAD or STORE of rows shorter than 64 bytes that are contiguous in memory, at a tmem stride
+  that puts several lanes of one beat in one bank (16-byte rows at stride 64 with no swizzle),
+  needs several grants of that bank per beat. It then runs below one beat per cycle, and the DMA
+  head bound of Interface is not shown for it (design review, M4). No test runs such a case.
 - The 2 x 2 dot array (`make pnr-array`) has no finished layout from the routed unit. Its
   run had no setup or hold violation after clock tree synthesis, but was stopped in global
   routing, still in its iterations to remove overflow in the channels, which carry every unit
