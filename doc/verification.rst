@@ -2493,16 +2493,10 @@ miter in ``make mutants``. The proofs are in
        miter is proved by k-induction (``smtbmc`` with bitwuzla), whose
        induction step holds at a depth of two. It is the longest proof
        (198 s, see Run time).
-   * - 8, 15
-     - Every output and register of ``ywm_tdma_cutter``
-     - The faults change a bound of the tile DMA cutter at exactly the
-       bound, where both branches give the same count. ``abc pdr`` after
-       register correspondence (``scorr``) proves each miter in a few
-       seconds.
 
-The miter of row 8 with its comparison reversed (``>`` for ``<``), which
-changes the count, must fail (``test_miter_finds_cutter_fault``). It runs
-with the proof of row 8 and shows that a miter can fail.
+The miter of the cutter with the 16-beat limit of a burst reversed (``>``
+for ``<``), which changes the cut, must fail
+(``test_miter_finds_cutter_fault``). It shows that a miter can fail.
 
 Rows 22, 23 and 25 flipped the reset values of ``size3_stride_q``,
 ``acc_format_o`` and ``acc_feature_o`` in the command decoder. The decoder
@@ -2519,9 +2513,19 @@ with their proofs. Eight earlier rows left because their lines are gone:
   was rebuilt for full rate;
 * row 36, the reset of seq's 2:4 error detail, which had survived and left
   when the detail became a data register without reset;
-* row 37, a condition of opc's unpack loop, which left with the loop.
+* row 37, a condition of opc's unpack loop, which left with the loop;
+* rows 8 and 15, two bounds of the cutter's 16-byte-beat rule, which had
+  been proved equivalent and left when runs took 64-byte beats from their
+  first byte.
 
-The table holds 30 rows (27 killed, 3 proved equivalent).
+Rows 42 (the outstanding count of a command queue) and 43 (the retire
+pointer of the store engine) were then drawn across the units with seed
+4101. Row 42 is caught by the RTL assertion ``outstanding_matches`` of the
+command unit test, and row 43 by ``done_in_order`` in
+``store_top_of_memory``, the first tdma case with stores in flight together
+that failed.
+
+The table holds 30 rows (29 killed, 1 proved equivalent).
 
 To find the case that catches a new row, ``scripts/mutants.py run --ids N
 --tests CASES`` runs the fault against the given cases in turn until one
@@ -2732,7 +2736,7 @@ first command.
      - 233 s
      - 8%
      - ``make formal``
-   * - Mutation table (27 killed, 3 proved equivalent, one copy)
+   * - Mutation table (27 killed, 3 proved equivalent, one copy, before rows 8 and 15 left)
      - 403 s
      - 14%
      - ``make mutants``

@@ -79,7 +79,7 @@ accumulator chain cases included, but not yet the Verible format check (Known is
 | `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA, step-rate and accuracy targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. cmd is also elaborated alone at full size, with a proof that its command ready, free counts and interrupt depend on no input and its APB response on no input but the barrier status. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
 | `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting, of LOAD and STORE completion and byte counts, and of the stage bounds of LOAD progress, side by side, failing on any proof that is undecided or times out |
-| `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (30 deliberate test bugs: 27 killed, 3 proved equivalent by unbounded SymbiYosys miter proofs, see Verification, Mutation testing). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
+| `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (30 deliberate test bugs: 29 killed, 1 proved equivalent by an unbounded SymbiYosys miter proof, see Verification, Mutation testing). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
 | `make formal-long` | the SymbiYosys proofs too long for CI: the retire bound of LOAD progress (six to eight CPU-minutes) |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, the soak of mixed command streams and the random error soak (`YWM_SOAK_SEEDS` seeds each, 100 unless set, from `YWM_SOAK_FIRST_SEED` and `YWM_SOAK_FIRST`), one soak stream from every random initial state of simulator seeds 1 to `YWM_INITIAL_STATES` (64 unless set), and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
@@ -526,9 +526,10 @@ netlist-top` that builds it, around the same libraries.
   softfloat FP32 rounding at the FP8 quantum and against ml-dtypes.
 - The top level supports only the 8 x 8 array; the array parameters serve the dot array's own
   builds.
-- Mutation rows 2, 4, 10, 28, 29 and 31 name a tdma case that fails on an RTL assertion
+- Mutation rows 2, 4, 10, 28, 29, 31 and 43 name a tdma case that fails on an RTL assertion
   (`done_within_expected`, `r_last_matches_len`, `write_within_expected`, `out_beats_cover`,
-  `pipeline_empty_at_start`, `lane_held`), not on a check of the testbench. Row 9 is caught by
+  `pipeline_empty_at_start`, `lane_held`, `done_in_order`), and row 42 the command unit test,
+  which fails on `outstanding_matches`, not on a check of the testbench. Row 9 is caught by
   the cycle watchdog of `load_fill_both_sides`, which is set to 1,000 cycles, about eight
   times the length of the case, because the load never finishes.
 - CI misses its half-hour aim on two cores. `taskset -c 0,1 .ci/run` passed in 2,932 s
