@@ -139,17 +139,14 @@ removes the unit instances' parameters, because a macro has none.
 
 | Layout | Cells, area | WC setup / hold slack | BC setup / hold slack | Routing, power | Wall time, peak memory | Measured by |
 |---|---|---|---|---|---|---|
-| Dot unit, RTL before the Verible formatting and the select-stage assertions (see below) | 71,741 cells, 8,894.7 um2 | 87.3 ps / 58.9 ps | 1,694.4 ps / 27.4 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 8,769 s on 8 threads and 2 router threads, 20.69 GiB peak resident (detailed route 5,749 s, peak 21,188 MB in its log) | `make pnr-dot PNR_CORES=8 PNR_ROUTE_CORES=2` |
-| 2 x 2 dot array from that unit's abstract, stopped in global routing | not reached | no setup or hold violation after clock tree synthesis | not reached | global route stopped in its third iteration to remove overflow | about 30 minutes to that point on 4 threads, 3 GB resident in global routing | `make pnr-array` |
+| Dot unit, inputs launched from its register `a_q[0]` (register clock arrival 261.6 to 314.4 ps at WC, 158.3 to 194.0 ps at BC) | 63,264 cells, 8,234.5 um2 | 95.5 ps / 19.1 ps | 1,740.5 ps / 17.9 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 8,775 s on 6 threads and 2 router threads, 20.27 GiB peak resident (detailed route 6,431 s, peak 20,754 MB in its log) | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2` |
+| 2 x 2 dot array from that unit's abstract | not finished (Known issues) | | | | | `make pnr-array` |
 | bar at 4 barriers, inputs launched from its own register (register clock arrival 108.8 to 124.3 ps at WC, 59.4 to 69.8 ps at BC) | 8,063 cells, 956.9 um2 | 5.9 ps / 21.3 ps | 1,584.3 ps / 17.7 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 1,582 s on 2 threads, 3.14 GB | `make pnr-bar PNR_CORES=2` |
 
-The unit was laid out from the RTL before the Verible formatting and the select-stage
-assertions. The changes since are layout of the source text, a clock and a reset pin of
-`ywm_dot_select` used only by its assertions, and assertions that synthesis leaves out. The
-digest of the unit sources differs, so `make pnr-array` on the current tree asks for
-`make pnr-dot` again. The flow's synthesis of the current unit RTL gives 59,153 cells before
-placement against 60,361 for the laid-out one, because Yosys and ABC do not map the same source
-text the same way. We have not proved the two netlists equivalent. The array run used the same tree.
+The unit layout is of the current unit RTL (its digest matches), so `make pnr-array` takes its
+abstract. Its hold slack at BC (17.9 ps) is smaller than the spread of its register clock arrivals
+at BC (35.7 ps), so a neighbour register at the early end of a tree like the unit's, launching
+up to 35.7 ps before `a_q[0]`, is not covered at every input.
 
 | Unit | Cells | Measured by |
 |---|---|---|
@@ -367,9 +364,9 @@ netlist-top` that builds it, around the same libraries.
 | Cells of the whole block after synthesis, ASAP7, before the accumulator write register | 6,399,666 and 192 RAM macros: 64 dot units 3,863,104, seq 960,121, epi 463,695, opc 357,244, cmd 234,634, tmem 192,829, acc 154,460, tdma 131,806, bar 41,473, top-level glue 300 | | `make synth` |
 | `make synth` from an empty work folder, 3 jobs (the default `NUM_CORES=3`), beside other jobs of about 2 to 4 GB | 3,459 s wall time, 12.4 GB peak of its largest process (the timer, 418 s). Unit synthesis 46 minutes for opc (9.0 GB), 35 for seq (3.1 GB) and 24 for epi (3.0 GB). Memory in use on the machine peaked at 15.8 GB | | `make synth` |
 | seq in generic gates, an estimate before technology mapping | 444,390 gates, 95,506 of them flops, 78,418 of those in the operand buffer. The generic synthesis took 74 s inside `make synth` | | `make synth` |
-| Dot unit laid out alone, ASAP7, 3,125 ps, routed on M2 to M7 with M7 power pins (Layout) | 71,741 cells, 8,894.7 um2, worst setup slack 87.3 ps (WC) and 1,694.4 ps (BC), worst hold slack 58.9 ps (WC) and 27.4 ps (BC), every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-dot` |
-| Dot unit layout run as above, 8 threads and 2 detailed-route threads, beside test and lint jobs of other work | 8,769 s wall time, 20.69 GiB peak resident (detailed route 5,749 s, 21,188 MB peak in its log, violations from 17,563 after the first iteration to none) | fits in 24 GB | `make pnr-dot PNR_CORES=8 PNR_ROUTE_CORES=2` |
-| 2 x 2 dot array from that unit's abstract, with the registered unit inputs | no setup or hold violation after clock tree synthesis (the flow's `4_cts_final.rpt`), and the run stopped in global routing, in its iterations to remove overflow | 0 ps or more, none unrouted, none, every instance connected | `make pnr-array` |
+| Dot unit laid out alone, ASAP7, 3,125 ps, routed on M2 to M7 with M7 power pins, inputs launched from one of its own registers (Layout) | 63,264 cells, 8,234.5 um2, worst setup slack 95.5 ps (WC) and 1,740.5 ps (BC), worst hold slack 19.1 ps (WC) and 17.9 ps (BC), every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-dot` |
+| Dot unit layout run as above, 6 threads and 2 detailed-route threads, beside bar's layout and test jobs of other work | 8,775 s wall time, 20.27 GiB peak resident (detailed route 6,431 s, 20,754 MB peak in its log) | fits in 24 GB | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2` |
+| 2 x 2 dot array from that unit's abstract, inputs launched at a unit's clock pin plus the unit's register clock arrivals | not finished (Known issues) | 0 ps or more, none unrouted, none, every instance connected | `make pnr-array` |
 | bar at 4 barriers laid out, ASAP7, 3,125 ps, inputs launched from one of its own registers | 8,063 cells, 956.9 um2, worst setup slack 5.9 ps (WC) and 1,584.3 ps (BC), worst hold slack 21.3 ps (WC) and 17.7 ps (BC), no negative slack, every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-bar` |
 | bar layout run on 2 cores (`PNR_CORES=2`) beside the first stages of the dot unit layout | 1,582 s wall time, 3.14 GB peak memory | | `make pnr-bar PNR_CORES=2` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
@@ -453,17 +450,18 @@ netlist-top` that builds it, around the same libraries.
   that puts several lanes of one beat in one bank (16-byte rows at stride 64 with no swizzle),
   needs several grants of that bank per beat. It then runs below one beat per cycle, and the DMA
   head bound of Interface is not shown for it (design review, M4). No test runs such a case.
-- The 2 x 2 dot array (`make pnr-array`) has no finished layout from the routed unit. Its
-  run had no setup or hold violation after clock tree synthesis, but was stopped in global
-  routing, still in its iterations to remove overflow in the channels, which carry every unit
-  pin on M2 to M7.
-  Its M8 grid was first checked in a trial on an abstract of the placed unit, where every one of
-  the four units had M7 to M8 vias on all 15 of its VDD pins and all 15 of its VSS pins, and
+- The 2 x 2 dot array (`make pnr-array`) has no finished layout from the routed unit. The run
+  with the current input launch was started after the unit layout and had not finished when
+  these figures were taken. An earlier run, with a fixed 250 ps input latency, had no setup or
+  hold violation after clock tree synthesis but was stopped in global routing, still in its
+  iterations to remove overflow in the channels, which carry every unit pin on M2 to M7. Its M8
+  grid was checked in a trial on an abstract of the placed unit, where every one of the four
+  units had M7 to M8 vias on all 15 of its VDD pins and all 15 of its VSS pins, and
   `check_power_grid` has not run to the end on the array.
-- The dot unit layout (Layout) is of the RTL before the Verible formatting and the select-stage
-  assertions. Its digest differs from the current sources, so `make pnr-array` on the current
-  tree asks for `make pnr-dot` again, and we have not proved the laid-out netlist equivalent to
-  the flow's synthesis of the current RTL.
+- A layout launches its inputs from one register of its own, so a neighbour register that sits
+  earlier on its tree is not covered. The dot unit's hold slack at BC (17.9 ps) is smaller than
+  the spread of its register clock arrivals there (35.7 ps), and bar's (17.7 ps) larger than its
+  spread (10.4 ps).
 - `make pnr` lays out only the dot unit, the 2 x 2 dot array and bar. cmd, tdma, tmem, acc, epi,
   opc and seq are not laid out at any size (Layout gives the reason), so their timing with wires,
   clock trees and hold repair is known only from `make synth`, before placement.
