@@ -71,7 +71,11 @@ make lint test elab coverage formal mutants
 On two cores (`taskset -c 0,1 .ci/run`, on a clean clone with an empty HOME) this passed in
 2,932 s, 49 minutes, against the half-hour aim: lint 149 s, tests 1,547 s, elaboration 560 s,
 coverage 11 s, proofs 233 s and mutants 403 s. The tree then held every test case, the
-accumulator chain cases included, but not yet the Verible format check (Known issues).
+accumulator chain cases included, but not yet the Verible format check (Known issues). The cases
+of store ordering at 2^40, of a store taken in the cycle of a write error and of LOAD and STORE
+burst shapes came later. On two cores, with their builds ready, they add 2.9 minutes of wall time
+and 4.6 CPU-minutes (38 cases, 31 top-level and 7 of the tdma unit test). The whole run on eight
+cores, beside the array layout, passed in 1,442 s (691 passed, two known failures).
 
 | Target | What it runs |
 |---|---|
