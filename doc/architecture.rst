@@ -206,35 +206,37 @@ Load
 
 The box walker enumerates box rows in order and splits each row into the
 part inside the tensor, which becomes AR bursts, and the parts outside,
-which become zero-fill chunk writes. Rows that are contiguous in memory are
-merged into one run whatever their tmem stride, and the cutter cuts each run
-into the bursts that Interface, Bursts gives. Each burst takes a free read
-tag that records its command slot and tmem placement, and the tag is its
-ARID. R
-beats arrive in any order across tags and are written straight into tmem
-through the 4-lane DMA write port, one beat (four chunks) per cycle. A
-small beat buffer absorbs tmem stalls, and RREADY drops only when it is
-full. A LOAD is done when all its bursts and fills have landed. Several
-LOADs can be in flight, and a LOAD whose tmem range overlaps an earlier one
-still in flight is held back until that one is done.
+which become zero-fill chunk writes. In-bounds parts that are contiguous in
+memory are merged into runs whatever their tmem stride, and the cutter cuts
+each run into the bursts that Interface, Bursts gives. Each burst takes a
+free read tag that records its command slot and tmem placement, and the tag
+is its ARID. R beats arrive in any order across tags and are written
+straight into tmem through the 4-lane DMA write port, one beat (four chunks)
+per cycle. A small beat buffer absorbs tmem stalls, and RREADY drops only
+when it is full. A LOAD is done when all its bursts and fills have landed.
+Several LOADs can be in flight, and a LOAD whose tmem range overlaps an
+earlier one still in flight is held back until that one is done.
 
 A run of rows keeps its row structure in tmem. The tag holds the tmem chunk
 of its next beat and that chunk's column in its row, counted from the first
-in-bounds chunk of the row, and each context holds
-its in-bounds row length in chunks and its tmem stride. From these the R path
-places each lane of a beat, so one beat can write into up to four tmem rows
-(16-byte rows), and a first beat that starts inside its 64 bytes writes only
-its upper lanes. The cutter finds the tmem place of each burst of a run by
-stepping over the chunks of the burst before it, four chunks or up to the
-end of a row per cycle, so no divide by the row length is needed. The next
-burst of a run of 16-byte rows therefore follows a 16-beat burst after 17
-cycles, about the time its data takes to arrive at one beat per cycle. A
-burst that stays within one row or ends with it is stepped over in one
-cycle, and the last burst of a run is not stepped over at all. Stepping
-past the end of a row skips the tmem stride less the row's in-bounds
-chunks, so the fill chunks of a clipped row are never written by the run.
-A row with no in-bounds byte closes the pending run, because the cutter
-steps exactly one tmem stride per row.
+in-bounds chunk of the row, and each context holds its in-bounds row length
+in chunks and its tmem stride. From these the R path places each lane of a
+beat, so one beat can write into up to four tmem rows (16-byte rows), and a
+first beat that starts inside its 64 bytes writes only its upper lanes.
+
+The cutter finds the tmem place of each burst of a run by stepping over the
+chunks of the burst before it, so no divide by the row length is needed.
+Each cycle steps over the rest of the burst where it stays within the row,
+the rest of the row where that is more than four chunks, and otherwise up to
+four chunks across row ends. A burst of *b* beats is therefore stepped over
+in at most *b* cycles, whatever the row length, and the next burst of a run
+of 16-byte rows follows a 16-beat burst after 17 cycles, about the time its
+data takes to arrive at one beat per cycle. A burst that stays within one
+row or ends with it is stepped over in one cycle, and the last burst of a
+run is not stepped over at all. Stepping past the end of a row skips the
+tmem stride less the row's in-bounds chunks, so the fill chunks of a clipped
+row are never written by the run. A row with no in-bounds byte closes the
+pending run, because the cutter steps exactly one tmem stride per row.
 
 An aborted LOAD is done once the engine holds nothing of it, and all its
 accepted writes have landed. A live LOAD that waits at the range gate holds
@@ -264,10 +266,13 @@ done when all its B responses are in.
 
 The store engine is split in two. ``ywm_tdma_write_tags`` takes each cut
 burst into a one-entry AW stage and sends it once a tag is free, both burst
-queues have room and no open tag overlaps it. It decodes each B response
-into a byte count or a fault for the context table, which stays in
-``ywm_tdma_store`` with the W register and retirement. The tile DMA is
-built from these modules:
+queues have room and no open tag overlaps it. The AW stage and each tag keep
+the exclusive end of the burst's bytes in 41 bits, because a burst can end
+exactly at 2\ :sup:`40`, and the row merge of both engines compares a row's
+start with the end of its run in the same width. The module also decodes
+each B response into a byte count or a fault for the context table, which
+stays in ``ywm_tdma_store`` with the W register and retirement. The tile DMA
+is built from these modules:
 
 .. list-table::
    :header-rows: 1
@@ -278,8 +283,8 @@ built from these modules:
    * - ``ywm_tdma``
      - Both engines on one AXI4 manager port
    * - ``ywm_tdma_load``
-     - LOAD contexts, tmem overlap gate, read tags and AR, R beats, beat
-       buffer, tmem write stage
+     - LOAD contexts, tmem overlap gate, row merge, read tags and AR, R
+       beats, beat buffer, tmem write stage
    * - ``ywm_tdma_store``
      - STORE and STORE_ACC contexts, epilogue request, row merge, W register
    * - ``ywm_tdma_write_tags``
@@ -797,16 +802,25 @@ released through ``ywm_rst_sync`` (two flops), and it is also ARESETn of
 the AXI partner, because a manager reset alone would leave bursts half done
 at the subordinate.
 
+In synthesis the internal reset is the last flop of ``ywm_rst_sync`` alone,
+so every release reaches the units synchronized, even after a low pulse on
+``rst_ni`` too short to clear the flops. The simulation view also ANDs the
+output with ``rst_ni``. A testbench that holds ``rst_ni`` low from time
+zero gives Verilator no falling edge, so the flops keep their random
+initial value until the first clock edge, and the gate holds the units in
+reset meanwhile.
+
 Unit boundaries
 ---------------
 
-``make pnr`` lays the block out one unit at a time. Its constraints leave
-150 ps of the cycle outside every unit port, on the assumption that the
-port meets a register of the neighbouring unit, so a path with logic on
-both sides of a unit boundary is timed whole in no layout. ``make synth``
-times such a path in the assembled block, but without wires. Every unit
-output should therefore leave a register, directly or through a few gate
-levels, and each one that does not has its reason below.
+``make pnr`` lays out the dot unit, the 2 × 2 dot array and bar, each alone
+and never the assembled block. Its constraints leave 150 ps of the cycle
+outside every unit port, on the assumption that the port meets a register of
+the neighbouring unit, so a path with logic on both sides of a unit boundary
+is timed whole in no layout. ``make synth`` times such a path in the
+assembled block, but without wires. Every unit output should therefore leave
+a register, directly or through a few gate levels, and each one that does
+not has its reason below.
 
 The table covers the connections between units in ``ywm_top``. The block's
 own ports are constrained by the block's timing constraints and are listed

@@ -116,10 +116,10 @@ Plan review
      - The product-exponent tree runs beside the multipliers, and stage 2
        keeps only the compare with C and the subtractions. FP4 block sums
        have their own place before alignment.
-     - ``make synth`` times the whole block after synthesis with a worst
-       setup slack of 265 ps at 3,125 ps at the slow corner. One dot unit
-       alone (``make -C syn synth-unit``) has 656 ps, in stage 2. Neither
-       run is part of CI, and the dot unit has not been laid out.
+     - ``make synth`` times the whole block after synthesis and
+       ``make -C syn synth-unit`` one dot unit alone, whose worst path is
+       in stage 2 (README, Measured results). Neither run is part of CI.
+       The dot unit also passes its layout (``make pnr-dot``).
    * - R9
      - FP4 with C = 2\ :sup:`20`, one product of 2\ :sup:`−4` in one block and
        32 products of 2\ :sup:`−29` in another. Exact block sums give
@@ -1138,8 +1138,8 @@ Interface rule.
        At 17 cycles per KiB a run of 16-byte rows issues about 60 bytes per
        cycle.
      - Documentation
-     - Architecture gives the 17 cycles for 16-byte rows. The worst gap over
-       all row lengths is not stated.
+     - Architecture gives the 17 cycles for 16-byte rows, and for every row
+       length at most one cycle of stepping per beat of the burst before.
      - ``load_burst_shapes`` checks the shapes, not the gaps
    * - M6
      - Budgets still said that 256-byte and 64-byte rows cost a burst each,

@@ -1663,20 +1663,20 @@ to the beat size. The other address channel fields are constant.
      - 0 to 15
      - Write tag
 
-* A LOAD reads only in-bounds bytes of its box, each exactly once. The part
-  of a box row inside the tensor is read in 64-byte-beat bursts, and a row
-  whose in-bounds end is not 64-byte aligned ends with a burst of 16-byte
-  beats. The out-of-bounds part of a box is zero filled in tmem without any
-  read.
+* A LOAD reads only in-bounds bytes of its box, each exactly once, in the
+  runs given below. The out-of-bounds part of a box is zero filled in tmem
+  without any read.
 * A STORE writes the in-bounds bytes of its box, each exactly once, with
-  WSTRB set for exactly those bytes. It uses the same burst rules as a
-  LOAD, so it addresses no byte outside them.
+  WSTRB set for exactly those bytes. It cuts its bursts from runs as a
+  LOAD does, so it addresses no byte outside them.
 * A STORE_ACC writes with WSTRB set for exactly the in-bounds bytes of its
   box (and of its absolute-maximum element). Its bursts use 64-byte beats
   and start at the first in-bounds byte they write, so AWADDR need not be
   aligned and WSTRB selects the bytes of each beat. A STORE_ACC burst may
   address bytes outside the box only with their strobes low, at the end of
-  its last beat.
+  its last beat. It writes every box row in bursts of its own, because the
+  epilogue delivers the region row by row, so a narrow region takes one
+  burst per row.
 * The absolute-maximum word of a STORE_ACC is written after every burst of
   the tile has been issued, by a burst of its own. This burst is one
   64-byte beat at the address of the element, with WSTRB set on its 4
@@ -1684,17 +1684,24 @@ to the beat size. The other address channel fields are constant.
   the tile's own box is thus written twice, and the word stands. The
   STORE_ACC completes, and arrives on its barrier, after the B responses of
   the tile and of this burst.
-* Box rows of a LOAD or STORE that follow each other in walk order and are
-  contiguous in memory are merged into runs of up to 2 KiB, and each run is
-  then cut into bursts by the rules above, as a row would be. A box row with
-  no in-bounds byte ends the run, and a row that would take the run past
-  2 KiB starts the next one. A run is read from its first byte, so AxADDR
-  need not be aligned, and a 64-byte beat is used only where every byte
-  that AXI assigns to it belongs to the run. A run that reaches no 64-byte
-  boundary after its first byte is therefore sent in 16-byte beats. A
-  STORE_ACC writes every box row in bursts of its own, because the
-  epilogue delivers the region row by row. A narrow region therefore takes
-  one burst per row.
+
+A LOAD or STORE cuts its bursts from runs of in-bounds bytes. The rules do
+not depend on where the rows are placed in tmem.
+
+* The in-bounds part of a box row joins the run of the row before it in
+  walk order when it starts at the byte after that row's last in-bounds
+  byte and the run stays within 2 KiB. Otherwise it starts a new run. A
+  box row with no in-bounds byte ends the run, and a row whose in-bounds
+  part is longer than 2 KiB is a run of its own.
+* A run is read from its first byte in 64-byte beats up to its last
+  64-byte boundary, and in 16-byte beats past it. AxADDR is always 16-byte
+  aligned but need not be 64-byte aligned, and a 64-byte beat is used only
+  where every byte that AXI assigns to it belongs to the run. A run that
+  reaches no 64-byte boundary after its first byte is sent in 16-byte beats
+  alone.
+* The bursts of a run follow in address order, and each one takes as many
+  beats as the run, the 16-beat limit and the 4 KiB boundary allow. The
+  16-byte beats past the last 64-byte boundary form one burst.
 
 Tags
 ~~~~
@@ -1744,16 +1751,17 @@ burst of the faulting and younger LOADs has drained.
 
 After a write error the store engine issues no new AW. An AW that is
 already presented when the error response arrives stays valid and unchanged
-until AWREADY, and every W beat of its burst carries WSTRB zero. A STORE or
-STORE_ACC that the engine takes in the cycle of the error response is
-cancelled like a younger command. A write burst already on AW finishes its remaining W beats with WSTRB zero, because AXI
-gives no way to drop them. A W beat that is already presented (valid high)
-when the error response arrives keeps its strobes, because AXI requires a
-presented beat to stay stable, and every later beat carries WSTRB zero.
-Bytes written before that, by the faulting STORE or by younger ones,
-stand. ``m_axi_bready_o`` stays high until every outstanding B response
-has returned. As with loads, an older store that
-then gets an error response of its own becomes the faulting command.
+until AWREADY, because AXI requires a presented address to stay stable.
+Every burst whose AW was accepted or presented by then still sends all its
+W beats, because AXI gives no way to drop them. A W beat that is already
+presented (valid high) when the error response arrives keeps its strobes,
+because a presented beat must stay stable too, and every later W beat
+carries WSTRB zero. Bytes written before that, by the faulting STORE or by
+younger ones, stand. A STORE or STORE_ACC that the engine takes in the
+cycle of the error response is cancelled like a younger command.
+``m_axi_bready_o`` stays high until every outstanding B response has
+returned. As with loads, an older store that then gets an error response of
+its own becomes the faulting command.
 
 When the queue is aborted, every started command of the engine except the
 faulting one reports done as cancelled, including a younger command that
