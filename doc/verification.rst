@@ -2251,11 +2251,14 @@ the last step can break the bound, so the earlier ones are skipped. The
 first LOAD has left every stage, and its work never comes back to a stage
 it has left, so the assumptions hold for it in the later cycles too. For a
 later head they can only remove traces in which the first LOAD has already
-retired, and in those the bound cannot fail. It passed in two runs on one core beside other jobs,
-with 370 s and 458 s of process time (the second run by
-``make formal-long``, 502 s of wall time). That does not fit the time of
-``make formal``, so ``make formal-long`` runs it
-(``dv/formal/test_formal_long.py``, with a limit of 1,800 s).
+retired, and in those the bound cannot fail. It passed in two runs on one
+core beside other jobs, with 370 s and 458 s of process time (the second
+run by ``make formal-long``, 502 s of wall time), on the load engine before
+the row merging. On the present engine ``make formal-long`` passed it in
+715 s of wall time and 714 s of process time, on one core beside other
+jobs, with a peak of 1.2 GB. That does not fit the time of ``make formal``,
+so ``make formal-long`` runs it (``dv/formal/test_formal_long.py``, with a
+limit of 1,800 s).
 
 The budget is not exact. With a bound of 40 cycles in place of 55, the same
 task took 210 s of process time on one core and found a head that retired
@@ -2666,8 +2669,11 @@ Make targets
        also lists and times the unregistered paths between units. Setup is
        checked at the slow corner and hold at the fast corner, for the
        whole block, for the endpoints of every unit (the dot unit in its
-       own run), for the paths into every unit and for every crossing. The
-       target fails on a negative slack or a group without a timed path,
+       own run), for the paths into every unit and for every crossing.
+       Only data pins are timed. ``rst_ni`` of ``ywm_top`` is a false
+       path, because the synchronizer releases it, and the reset pins of
+       the units and their recovery and removal checks are left out,
+       because resets stay unbuffered until placement. The target fails on a negative slack or a group without a timed path,
        and when a crossing has no row in Architecture (Unit boundaries,
        Block ports) or the report lacks a crossing list or has a line that
        the check cannot read. The report breaks seq down into its ASAP7 flops
