@@ -840,7 +840,8 @@ The checker accepts more than Interface, Bursts now allows. It takes
 either cut of a run into bursts, any cut of a chain over 2 KiB into runs
 and either reading of a row without in-bounds bytes. By Interface each
 burst is as long as the limits allow, the row that would take a run past
-2 KiB starts the next run, and a row without in-bounds bytes ends a run. The exact lists of the tdma unit test (``load_burst_shapes``,
+2 KiB starts the next run, and a row without in-bounds bytes ends a run.
+The exact lists of the tdma unit test (``load_burst_shapes``,
 ``load_run_edges`` and their STORE cases) follow the text on all three.
 
 The requirements' corner cases map to these tests: tile edges with zero
@@ -2311,8 +2312,8 @@ The reset synchronizer (``ywm_rst_sync``) is also read alone with
 ``SYNTHESIS`` defined, as the flow reads it, and mapped to single-bit flops.
 Its output must be the Q of an asynchronously cleared flop behind a chain of
 two such flops that ``rst_ni`` clears, and no input may reach it through
-logic. The simulation view keeps its ``rst_ni`` gate (Architecture, Reset),
-so the check reads only the view that the flow reads.
+logic. The simulation view keeps an ``rst_ni`` gate on the output
+(Architecture, Reset), which is why this run defines ``SYNTHESIS``.
 
 cmd drives the command and APB outputs of the block, and a third kind of run
 checks its ports. ``ywm_cmd`` is read alone at full size (32 entries per
