@@ -81,10 +81,10 @@ cores, beside the array layout, passed in 1,442 s (691 passed, two known failure
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds, and a check that every RTL source equals the output of `verible-verilog-format`, failing on each file that differs |
 | `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA, step-rate and accuracy targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
-| `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. cmd is also elaborated alone at full size, with a proof that its command ready, free counts and interrupt depend on no input and its APB response on no input but the barrier status. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
+| `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. cmd is also elaborated alone at full size, with a proof that its command ready, free counts and interrupt depend on no input and its APB response on no input but the barrier status. `ywm_rst_sync` is also read with `SYNTHESIS` defined, with a proof that its output is the last of its two flops, which `rst_ni` clears, and that no input reaches it through logic. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
 | `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting, of LOAD and STORE completion and byte counts, and of the stage bounds of LOAD progress, side by side, failing on any proof that is undecided or times out |
 | `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (30 deliberate test bugs: 29 killed, 1 proved equivalent by an unbounded SymbiYosys miter proof, see Verification, Mutation testing). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
-| `make formal-long` | the SymbiYosys proofs too long for CI: the retire bound of LOAD progress (six to eight CPU-minutes) |
+| `make formal-long` | the SymbiYosys proofs too long for CI: the retire bound of LOAD progress (about 12 CPU-minutes) |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, the soak of mixed command streams and the random error soak (`YWM_SOAK_SEEDS` seeds each, 100 unless set, from `YWM_SOAK_FIRST_SEED` and `YWM_SOAK_FIRST`), one soak stream from every random initial state of simulator seeds 1 to `YWM_INITIAL_STATES` (64 unless set), and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
 | `make -C syn synth-unit`, `make synth` | ASAP7 synthesis and per-stage timing of one dot unit, and synthesis of every unit with timing of the whole block and of every unregistered path between units, setup at WC and hold at BC, failing on any negative slack, and a breakdown of seq's cells |
@@ -129,8 +129,7 @@ removes the unit instances' parameters, because a macro has none.
   the report gives the spread of register clock arrivals at each corner for that reason. The
   array's neighbour sits behind the array's tree and a unit's, so its inputs launch at a unit's
   clock pin plus the unit layout's earliest register clock arrival at BC (minimum) and its latest
-  at WC (maximum), read from the unit's report. The only exception is the false path from the
-  block's own `rst_ni` into the reset synchronizer of `ywm_top`. Hold is repaired to a margin of
+  at WC (maximum), read from the unit's report. Hold is repaired to a margin of
   20 ps at both corners.
 - **Report.** After the final report, `syn/pnr_corners.tcl` runs OpenROAD's `check_power_grid` on
   VDD and on VSS and counts the macros with a grid via on both supplies. `syn/pnr_report.py` then
@@ -148,9 +147,7 @@ removes the unit instances' parameters, because a macro has none.
 | bar at 4 barriers, inputs launched from its own register (register clock arrival 108.8 to 124.3 ps at WC, 59.4 to 69.8 ps at BC) | 8,063 cells, 956.9 um2 | 5.9 ps / 21.3 ps | 1,584.3 ps / 17.7 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 1,582 s on 2 threads, 3.14 GB | `make pnr-bar PNR_CORES=2` |
 
 The unit layout is of the current unit RTL (its digest matches), so `make pnr-array` takes its
-abstract. Its hold slack at BC (17.9 ps) is smaller than the spread of its register clock arrivals
-at BC (35.7 ps), so a neighbour register at the early end of a tree like the unit's, launching
-up to 35.7 ps before `a_q[0]`, is not covered at every input.
+abstract.
 
 | Unit | Cells | Measured by |
 |---|---|---|
@@ -518,7 +515,7 @@ netlist-top` that builds it, around the same libraries.
   `make formal` proves, to a depth of 29 cycles from reset, that a live LOAD at the head has
   left the walker, the cutter and AR and ended its read bursts within 13, 17, 19 and 26 cycles.
   That the first LOAD after reset retires within 55 cycles is proved to a depth of 58 cycles by
-  `make formal-long` only, because it takes six to eight CPU-minutes. That budget is not exact, and
+  `make formal-long` only, because it takes about 12 CPU-minutes. That budget is not exact, and
   the longest retire found is 41 cycles, an aborted head that waited for the read bursts of the
   LOAD behind it. Later LOADs are argued, not proved, to meet the same bounds. STORE progress
   and the release of a waiting command once its barrier's phase flips are not proved.
