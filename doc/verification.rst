@@ -263,7 +263,8 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/top/test_burst_rule.py``
      - The burst rule of ``dv/top/bursts.py`` on its own, without a
        simulator: the exact lists of the burst cases below, lists that
-       break the rule, and two cuts of a 3 KiB chain into runs
+       break the rule, the cut of a 3 KiB chain into runs, rows too long to
+       share a run, and runs ended by an out-of-bounds row
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
      - The format, timing, epilogue and GEMM tests listed under Formats
        and the epilogue
@@ -816,22 +817,19 @@ the STORE are checked against the rule of Interface, Bursts, which
 alone:
 
 * The in-bounds part of a box row joins the run of the row before it
-  where it starts at the byte after that row's in-bounds end, whatever
-  tmem rows the two use.
+  where it starts at the byte after that run's end, whatever tmem rows the
+  two use. A row without in-bounds bytes ends the run, and a row that
+  would take the run past 2 KiB starts the next one.
 * A run is read in 64-byte beats up to its last 64-byte boundary, in the
   fewest bursts that the 16-beat and 4 KiB rules allow or in bursts cut
   at every 1 KiB boundary, and a run that ends off that boundary ends
   with one burst of 16-byte beats.
-* A chain of contiguous rows over 2 KiB is cut into runs of up to 2 KiB,
-  and no two neighbouring runs fit in 2 KiB together.
 
 The seen bursts must equal the exact list wherever these rules give only
-one, which is the case for a chain of up to 2 KiB where cutting at every
-1 KiB boundary also gives the fewest bursts. The text does not say where
-a longer chain is cut into runs, where the bursts of a run are cut, or
-whether a row without in-bounds bytes separates the rows around it.
-Elsewhere the bursts must meet the rules above under some choice of
-these (``bursts_run_limit``).
+one, which is the case for a run where cutting at every 1 KiB boundary
+also gives the fewest bursts. The text does not say where the bursts of
+a run are cut, so elsewhere the bursts must meet the rules above under
+one of the two cuts.
 
 The requirements' corner cases map to these tests: tile edges with zero
 fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load

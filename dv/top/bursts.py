@@ -1,5 +1,3 @@
-from functools import lru_cache
-
 from model import commands as cm
 
 LINE = 64
@@ -31,38 +29,30 @@ def row_ranges(tensor, copy):
     return ranges
 
 
-def chains(ranges, across_empty):
-    """Rows merged where a row starts at the byte after the row before it ends.
+def runs(tensor, copy, limit=RUN_LIMIT):
+    """(low, high) of every run of a LOAD or STORE, in walk order.
 
-    A row with no in-bounds byte reads nothing. Whether it still separates its neighbours is
-    not fixed by Interface, Bursts, so across_empty picks the reading.
+    A row joins the run before it where it starts at the byte after the run ends. A row with
+    no in-bounds byte ends the run, and a row that would take the run past limit bytes starts
+    the next one, so a single longer row is a run of its own.
     """
-    found = []
-    gap = False
-    for rows in ranges:
-        if rows is None:
-            gap = True
-            continue
-        if found and found[-1][-1][1] == rows[0] and (across_empty or not gap):
-            found[-1].append(rows)
-        else:
-            found.append([rows])
-        gap = False
-    return found
-
-
-def readings(tensor, copy):
-    """The chain lists that the possible readings of Interface, Bursts give, distinct only."""
     ranges = row_ranges(tensor, copy)
     inside = sorted(rows for rows in ranges if rows is not None)
     for before, after in zip(inside, inside[1:]):
         if after[0] < before[1]:
             raise ValueError(f"box rows overlap in memory at {after[0]:#x}")
     found = []
-    for across_empty in (False, True):
-        chain_list = chains(ranges, across_empty)
-        if chain_list not in found:
-            found.append(chain_list)
+    joined = False
+    for rows in ranges:
+        if rows is None:
+            joined = False
+            continue
+        low, high = rows
+        if joined and found[-1][1] == low and high - found[-1][0] <= limit:
+            found[-1] = (found[-1][0], high)
+        else:
+            found.append((low, high))
+        joined = True
     return found
 
 
@@ -119,15 +109,9 @@ def run_bursts(low, high):
 
 def expected_bursts(tensor, copy):
     """The exact AR (LOAD) or AW (STORE) bursts by Interface, Bursts, sorted by address,
-    or None where the rule leaves more than one list."""
-    found = readings(tensor, copy)
-    if len(found) != 1:
-        return None
+    or None where the rule leaves the cuts of a run open."""
     bursts = []
-    for chain in found[0]:
-        low, high = chain[0][0], chain[-1][1]
-        if high - low > RUN_LIMIT:
-            return None
+    for low, high in runs(tensor, copy):
         cut = run_bursts(low, high)
         if cut is None:
             return None
@@ -163,14 +147,10 @@ def shape_problem(burst):
 def check_bursts(observed, tensor, copy):
     """Problems of the bursts of one LOAD or STORE against Interface, Bursts.
 
-    Checked: each burst's shape, every in-bounds byte addressed exactly once, no burst over
-    two chains of contiguous rows, and each chain cut into runs of up to 2 KiB (a single
-    longer row may be a run alone) where no two neighbouring runs fit in 2 KiB together.
-    A run takes the fewest 64-byte-beat bursts that the 16-beat and 4 KiB rules allow, or
-    bursts cut at every 1 KiB boundary, with 16-byte beats only for its tail past its last
-    64-byte boundary. Accepted either way, since the text leaves them open: where a chain
-    is cut into runs, where a run's bursts are cut, and whether a row without in-bounds
-    bytes separates its neighbours.
+    Checked: each burst's shape, every in-bounds byte addressed exactly once, and the bursts
+    of each run. A run takes the fewest 64-byte-beat bursts that the 16-beat and 4 KiB rules
+    allow, or bursts cut at every 1 KiB boundary, with 16-byte beats only for its tail past
+    its last 64-byte boundary. Either cut is accepted, since the text leaves it open.
     """
     bursts = sorted(observed)
     misshapen = [(burst, shape_problem(burst)) for burst in bursts if shape_problem(burst)]
@@ -181,18 +161,21 @@ def check_bursts(observed, tensor, copy):
             problems.append(f"and {len(misshapen) - 4} more bursts of a wrong shape")
         return problems
 
-    found = readings(tensor, copy)
-    inside = sorted(rows for rows in row_ranges(tensor, copy) if rows is not None)
-    if not _same_bytes([addressed(burst) for burst in bursts], inside):
-        return [f"bursts address {_show([addressed(b) for b in bursts])}, in-bounds rows "
-                f"{_show(inside)}"]
-    first = None
-    for chain_list in found:
-        problems = _check_chains(bursts, chain_list)
-        if not problems:
-            return []
-        first = first or problems
-    return first
+    run_list = runs(tensor, copy)
+    if not _same_bytes([addressed(burst) for burst in bursts], run_list):
+        return [f"bursts address {_show([addressed(b) for b in bursts])}, in-bounds runs "
+                f"{_show(run_list)}"]
+    problems = []
+    for low, high in run_list:
+        mine = [burst for burst in bursts if low <= burst[0] < high]
+        if not mine:
+            problems.append(f"no burst starts in the run {low:#x}..{high:#x}")
+        elif addressed(mine[-1])[1] > high:
+            problems.append(f"burst {mine[-1][0]:#x} runs past the run {low:#x}..{high:#x}")
+        elif not _valid_run(mine, low, high):
+            problems.append(f"bursts {_describe(mine)} of the run {low:#x}..{high:#x} are "
+                            f"not its fewest bursts nor cut at every 1 KiB boundary")
+    return problems
 
 
 def _same_bytes(ranges, rows):
@@ -217,31 +200,12 @@ def _show(ranges):
     return shown + (f" and {len(ranges) - 8} more" if len(ranges) > 8 else "")
 
 
-def _check_chains(bursts, chain_list):
-    problems = []
-    remaining = list(bursts)
-    for chain in chain_list:
-        low, high = chain[0][0], chain[-1][1]
-        mine = [burst for burst in remaining if low <= burst[0] < high]
-        remaining = [burst for burst in remaining if not low <= burst[0] < high]
-        if mine and addressed(mine[-1])[1] > high:
-            problems.append(f"burst {mine[-1][0]:#x} runs past the chain {low:#x}..{high:#x}")
-            continue
-        if not _splits_into_runs(tuple(mine), tuple(chain)):
-            problems.append(f"bursts {_describe(mine)} of the chain {low:#x}..{high:#x} "
-                            f"({len(chain)} rows) do not form runs of up to 2 KiB, each "
-                            f"cut into the fewest bursts or at every 1 KiB boundary")
-    return problems
-
-
 def _describe(bursts):
     shown = ", ".join(f"{a:#x}/{n}/{s}" for a, n, s in bursts[:6])
     return shown + (f" and {len(bursts) - 6} more" if len(bursts) > 6 else "")
 
 
-def _valid_run(bursts, rows, low, high):
-    if high - low > RUN_LIMIT and (low, high) not in rows:
-        return False
+def _valid_run(bursts, low, high):
     wide = list(bursts)
     if high % LINE:
         tail = wide.pop() if wide else None
@@ -251,33 +215,3 @@ def _valid_run(bursts, rows, low, high):
         return False
     wide_end = high - high % LINE
     return len(wide) == fewest_wide(low, wide_end) or wide == block_cuts(low, wide_end)
-
-
-@lru_cache(maxsize=64)
-def _splits_into_runs(bursts, rows):
-    """Whether the bursts of one chain, sorted and contiguous, group into valid runs."""
-    count = len(bursts)
-    if count == 0:
-        return False
-    bounds = [bursts[0][0]] + [addressed(burst)[1] for burst in bursts]
-    valid = {}
-
-    def run(first, last):
-        if (first, last) not in valid:
-            valid[(first, last)] = _valid_run(bursts[first:last], rows, bounds[first],
-                                              bounds[last])
-        return valid[(first, last)]
-
-    # states (first, last): the latest run takes bursts first to last - 1
-    reached = {(0, last) for last in range(1, count + 1) if run(0, last)}
-    frontier = list(reached)
-    while frontier:
-        first, last = frontier.pop()
-        for after in range(last + 1, count + 1):
-            state = (last, after)
-            if state in reached or bounds[after] - bounds[first] <= RUN_LIMIT:
-                continue
-            if run(last, after):
-                reached.add(state)
-                frontier.append(state)
-    return any(last == count for _, last in reached)

@@ -8,7 +8,7 @@ for path in (str(TOP_DIR.parent), str(TOP_DIR)):
     if path not in sys.path:
         sys.path.insert(0, path)
 
-from bursts import check_bursts, expected_bursts, shape_problem  # noqa: E402
+from bursts import check_bursts, expected_bursts, runs, shape_problem  # noqa: E402
 from model import commands as cm  # noqa: E402
 
 
@@ -71,23 +71,50 @@ def test_tail_shape():
     assert shape_problem((0xFC0, 1, 6)) is not None
 
 
-# CHAINS OVER 2 KIB
-def test_run_limit_open_cut():
-    """Three KiB of 16-byte rows from 0x450: where the runs are cut is left open, but two
-    neighbouring runs that fit in 2 KiB together are refused."""
+# RUN LIMIT AND EMPTY ROWS
+def test_run_limit_cut():
+    """Three KiB of 16-byte rows from 0x450: a row that would take a run past 2 KiB starts
+    the next one, so the runs are cut 2 KiB after the start and not on a 2 KiB boundary.
+    The cuts of the first run's bursts are left open."""
     tensor, load = rows_of(cm.ESZ_1, 0x450, (16, 192), 16)
     assert expected_bursts(tensor, load) is None
-    # runs cut 2 KiB after the start of the chain
     at_size = [(0x450, 15, 6), (0x840, 15, 6), (0xC40, 0, 4),
                (0xC50, 14, 6), (0x1000, 0, 6), (0x1040, 0, 4)]
-    # runs cut on 2 KiB boundaries
+    at_block = [(0x450, 14, 6), (0x800, 15, 6), (0xC00, 0, 6), (0xC40, 0, 4),
+                (0xC50, 14, 6), (0x1000, 0, 6), (0x1040, 0, 4)]
+    assert check_bursts(at_size, tensor, load) == []
+    assert check_bursts(at_block, tensor, load) == []
     at_boundary = [(0x450, 14, 6), (0x800, 15, 6), (0xC00, 15, 6),
                    (0x1000, 0, 6), (0x1040, 0, 4)]
-    for bursts in (at_size, at_boundary):
-        assert check_bursts(bursts, tensor, load) == []
-    too_many = [(0x450, 2, 6), (0x500, 11, 6), (0x800, 15, 6), (0xC00, 15, 6),
-                (0x1000, 0, 6), (0x1040, 0, 4)]
+    assert check_bursts(at_boundary, tensor, load)
+    too_many = [(0x450, 2, 6), (0x500, 11, 6), (0x800, 15, 6), (0xC00, 0, 6), (0xC40, 0, 4),
+                (0xC50, 14, 6), (0x1000, 0, 6), (0x1040, 0, 4)]
     assert check_bursts(too_many, tensor, load)
+
+
+def test_long_rows_alone():
+    """Two contiguous rows of 1.5 KiB do not fit one run, so each is a run of its own."""
+    tensor, load = rows_of(cm.ESZ_1, 0x2000, (1536, 2), 1536)
+    assert runs(tensor, load) == [(0x2000, 0x2600), (0x2600, 0x2C00)]
+    assert check_bursts([(0x2000, 15, 6), (0x2400, 7, 6), (0x2600, 7, 6), (0x2800, 15, 6)],
+                        tensor, load) == []
+    assert check_bursts([(0x2000, 15, 6), (0x2400, 15, 6), (0x2800, 15, 6)], tensor, load)
+    tensor, load = rows_of(cm.ESZ_1, 0x2000, (3072, 1), 3072)
+    assert runs(tensor, load) == [(0x2000, 0x2C00)]
+
+
+def test_empty_row_ends_run():
+    """Rows that meet in memory but have an out-of-bounds row between them in walk order
+    are separate runs."""
+    tensor = cm.Tensor(esize=cm.ESZ_1, base=0x2000, extent=[64, 1, 2, 1], stride=[64, 64, 128])
+    load = cm.Load(start=[0, 0, 0, 0], size=[64, 2, 2, 1])
+    assert expected_bursts(tensor, load) == [(0x2000, 0, 6), (0x2040, 0, 6)]
+    assert check_bursts([(0x2000, 1, 6)], tensor, load)
+    tensor = cm.Tensor(esize=cm.ESZ_1, base=0x15E0, extent=[16, 3, 3, 1], stride=[16, 48, 144])
+    load = cm.Load(start=[0, 0, 0, 0], size=[16, 4, 3, 1])
+    assert expected_bursts(tensor, load) == [(0x15E0, 0, 6), (0x1600, 0, 4), (0x1610, 0, 6),
+                                             (0x1640, 2, 4)]
+    assert check_bursts([(0x15E0, 1, 6), (0x1640, 2, 4)], tensor, load)
 
 
 def test_open_page_cut():
