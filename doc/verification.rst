@@ -803,14 +803,19 @@ completion. Every test runs these checks:
    * - ``bursts_run_limit``
      - 3 KiB of contiguous 16-byte rows from 0x450 over a 4 KiB boundary,
        cut into runs of up to 2 KiB
+   * - ``bursts_sweep_seed_41``, ``bursts_sweep_seed_42``,
+       ``bursts_sweep_seed_43``
+     - Sixteen random LOAD and STORE pairs each, queued back to back,
+       with the bursts of every command checked against the rule and the
+       STORE strobes against the bytes of each burst (see below)
    * - ``gemm_fp16_256`` (``dv/top/tb_gemm.py``)
      - 256 × 256 × 256 FP16 GEMM from plain row-major operands at 160
        cycles of latency, store included. ``test_gemm_utilization``
        fails below 85%.
 
-Each ``bursts_*`` case runs a LOAD of a box and then a STORE of the same
-box, from the same tmem rows, into a copy of the tensor, under random
-latency and backpressure. The copy is compared with the model, so the
+Each directed ``bursts_*`` case runs a LOAD of a box and then a STORE of
+the same box, from the same tmem rows, into a copy of the tensor, under
+random latency and backpressure. The copy is compared with the model, so the
 data of both is checked. The AR bursts of the LOAD and the AW bursts of
 the STORE are checked against the rule of Interface, Bursts, which
 ``dv/top/bursts.py`` holds as a Python function written from that text
@@ -830,6 +835,31 @@ one, which is the case for a run where cutting at every 1 KiB boundary
 also gives the fewest bursts. The text does not say where the bursts of
 a run are cut, so elsewhere the bursts must meet the rules above under
 one of the two cuts.
+
+The ``bursts_sweep_seed_*`` cases draw 16 boxes each from a fixed seed.
+Each box is loaded from a tensor of its own and stored again, from the
+same tmem rows, into a second tensor that has its own element size, its
+own split of the rows over dimensions 1 to 3 and its own clipping. Every
+tensor sits in a region of its own, so each AR or AW names its command.
+The draw covers:
+
+* element sizes of 1, 2 and 4 bytes and rows of 16 bytes to 3 KiB;
+* row strides equal to the tensor row and larger, in every dimension;
+* bases on any 16-byte boundary, across 4 KiB pages;
+* boxes that cover a tensor row, lie inside it, hang over either end or
+  miss it, and outer dimensions that hang over either end;
+* tmem strides of the row length and up to three chunks more, under
+  every swizzle mode, each box on 1 KiB lines of its own.
+
+The first three pairs of every case hold a row over 2 KiB, a chain of
+contiguous rows over 2 KiB and contiguous rows with out-of-bounds rows
+between them. A case fails if its draw lacks one of these, a run of
+several rows, a run with a 16-byte tail or a command whose burst list
+the rule fixes. Rows that overlap in tmem or in memory are not drawn.
+The memory adds random latency and backpressure, and memory, barriers
+and retirements are compared with the model as in every top-level test. On two cores with two workers and
+their build ready, the three cases took 16 to 29 s of wall time and 21
+to 25 s of CPU time in three runs on a shared machine.
 
 The requirements' corner cases map to these tests: tile edges with zero
 fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load

@@ -147,6 +147,7 @@ class AxiChecker:
         self.max_reads = 0
         self.max_writes = 0
         self.bursts = {"AR": [], "AW": []}  # (address, len, size) of every handshake
+        self.write_bursts = None  # a list here collects every WriteBurst with its strobes
         self.reset_state()
 
     def reset_state(self):
@@ -366,6 +367,8 @@ class AxiChecker:
         burst.earlier = list(self.writes_out.values())
         self._check_aw_hold(burst)
         self.writes_out[ident] = burst
+        if self.write_bursts is not None:
+            self.write_bursts.append(burst)
         self.issue_order["B"].append(ident)
         self.max_writes = max(self.max_writes, len(self.writes_out))
         self.aw_order.append(burst)

@@ -4,12 +4,14 @@ from cocotb.triggers import RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 import stimulus as st
-from bursts import check_bursts, expected_bursts
+from axi_checker import Intervals, burst_range
+from bursts import (CHUNK, LINE, RUN_LIMIT, check_bursts, expected_bursts, row_ranges,
+                    runs)
 from env import (CheckFailure, Env, MemoryTiming, REG_BUILD, REG_FREE, REG_HALT_CLEAR,
                  REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_QSTATUS, REG_VERSION,
                  REG_WDOG_LIMIT0, Sync, watchdog)
 from model import commands as cm
-from model.engine import AxiFaults
+from model.engine import AxiFaults, merge_intervals
 
 FP16 = cm.FMT_FP16
 BF16 = cm.FMT_BF16
@@ -790,3 +792,258 @@ async def bursts_run_limit(dut):
     """3 KiB of contiguous 16-byte rows from 0x450, over a 4 KiB boundary, split into runs of
     up to 2 KiB."""
     await burst_case(dut, "bursts_run_limit", 25)
+
+
+# RANDOM BURST SHAPES
+SWEEP_SOURCE = 0x80_0000_0000
+SWEEP_TARGET = 0xC0_0000_0000
+SWEEP_REGION = 0x100_0000  # one tensor per region, so each burst names its command
+SWEEP_BOX_BYTES = 12 * 1024
+SWEEP_PAIRS = 16
+SWEEP_ROW_CHUNKS = ((1, 1), (2, 4), (5, 16), (17, 64), (65, 128), (129, 192))
+SWEEP_ROW_WEIGHTS = (0.15, 0.25, 0.2, 0.2, 0.1, 0.1)
+LINE_CHUNKS = 64
+TMEM_CHUNKS = 16384
+
+
+def sweep_columns(rng, row_chunks, whole=False):
+    """Tensor row length and box start of dimension 0 in chunks: the box covers the tensor
+    row, lies inside it, hangs over its start, its end or both, or misses it."""
+    shape = "whole" if whole else str(rng.choice(
+        ["whole", "inside", "left", "right", "both", "outside"],
+        p=[0.35, 0.15, 0.15, 0.15, 0.12, 0.08]))
+    if row_chunks < 3 and shape == "both" or row_chunks < 2 and shape in ("left", "right"):
+        shape = "whole"
+    if shape == "whole":
+        return row_chunks, 0
+    if shape == "inside":
+        start = int(rng.integers(1, 5))
+        return start + row_chunks + int(rng.integers(0, 5)), start
+    if shape == "left":
+        # ending at the end of the tensor row keeps the row in bounds to its end
+        start = -int(rng.integers(1, row_chunks))
+        return row_chunks + start + int(rng.integers(0, 3)), start
+    if shape == "right":
+        start = int(rng.integers(0, 3))
+        return start + int(rng.integers(1, row_chunks)), start
+    if shape == "both":
+        inside = int(rng.integers(1, row_chunks - 1))
+        return inside, -int(rng.integers(1, row_chunks - inside))
+    extent = int(rng.integers(1, 5))
+    if rng.random() < 0.5:
+        return extent, extent + int(rng.integers(0, 3))
+    return extent, -row_chunks - int(rng.integers(0, 3))
+
+
+def sweep_dimension(rng, size, whole=False):
+    """Extent and box start of an outer dimension: covered exactly, inside, or hanging over
+    either end (possibly with no row in bounds)."""
+    draw = rng.random()
+    if whole or draw < 0.5:
+        return size, 0
+    if draw < 0.65:
+        start = int(rng.integers(1, 3))
+        return start + size + int(rng.integers(0, 2)), start
+    while True:
+        below, above = int(rng.integers(0, 3)), int(rng.integers(0, 3))
+        # a box with no row in bounds is kept rare
+        if size > below + above or rng.random() < 0.1:
+            return max(1, size - below - above), -below
+
+
+def sweep_gap(rng, contiguous):
+    if contiguous or rng.random() < 0.5:
+        return 0
+    return 4096 if rng.random() < 0.1 else CHUNK * int(rng.integers(1, 5))
+
+
+def sweep_tensor(rng, region, row_chunks, sizes, trait):
+    """A tensor in its own region and the box start of a box of row_chunks chunks per row
+    and sizes[0:3] rows in dimensions 1 to 3."""
+    esize = int(rng.integers(0, 3))
+    per_chunk = CHUNK // cm.ESIZE_BYTES[esize]
+    contiguous = trait is not None
+    extent0, start0 = sweep_columns(rng, row_chunks, whole=contiguous)
+    outer = [sweep_dimension(rng, size, whole=trait == "chain") for size in sizes]
+    if trait == "gaps":
+        # rows over the end of dimension 1 between rows that meet in memory
+        outer[0] = (sizes[0] - int(rng.integers(1, sizes[0])), 0)
+    strides = [extent0 * CHUNK + sweep_gap(rng, contiguous)]
+    for extent, _ in outer[:2]:
+        strides.append(strides[-1] * extent + sweep_gap(rng, contiguous))
+    span = strides[-1] * outer[2][0]
+    base = region + CHUNK * int(rng.integers(0, 512))
+    assert base + span <= region + SWEEP_REGION, "tensor outgrows its region"
+    tensor = cm.Tensor(esize=esize, base=base,
+                       extent=[extent0 * per_chunk] + [extent for extent, _ in outer],
+                       stride=strides)
+    return tensor, [start0 * per_chunk] + [start for _, start in outer]
+
+
+def factor_rows(rng, rows):
+    """Box sizes of dimensions 1 to 3 whose product is rows."""
+    sizes = []
+    for _ in range(2):
+        divisors = [d for d in range(1, rows + 1) if rows % d == 0]
+        sizes.append(int(rng.choice(divisors)))
+        rows //= sizes[-1]
+    return sizes + [rows]
+
+
+def sweep_pairs(rng, count):
+    """Random LOAD boxes, each stored again from the same tmem rows through a tensor of its
+    own shape. The first three pairs take a row over 2 KiB, a chain of contiguous rows over
+    2 KiB, and contiguous rows with out-of-bounds rows between them."""
+    pairs = []
+    line = 0
+    for number in range(count):
+        trait = ("long", "chain", "gaps")[number] if number < 3 else None
+        if trait == "long":
+            row_chunks = int(rng.integers(129, 193))
+        elif trait == "chain":
+            row_chunks = int(rng.integers(1, 9))
+        else:
+            low, high = SWEEP_ROW_CHUNKS[rng.choice(len(SWEEP_ROW_CHUNKS), p=SWEEP_ROW_WEIGHTS)]
+            row_chunks = int(rng.integers(low, high + 1))
+        budget = max(1, SWEEP_BOX_BYTES // (row_chunks * CHUNK))
+        if trait == "chain":
+            rows = int(rng.integers(RUN_LIMIT // (row_chunks * CHUNK) + 1, budget + 1))
+            sizes = [rows, 1, 1]
+        elif trait == "gaps":
+            sizes = [int(rng.integers(2, 5)), int(rng.integers(2, 4)), 1]
+        else:
+            while True:
+                sizes = [int(rng.integers(1, 13)), int(rng.integers(1, 4)),
+                         int(rng.integers(1, 3))]
+                if sizes[0] * sizes[1] * sizes[2] <= budget:
+                    break
+        rows = sizes[0] * sizes[1] * sizes[2]
+
+        stride = row_chunks + (0 if rng.random() < 0.5 else int(rng.integers(1, 4)))
+        base = line * LINE_CHUNKS + int(rng.integers(0, 16))
+        end = base + (rows - 1) * stride + row_chunks
+        if end > TMEM_CHUNKS:
+            break
+        line = -(-end // LINE_CHUNKS)
+        tmem = cm.TmemDesc(base, stride, int(rng.integers(cm.SWZ_NONE, cm.SWZ_64 + 1)))
+
+        source, load_start = sweep_tensor(rng, SWEEP_SOURCE + number * SWEEP_REGION,
+                                          row_chunks, sizes, trait)
+        store_sizes = sizes if trait else factor_rows(rng, rows)
+        target, store_start = sweep_tensor(rng, SWEEP_TARGET + number * SWEEP_REGION,
+                                           row_chunks, store_sizes, trait)
+        load = cm.Load(start=load_start, size=[row_chunks * CHUNK // cm.ESIZE_BYTES[
+            source.esize]] + sizes, tmem=tmem)
+        store = cm.Store(start=store_start, size=[row_chunks * CHUNK // cm.ESIZE_BYTES[
+            target.esize]] + store_sizes, tmem=tmem)
+        pairs.append((source, load, target, store))
+    return pairs
+
+
+def sweep_fill(memory, rng, tensor, copy, margin):
+    """Random bytes on the in-bounds part of every box row and margin bytes on either side."""
+    for rows in row_ranges(tensor, copy):
+        if rows is not None:
+            st.fill_random(memory, rng, rows[0] - margin, rows[1] - rows[0] + 2 * margin)
+
+
+def sweep_features(pairs):
+    """Shapes the draw gives, read from the rule: runs of more than one row, rows over
+    2 KiB, runs cut at 2 KiB, runs ended by a row without in-bounds bytes, runs ending in
+    16-byte beats, and commands whose burst list the rule fixes."""
+    seen = dict.fromkeys(("merged", "long row", "run limit", "empty row", "tail", "exact"), 0)
+    for source, load, target, store in pairs:
+        for tensor, copy in ((source, load), (target, store)):
+            run_list = runs(tensor, copy)
+            unlimited = runs(tensor, copy, limit=1 << 40)
+            rows = [rows for rows in row_ranges(tensor, copy) if rows is not None]
+            seen["merged"] += len(run_list) < len(rows)
+            seen["long row"] += any(high - low > RUN_LIMIT for low, high in run_list)
+            seen["run limit"] += len(run_list) > len(unlimited)
+            seen["empty row"] += len(unlimited) > len(merge_intervals(rows))
+            seen["tail"] += any(high % LINE for _, high in run_list)
+            seen["exact"] += expected_bursts(tensor, copy) is not None
+    return seen
+
+
+async def bursts_sweep(dut, seed):
+    """Random LOAD and STORE boxes queued back to back. The AR bursts of every LOAD and the
+    AW bursts and strobes of every STORE are checked against Interface, Bursts, and memory
+    against the model."""
+    rng = np.random.default_rng(seed)
+    env = await start(dut, seed, MemoryTiming(read_latency=(4, 60), write_latency=(2, 40),
+                                              ar_stall=0.1, r_stall=0.2, aw_stall=0.1,
+                                              w_stall=0.2, b_stall=0.2))
+    env.checker.write_bursts = []
+    pairs = sweep_pairs(rng, SWEEP_PAIRS)
+    features = sweep_features(pairs)
+    env.log.info("%d LOAD and STORE pairs, commands with %s", len(pairs), features)
+    missing = [name for name, count in features.items() if not count]
+    assert not missing, f"the draw gives no {', '.join(missing)}"
+
+    builder = st.Builder()
+    loaded = [builder.barrier(1, int(np.prod(load.size)) * cm.ESIZE_BYTES[source.esize])
+              for source, load, _, _ in pairs]
+    builder.sync(idle=True)
+    for number, (source, load, target, store) in enumerate(pairs):
+        sweep_fill(env.initial, rng, source, load, 0)
+        sweep_fill(env.initial, rng, target, store, 64)
+        index = number % 8
+        source.index, source.qsel = index, cm.Q_LOAD
+        target.index, target.qsel = index, cm.Q_STORE
+        load.tensor, store.tensor = index, index
+        builder.add(source, load.arrive(loaded[number]), target,
+                    store.wait(loaded[number], 0))
+    begin(env)
+
+    problems = []
+    try:
+        await env.run_stream(builder.stream, barriers=tuple(loaded), timeout_cycles=60000)
+    except CheckFailure as failure:
+        problems.append(str(failure))
+        await env.wait_axi_quiet(400)
+
+    def owner(address, first):
+        number = (address - first) // SWEEP_REGION
+        return number if 0 <= number < len(pairs) else None
+
+    for kind, channel, first, place in (("LOAD", "AR", SWEEP_SOURCE, 0),
+                                        ("STORE", "AW", SWEEP_TARGET, 2)):
+        stray = [burst for burst in env.checker.bursts[channel]
+                 if owner(burst[0], first) is None]
+        if stray:
+            problems.append(f"{channel} {stray[0][0]:#x} outside every tensor")
+        for number, pair in enumerate(pairs):
+            seen = [burst for burst in env.checker.bursts[channel]
+                    if owner(burst[0], first) == number]
+            problems += burst_problems(f"{kind} {number}", seen, pair[place], pair[place + 1])
+
+    # every AW strobes exactly the bytes that AXI assigns to it
+    for burst in env.checker.write_bursts:
+        low, high = burst_range(burst.address, burst.beats - 1, burst.size)
+        if Intervals(burst.strobed) != Intervals([(low, high)]):
+            problems.append(f"AW {burst.address:#x} len {burst.beats - 1} size {burst.size} "
+                            f"strobes {[(hex(a), hex(b)) for a, b in burst.strobed][:4]}, "
+                            f"not {low:#x}..{high:#x}")
+    env.log.info("%d AR and %d AW bursts checked", len(env.checker.bursts["AR"]),
+                 len(env.checker.bursts["AW"]))
+    if problems:
+        raise CheckFailure("\n".join(problems))
+
+
+@cocotb.test()
+async def bursts_sweep_seed_41(dut):
+    """Random LOAD and STORE burst shapes, seed 41."""
+    await bursts_sweep(dut, 41)
+
+
+@cocotb.test()
+async def bursts_sweep_seed_42(dut):
+    """Random LOAD and STORE burst shapes, seed 42."""
+    await bursts_sweep(dut, 42)
+
+
+@cocotb.test()
+async def bursts_sweep_seed_43(dut):
+    """Random LOAD and STORE burst shapes, seed 43."""
+    await bursts_sweep(dut, 43)

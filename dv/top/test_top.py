@@ -43,6 +43,9 @@ TOP_TESTS = [
     "bursts_clipped_rows_merge",
     "bursts_clipped_rows_apart",
     "bursts_run_limit",
+    "bursts_sweep_seed_41",
+    "bursts_sweep_seed_42",
+    "bursts_sweep_seed_43",
 ]
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
