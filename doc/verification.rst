@@ -200,27 +200,24 @@ the same file. The top-level test files get the shipped builds from
        and read, reset in mid-traffic, requests on both ports during reset
        and in the first cycle after it
    * - ``dv/unit/tdma/test_tdma.py``
-     - LOAD edges and zero fill for every element size, merged rows, the AR
-       and AW shapes of LOAD and STORE boxes against bursts cut from the
-       Interface rule (contiguous rows at any tmem stride, unaligned rows,
-       runs ending short of, at and past a 64-byte boundary, a 2 KiB run and
-       one row more, rows split by out-of-bounds rows, rows clipped on
-       either side), with every byte a STORE burst addresses inside the box,
-       overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
-       walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and
-       its absolute-maximum write, STORE_ACC with WREADY toggling every
-       cycle and at random (every byte strobed exactly once), overlapping
-       STOREs and a STORE_ACC's absolute maximum that end at 2\ :sup:`40`
-       (Interface, Store ordering), AXI errors with the tags full and with
-       older LOADs in flight, a write error while a younger AW waits for
-       AWREADY, a write error in the cycle in which the engine takes a
-       waiting STORE or STORE_ACC (``store_in_fault_cycle``, with a
-       STORE_ACC after the queue's abort that completes in full), aborts
-       (also in the first cycles after a LOAD is taken, and with the LOAD's
-       writes held in the tile memory lanes before a LOAD of its range in
-       the same context), reset in mid-traffic, and load, store and
-       STORE_ACC bandwidth. Five of the cases run again on the tile memory
-       of the design.
+     - LOAD edges and zero fill for every element size, merged rows,
+       the AR and AW shapes of LOAD and STORE boxes against bursts cut from
+       the Interface rule (contiguous rows at any tmem stride, unaligned
+       rows, runs ending short of, at and past a 64-byte boundary, a 2 KiB
+       run and one row more, rows split by out-of-bounds rows, rows clipped
+       on either side), with every byte a STORE burst addresses inside the
+       box, overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
+       walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and its absolute-maximum
+       write, STORE_ACC with WREADY toggling every cycle and at random
+       (every byte strobed exactly once), AXI errors with the tags full and with older LOADs in flight,
+       a write error while a younger AW waits for AWREADY, a later STORE_ACC
+       after the queue's abort,
+       aborts (also in the first cycles after a LOAD is taken, and with the
+       LOAD's writes held in the tile memory lanes before a LOAD of its range
+       in the same context), reset in
+       mid-traffic, and load, store and STORE_ACC
+       bandwidth. Five of the cases run again on the tile memory of the
+       design.
    * - ``dv/unit/tdma/test_tdma_progress.py``
      - The LOAD progress harness in Verilator with a random fair driver
        (see LOAD progress)
@@ -266,7 +263,8 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/top/test_burst_rule.py``
      - The burst rule of ``dv/top/bursts.py`` on its own, without a
        simulator: the exact lists of the burst cases below, lists that
-       break the rule, and two cuts of a 3 KiB chain into runs
+       break the rule, the cut of a 3 KiB chain into runs, rows too long to
+       share a run, and runs ended by an out-of-bounds row
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
      - The format, timing, epilogue and GEMM tests listed under Formats
        and the epilogue
@@ -604,13 +602,11 @@ run, and once a run hits it the script fails until the entry is removed.
 
 The table gives the figures of the ``make test`` run (612 passed, two
 known failures) of the four-core CI run with the dot unit's pin registers
-in Run time, read by ``make coverage``: 320 runs of the unit and top-level
-testbenches, the full dot array and the default top-level build included.
-The reduced top-level builds are built without coverage and add nothing.
-Every unit is above 90% of lines and of branches, and every bin of the 50
-cover points was hit. That run came before the row merging and the 41-bit
-write burst end of the tile DMA, so the tdma figures are of the earlier
-engine.
+in Run time, read by ``make coverage``: 320 runs of the unit and top-level testbenches, the full dot
+array and the default top-level build included. The reduced top-level
+builds are built without coverage and add nothing. Every unit is above
+90% of lines and of branches, and every bin of the 50 cover points was
+hit.
 
 .. list-table::
    :header-rows: 1
@@ -807,42 +803,60 @@ completion. Every test runs these checks:
    * - ``bursts_run_limit``
      - 3 KiB of contiguous 16-byte rows from 0x450 over a 4 KiB boundary,
        cut into runs of up to 2 KiB
+   * - ``bursts_sweep_seed_41``, ``bursts_sweep_seed_42``,
+       ``bursts_sweep_seed_43``
+     - Sixteen random LOAD and STORE pairs each, queued back to back,
+       with the bursts of every command checked against the rule and the
+       STORE strobes against the bytes of each burst (see below)
    * - ``gemm_fp16_256`` (``dv/top/tb_gemm.py``)
      - 256 × 256 × 256 FP16 GEMM from plain row-major operands at 160
        cycles of latency, store included. ``test_gemm_utilization``
        fails below 85%.
 
-Each ``bursts_*`` case runs a LOAD of a box and then a STORE of the same
-box, from the same tmem rows, into a copy of the tensor, under random
-latency and backpressure. The copy is compared with the model, so the
+Each directed ``bursts_*`` case runs a LOAD of a box and then a STORE of
+the same box, from the same tmem rows, into a copy of the tensor, under
+random latency and backpressure. The copy is compared with the model, so the
 data of both is checked. The AR bursts of the LOAD and the AW bursts of
 the STORE are checked against the rule of Interface, Bursts, which
 ``dv/top/bursts.py`` holds as a Python function written from that text
 alone:
 
 * The in-bounds part of a box row joins the run of the row before it
-  where it starts at the byte after that row's in-bounds end, whatever
-  tmem rows the two use.
-* A run is read in 64-byte beats up to its last 64-byte boundary, in the
-  fewest bursts that the 16-beat and 4 KiB rules allow or in bursts cut
-  at every 1 KiB boundary, and a run that ends off that boundary ends
-  with one burst of 16-byte beats.
-* A chain of contiguous rows over 2 KiB is cut into runs of up to 2 KiB,
-  and no two neighbouring runs fit in 2 KiB together.
+  where it starts at the byte after that run's end, whatever tmem rows the
+  two use. A row without in-bounds bytes ends the run, and a row that
+  would take the run past 2 KiB starts the next one.
+* A run is read in 64-byte beats up to its last 64-byte boundary, each
+  burst as long as the 16-beat and 4 KiB rules allow, and a run that ends
+  off that boundary ends with one burst of 16-byte beats.
 
-The seen bursts must equal the exact list wherever these rules give only
-one, which is the case for a chain of up to 2 KiB where cutting at every
-1 KiB boundary also gives the fewest bursts. That holds for every
-``bursts_*`` case except ``bursts_run_limit``, whose bursts must meet the
-rules under some cut of the chain into runs.
+The seen bursts of every command must equal the list that these rules
+give.
 
-The checker accepts more than Interface, Bursts now allows. It takes
-either cut of a run into bursts, any cut of a chain over 2 KiB into runs
-and either reading of a row without in-bounds bytes. By Interface each
-burst is as long as the limits allow, the row that would take a run past
-2 KiB starts the next run, and a row without in-bounds bytes ends a run.
-The exact lists of the tdma unit test (``load_burst_shapes``,
-``load_run_edges`` and their STORE cases) follow the text on all three.
+The ``bursts_sweep_seed_*`` cases draw 16 boxes each from a fixed seed.
+Each box is loaded from a tensor of its own and stored again, from the
+same tmem rows, into a second tensor that has its own element size, its
+own split of the rows over dimensions 1 to 3 and its own clipping. Every
+tensor sits in a region of its own, so each AR or AW names its command.
+The draw covers:
+
+* element sizes of 1, 2 and 4 bytes and rows of 16 bytes to 3 KiB;
+* row strides equal to the tensor row and larger, in every dimension;
+* bases on any 16-byte boundary, across 4 KiB pages;
+* boxes that cover a tensor row, lie inside it, hang over either end or
+  miss it, and outer dimensions that hang over either end;
+* tmem strides of the row length and up to three chunks more, under
+  every swizzle mode, each box on 1 KiB lines of its own.
+
+The first three pairs of every case hold a row over 2 KiB, a chain of
+contiguous rows over 2 KiB and contiguous rows with out-of-bounds rows
+between them. A case fails if its draw lacks one of these, a run of
+several rows, a run with a 16-byte tail or a run that starts off a
+64-byte line. Rows that overlap in tmem or in memory are not drawn. The
+memory adds random latency and backpressure, and memory, barriers and
+retirements are compared with the model as in every top-level test. On
+two cores with two workers and their build ready, the three cases took 16
+to 29 s of wall time and 21 to 25 s of CPU time in three runs on a shared
+machine.
 
 The requirements' corner cases map to these tests: tile edges with zero
 fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load
@@ -2187,9 +2201,8 @@ instead, so the bounds are stated for live heads.
    * - Bytes left the merge register and the cutter (``cut_in_bound``)
      - 17
      - The row is closed in the merge register in cycle 13, and the cutter
-       loads its first burst into the AR register in cycle 14. It steps
-       over that burst's chunks in cycle 15 and loads the second burst in
-       cycle 16, since the first AR is accepted by then (``ArBound``).
+       loads its first burst into the AR register in cycle 14. The second
+       burst is loaded in the cycle the first AR is accepted, by cycle 16.
    * - Last AR accepted (``addr_in_bound``)
      - 19
      - The second AR is presented by cycle 17 and accepted by cycle 18.
@@ -2252,14 +2265,11 @@ the last step can break the bound, so the earlier ones are skipped. The
 first LOAD has left every stage, and its work never comes back to a stage
 it has left, so the assumptions hold for it in the later cycles too. For a
 later head they can only remove traces in which the first LOAD has already
-retired, and in those the bound cannot fail. It passed in two runs on one
-core beside other jobs, with 370 s and 458 s of process time (the second
-run by ``make formal-long``, 502 s of wall time), on the load engine before
-the row merging. On the present engine ``make formal-long`` passed it in
-715 s of wall time and 714 s of process time, on one core beside other
-jobs, with a peak of 1.2 GB. That does not fit the time of ``make formal``,
-so ``make formal-long`` runs it (``dv/formal/test_formal_long.py``, with a
-limit of 1,800 s).
+retired, and in those the bound cannot fail. It passed in two runs on one core beside other jobs,
+with 370 s and 458 s of process time (the second run by
+``make formal-long``, 502 s of wall time). That does not fit the time of
+``make formal``, so ``make formal-long`` runs it
+(``dv/formal/test_formal_long.py``, with a limit of 1,800 s).
 
 The budget is not exact. With a bound of 40 cycles in place of 55, the same
 task took 210 s of process time on one core and found a head that retired
@@ -2312,8 +2322,9 @@ The reset synchronizer (``ywm_rst_sync``) is also read alone with
 ``SYNTHESIS`` defined, as the flow reads it, and mapped to single-bit flops.
 Its output must be the Q of an asynchronously cleared flop behind a chain of
 two such flops that ``rst_ni`` clears, and no input may reach it through
-logic. The simulation view keeps an ``rst_ni`` gate on the output
-(Architecture, Reset), which is why this run defines ``SYNTHESIS``.
+logic. In simulation the output is also gated with ``rst_ni``, because the
+testbench holds reset from time zero and Verilator sees no falling edge to
+clear the flops before the first clock edge.
 
 cmd drives the command and APB outputs of the block, and a third kind of run
 checks its ports. ``ywm_cmd`` is read alone at full size (32 entries per
@@ -2637,8 +2648,7 @@ Make targets
      - Yosys reads each shipped build with the dot units and opc as black
        boxes, and each of their parameter sets alone, and finds no
        unintended latch, combinational loop, undriven or multiply driven
-       net. cmd and the synthesis view of the reset synchronizer are also
-       read alone and their output cones checked (see Elaboration check)
+       net (see Elaboration check)
    * - ``make formal``
      - The proofs in ``dv/formal``, side by side: barrier phase and
        counts, the burst accounting, completion and byte counts of the
@@ -2670,11 +2680,8 @@ Make targets
        also lists and times the unregistered paths between units. Setup is
        checked at the slow corner and hold at the fast corner, for the
        whole block, for the endpoints of every unit (the dot unit in its
-       own run), for the paths into every unit and for every crossing.
-       Only data pins are timed. ``rst_ni`` of ``ywm_top`` is a false
-       path, because the synchronizer releases it, and the reset pins of
-       the units and their recovery and removal checks are left out,
-       because resets stay unbuffered until placement. The target fails on a negative slack or a group without a timed path,
+       own run), for the paths into every unit and for every crossing. The
+       target fails on a negative slack or a group without a timed path,
        and when a crossing has no row in Architecture (Unit boundaries,
        Block ports) or the report lacks a crossing list or has a line that
        the check cannot read. The report breaks seq down into its ASAP7 flops
@@ -3175,26 +3182,24 @@ Not covered yet
 * ``make synth`` times the block after synthesis only. Wires, placement
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
-  of one unit. It has not been run since seq's write register, the row
-  merging and 41-bit write burst end of the tile DMA, the synthesis view of
-  the reset synchronizer and the hold checks of the timer. Its crossing
-  list, the check of that list against Architecture (Unit boundaries) and
-  the hold checks of the block, the units, the paths into them and the
-  crossings have therefore not run at full size.
-* The dot unit and bar pass their layouts (README, Layout) with their
-  inputs launched from one register of their own. A neighbour register
-  that sits earlier on its clock tree than that one is not covered, and
-  the dot unit's hold slack at BC is smaller than the spread of its
-  register clock arrivals there. The 2 x 2 dot array has no finished
-  layout.
-* The synthesized whole block has not been simulated (Netlist
-  simulation). The unit netlists of ``make netlist-xcheck`` and
-  ``make netlist-top`` are those of the last ``make synth``, so seq's
-  predates its write register and tdma's the row merging. Each passed
-  from unknown state alone, and the top-level case passed with each unit
-  as its netlist, one unit per run. seq passed it as the top-level build
-  and case of that target alone, around its eight libraries, and the
-  other units passed it with the generated wrappers, before the copies.
+  of one unit. Its crossing list, the check of that list against
+  Architecture (Unit boundaries) and the hold checks of the units, of the
+  paths into them and of the crossings have not yet run on the full-size
+  block. bar passes its layout (``make pnr-bar``, at 4 barriers).
+  The dot unit passed its layout before its inputs were registered, with
+  the platform's default power grid and routing up to M7. Neither the dot
+  unit nor the 2 x 2 dot array has been laid out with the present grids,
+  in which the unit's M7 straps are its power pins and the array's M8
+  straps reach them (README, Layout), and the array has no passing
+  layout. The array grid has been built only on a trial abstract of the
+  placed unit (README, Known issues).
+  The synthesized whole block has not been simulated (Netlist
+  simulation). Every unit netlist of the current RTL passes from unknown
+  state, each alone (``make netlist-xcheck``). The top-level case passes
+  with each unit as its netlist, one unit per run (``make netlist-top``).
+  seq passed it as the top-level build and case of that target alone,
+  around its eight libraries, and the other units passed it with the
+  generated wrappers, before the copies.
   The dot unit netlist also passes ten cases of the dot unit test, in
   Verilator with our flip-flop model, and its accuracy cases have not been
   run on it.
