@@ -251,6 +251,20 @@ pnr-abstract:
 	@cp $(REPORTS)/asap7/ywm_dot_unit/pnr/6_corners.rpt $(DOT_RESULTS)/ywm_dot_unit_corners.rpt
 	@for view in $(DOT_ABSTRACT); do test -s $$view || { echo "missing $$view"; exit 1; }; done
 
+# The corner report and its table again on a final layout in WORK
+# (6_final.odb, .sdc and .spef), without a new layout. The wall time and
+# peak memory in the table are still those of the layout run.
+pnr-corners-%:
+	@mkdir -p $(LOGS)
+	@for file in 6_final.odb 6_final.sdc 6_final.spef; do \
+		test -f $(RESULTS)/$(call pnr_design,$*)/pnr/$$file || \
+			{ echo "missing $(RESULTS)/$(call pnr_design,$*)/pnr/$$file"; exit 1; }; \
+	done
+	@rm -f $(REPORTS)/asap7/$(call pnr_design,$*)/pnr/6_corners.rpt
+	@$(call PNR_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners \
+		> $(LOGS)/pnr_corners_$*.log 2>&1 || { tail -20 $(LOGS)/pnr_corners_$*.log; exit 1; }
+	@$(call pnr_report,$*)
+
 # Floorplan and power grid alone of a layout build, for a trial of the grid.
 # The array takes whatever abstract is in WORK, so it can run on a trial one.
 pnr-floorplan-%:

@@ -1,3 +1,11 @@
+# A rerun on a finished layout loads it as the final report does.
+if { [[ord::get_db] getChip] eq "NULL" } {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+}
+
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
 # CELLS AND AREA
@@ -53,11 +61,102 @@ foreach corner $::env(CORNERS) {
 foreach corner $::env(CORNERS) {
   # The body runs inside the proc, so the corner is substituted here.
   sta::with_output_to_variable latency \
-    [list report_clock_latency -include_internal_latency -scenes $corner -digits 1]
+    [list report_clock_latency -include_internal_latency -scenes $corner -digits 3]
   if { ![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $latency -> early late] } {
     error "pnr_corners.tcl: no clock latency of corner $corner in:\n$latency"
   }
-  puts $report "$corner register_clock_arrival min $early max $late"
+  puts $report [format "%s register_clock_arrival min %.1f max %.1f" $corner $early $late]
+  dict set earliest_arrival $corner $early
+}
+
+# EARLY NEIGHBOUR LAUNCH
+# Every data input of a unit layout is launched from one register clock pin
+# of the unit. A neighbour register earlier on its tree launches sooner, so
+# at each corner the minimum input delay is moved earlier by the gap between
+# that pin and the earliest register clock arrival, the input paths are
+# timed for hold, and the constraint is set back. The array and ywm_top
+# launch their inputs otherwise.
+proc input_launch { inputs } {
+  set sdc_file [file tempfile sdc_name]
+  close $sdc_file
+  write_sdc -no_timestamp $sdc_name
+  set stream [open $sdc_name r]
+  set lines [split [read $stream] "\n"]
+  close $stream
+  file delete $sdc_name
+
+  set pattern {^set_input_delay (\S+) -clock \[get_clocks \{([^\}]+)\}\] -min -add_delay}
+  append pattern { -reference_pin \[get_pins \{([^\}]+)\}\] \[get_ports \{[^\}]+\}\]$}
+  set launches {}
+  set ports 0
+  foreach line $lines {
+    if { ![string match "set_input_delay *" $line] || ![string match "* -min *" $line] } {
+      continue
+    }
+    if { ![regexp $pattern $line -> delay clock pin] } {
+      error "pnr_corners.tcl: unexpected input delay: $line"
+    }
+    dict set launches [list $delay $clock $pin] 1
+    incr ports
+  }
+  if { [dict size $launches] != 1 || $ports != [llength $inputs] } {
+    error "pnr_corners.tcl: [llength $inputs] data inputs, $ports minimum input delays\
+      from [dict size $launches] launches: [dict keys $launches]"
+  }
+  return [lindex [dict keys $launches] 0]
+}
+
+proc clock_arrival { pin clock corner } {
+  sta::with_output_to_variable arrival \
+    [list report_arrival -scene $corner -digits 3 $pin]
+  set pattern [format {\(%s \^\) r (-?[0-9.]+):} [string map {. \\.} $clock]]
+  if { ![regexp -line $pattern $arrival -> early] } {
+    error "pnr_corners.tcl: no rising clock arrival at [get_full_name $pin] in corner\
+      $corner:\n$arrival"
+  }
+  return $early
+}
+
+proc input_hold_slack { inputs corner } {
+  set slacks {}
+  foreach path_end [find_timing_paths -from $inputs -path_delay min -scenes $corner] {
+    lappend slacks [sta::time_sta_ui [$path_end slack]]
+  }
+  if { [llength $slacks] == 0 } {
+    error "pnr_corners.tcl: no hold path from the data inputs in corner $corner"
+  }
+  return [tcl::mathfunc::min {*}$slacks]
+}
+
+set inputs [all_inputs -no_clocks]
+if { $::env(DESIGN_NAME) in {ywm_dot_array ywm_top} } {
+  foreach corner $::env(CORNERS) {
+    puts $report "$corner hold_early_launch skipped"
+  }
+} else {
+  lassign [input_launch $inputs] delay clock launch_name
+  set launch_pin [get_pins $launch_name]
+  foreach corner $::env(CORNERS) {
+    set reference [clock_arrival $launch_pin $clock $corner]
+    set early [dict get $earliest_arrival $corner]
+    set before [input_hold_slack $inputs $corner]
+    set_input_delay -min [expr { $delay - ($reference - $early) }] -clock $clock \
+      -reference_pin $launch_pin $inputs
+    set slack [input_hold_slack $inputs $corner]
+    report_checks -from $inputs -path_delay min -scenes $corner -format full_clock_expanded \
+      -digits 1
+    set_input_delay -min $delay -clock $clock -reference_pin $launch_pin $inputs
+    set restored [input_hold_slack $inputs $corner]
+    puts [format "%s input hold slack %.1f ps from %s, %.1f ps from the earliest register" \
+      $corner $before $launch_name $slack]
+    if { abs($restored - $before) > 0.01 } {
+      error "pnr_corners.tcl: input hold slack of corner $corner is $restored after the\
+        launch was set back, $before before"
+    }
+    puts $report [format \
+      "%s hold_early_launch worst_slack %.1f reference_arrival %.1f earliest_arrival %.1f" \
+      $corner $slack $reference $early]
+  }
 }
 
 # POWER GRID

@@ -7,6 +7,8 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 NETS = ("VDD", "VSS")
+# Layouts whose input launch is not taken at one of their own registers
+OWN_LAUNCH_EXEMPT = ("ywm_dot_array", "ywm_top")
 
 
 class ReportError(Exception):
@@ -45,6 +47,18 @@ def corner_figures(path):
             figures[(match[1], "clock_arrival")] = (float(match[2]), float(match[3]))
             continue
         match = re.fullmatch(
+            r"(WC|BC) hold_early_launch worst_slack (-?\d+\.\d+) "
+            r"reference_arrival (-?\d+\.\d+) earliest_arrival (-?\d+\.\d+)",
+            line,
+        )
+        if match:
+            figures[(match[1], "early_launch")] = tuple(float(value) for value in match.groups()[1:])
+            continue
+        match = re.fullmatch(r"(WC|BC) hold_early_launch skipped", line)
+        if match:
+            figures[(match[1], "early_launch")] = None
+            continue
+        match = re.fullmatch(
             r"power_grid (VDD|VSS) (pass|fail) unconnected_instances (\d+) unconnected_shapes (\d+)",
             line,
         )
@@ -56,6 +70,7 @@ def corner_figures(path):
     wanted = ["cells", "macros", "area", "unrouted_nets", "powered_macros"]
     wanted += [("power_grid", net) for net in NETS]
     wanted += [(corner, "clock_arrival") for corner in CORNERS]
+    wanted += [(corner, "early_launch") for corner in CORNERS]
     wanted += [
         (corner, check, figure)
         for corner in CORNERS
@@ -127,6 +142,20 @@ def table(work, variant, design, time_file, macros):
     for corner in CORNERS:
         early, late = figures[(corner, "clock_arrival")]
         rows.append((f"{corner} register clock arrival (ps)", f"{early:.1f}-{late:.1f}", True))
+
+    # A layout that launches its inputs from its own register must give the
+    # hold slack with that launch moved to its earliest register, and one
+    # that launches them otherwise must say that it was not timed.
+    exempt = design in OWN_LAUNCH_EXEMPT
+    for corner in CORNERS:
+        early_launch = figures[(corner, "early_launch")]
+        name = f"{corner} hold slack, early launch (ps)"
+        if early_launch is None:
+            rows.append((name, "skipped", None if exempt else False))
+            continue
+        slack, reference, _ = early_launch
+        rows.append((f"{corner} launch pin clock arrival (ps)", f"{reference:.1f}", True))
+        rows.append((name, f"{slack:.1f}", slack >= 0 and not exempt))
     rows.append(("unrouted nets", str(figures["unrouted_nets"]), figures["unrouted_nets"] == 0))
     rows.append(("router DRC violations", str(max(drc, router)), drc == 0 and router == 0))
     for net in NETS:
@@ -142,8 +171,12 @@ def table(work, variant, design, time_file, macros):
     print(f"{design} ({variant})")
     print(f"  {'figure':<34} {'value':>10}  result")
     for name, value, passed in rows:
-        print(f"  {name:<34} {value:>10}  {'ok' if passed else 'FAIL'}")
-    failed = [name for name, _, passed in rows if not passed]
+        result = {True: "ok", False: "FAIL", None: "n/a"}[passed]
+        print(f"  {name:<34} {value:>10}  {result}")
+    if any(passed is None for _, _, passed in rows):
+        print("  hold with an early launch is not timed for this layout, because its inputs are"
+              " not launched from one of its own registers")
+    failed = [name for name, _, passed in rows if passed is False]
     print(f"  {'FAIL' if failed else 'pass'}")
     return not failed
 

@@ -125,21 +125,26 @@ removes the unit instances' parameters, because a macro has none.
   meets a register of a neighbouring unit. That register sits behind a clock tree like the unit's
   own, so a unit layout launches its inputs from the clock pin of one of its own registers (the
   first by name, `a_q[0]` in the dot unit) and the launch follows the insertion delay at each
-  corner. A neighbour register that sits earlier on its tree than that one is not covered, and
-  the report gives the spread of register clock arrivals at each corner for that reason. The
+  corner. A neighbour register that sits earlier on its tree than that one is not covered by the
+  constraint, so the report times the inputs again with an earlier launch (Report). The
   array's neighbour sits behind the array's tree and a unit's, so its inputs launch at a unit's
   clock pin plus the unit layout's earliest register clock arrival at BC (minimum) and its latest
   at WC (maximum), read from the unit's report. The only exception is the false path from the
   block's own `rst_ni` into the reset synchronizer of `ywm_top`. Hold is repaired to a margin of
   20 ps at both corners.
 - **Report.** After the final report, `syn/pnr_corners.tcl` runs OpenROAD's `check_power_grid` on
-  VDD and on VSS and counts the macros with a grid via on both supplies. `syn/pnr_report.py` then
-  prints cells, area, slack and the earliest and latest register clock arrival at the WC and BC
-  corners, unrouted nets, router DRC violations, the
-  power checks, wall time and peak memory. A run passes when every net is routed, the router
-  reports no violation, no slack is negative, both power checks pass and every expected macro is
-  on both supplies. A missing report, figure or power line, or a line the script cannot read,
-  fails the run.
+  VDD and on VSS and counts the macros with a grid via on both supplies. At each corner it also
+  moves the minimum input delay earlier by the gap between the launch register's clock arrival
+  and the earliest register clock arrival, times the hold of the paths from the data inputs and
+  sets the constraint back. The array and `ywm_top` launch their inputs otherwise, so their table
+  says that this hold is not timed. `syn/pnr_report.py` then prints cells, area, slack, the
+  earliest and latest register clock arrival and the early-launch hold slack at the WC and BC
+  corners, unrouted nets, router DRC violations, the power checks, wall time and peak memory. A
+  run passes when every net is routed, the router reports no violation, no slack is negative,
+  both power checks pass and every expected macro is on both supplies. A missing report, figure
+  or power line, or a line the script cannot read, fails the run. `make -C syn pnr-corners-UNIT`
+  runs both scripts again on the final layout in the work folder (`6_final.odb`, `.sdc` and
+  `.spef`) without a new layout.
 
 | Layout | Cells, area | WC setup / hold slack | BC setup / hold slack | Routing, power | Wall time, peak memory | Measured by |
 |---|---|---|---|---|---|---|
@@ -462,10 +467,12 @@ netlist-top` that builds it, around the same libraries.
   grid was checked in a trial on an abstract of the placed unit, where every one of the four
   units had M7 to M8 vias on all 15 of its VDD pins and all 15 of its VSS pins, and
   `check_power_grid` has not run to the end on the array.
-- A layout launches its inputs from one register of its own, so a neighbour register that sits
-  earlier on its tree is not covered. The dot unit's hold slack at BC (17.9 ps) is smaller than
-  the spread of its register clock arrivals there (35.7 ps), and bar's (17.7 ps) larger than its
-  spread (10.4 ps).
+- The dot unit layout fails the early-launch hold check of its report at WC. With its inputs
+  launched from its earliest register (`s2_shift_q[88]`, 261.6 ps) instead of `a_q[0]`
+  (282.9 ps), the path from `a_i[443]` into `a_q[443]` has a hold slack of -2.2 ps. At BC the
+  figure is 3.1 ps (158.3 against 173.1 ps). bar passes, with 18.9 ps at WC and 15.9 ps at BC.
+  Both were measured with `make -C syn pnr-corners-dot` and `pnr-corners-bar` on the finished
+  layouts, and the layouts were not run again.
 - `make pnr` lays out only the dot unit, the 2 x 2 dot array and bar. cmd, tdma, tmem, acc, epi,
   opc and seq are not laid out at any size (Layout gives the reason), so their timing with wires,
   clock trees and hold repair is known only from `make synth`, before placement.
