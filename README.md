@@ -145,14 +145,16 @@ removes the unit instances' parameters, because a macro has none.
   runs both scripts again on the final layout in the work folder (`6_final.odb`, `.sdc` and
   `.spef`) without a new layout.
 
-| Layout | Cells, area | WC setup / hold slack | BC setup / hold slack | Routing, power | Wall time, peak memory | Measured by |
-|---|---|---|---|---|---|---|
-| Dot unit, inputs launched from its register `a_q[0]` (register clock arrival 261.6 to 314.4 ps at WC, 158.3 to 194.0 ps at BC) | 63,264 cells, 8,234.5 um2 | 95.5 ps / 19.1 ps | 1,740.5 ps / 17.9 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 8,775 s on 6 threads and 2 router threads, 20.27 GiB peak resident (detailed route 6,431 s, peak 20,754 MB in its log) | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2` |
-| 2 x 2 dot array from that unit's abstract | not finished (Known issues) | | | | | `make pnr-array` |
-| bar at 4 barriers, inputs launched from its own register (register clock arrival 108.8 to 124.3 ps at WC, 59.4 to 69.8 ps at BC) | 8,063 cells, 956.9 um2 | 5.9 ps / 21.3 ps | 1,584.3 ps / 17.7 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 1,582 s on 2 threads, 3.14 GB | `make pnr-bar PNR_CORES=2` |
+| Layout | Cells, area | WC setup / hold slack | BC setup / hold slack | Early-launch input hold, WC / BC | Routing, power | Wall time, peak memory | Measured by |
+|---|---|---|---|---|---|---|---|
+| Dot unit, inputs launched from its register `a_q[0]` (register clock arrival 261.6 to 314.4 ps at WC, 158.3 to 194.0 ps at BC) | 63,264 cells, 8,234.5 um2 | 95.5 ps / 19.1 ps | 1,740.5 ps / 17.9 ps | -2.2 ps (fails) / 3.1 ps, from `s2_shift_q[88]` at 261.6 and 158.3 ps against `a_q[0]` at 282.9 and 173.1 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 8,775 s on 6 threads and 2 router threads, 20.27 GiB peak resident (detailed route 6,431 s, peak 20,754 MB in its log) | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2`, early-launch hold by `make -C syn pnr-corners-dot` on that layout |
+| 2 x 2 dot array from that unit's abstract | not finished (Known issues) | | | not timed (inputs launched from the unit's arrivals) | | | `make pnr-array` |
+| bar at 4 barriers, inputs launched from its own register (register clock arrival 108.8 to 124.3 ps at WC, 59.4 to 69.8 ps at BC) | 8,063 cells, 956.9 um2 | 5.9 ps / 21.3 ps | 1,584.3 ps / 17.7 ps | 18.9 ps / 15.9 ps, from the earliest register at 108.8 and 59.4 ps against 111.1 and 61.3 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 1,582 s on 2 threads, 3.14 GB | `make pnr-bar PNR_CORES=2`, early-launch hold by `make -C syn pnr-corners-bar` on that layout |
 
 The unit layout is of the current unit RTL (its digest matches), so `make pnr-array` takes its
-abstract.
+abstract. Both unit layouts were made before the report timed the early launch, which was then
+run on them with `make -C syn pnr-corners-UNIT`. The dot unit fails it at WC (Known issues), so
+`make pnr-dot` fails on this layout.
 
 | Unit | Cells | Measured by |
 |---|---|---|
@@ -371,9 +373,11 @@ netlist-top` that builds it, around the same libraries.
 | `make synth` from an empty work folder, 3 jobs (the default `NUM_CORES=3`), beside other jobs of about 2 to 4 GB | 3,459 s wall time, 12.4 GB peak of its largest process (the timer, 418 s). Unit synthesis 46 minutes for opc (9.0 GB), 35 for seq (3.1 GB) and 24 for epi (3.0 GB). Memory in use on the machine peaked at 15.8 GB | | `make synth` |
 | seq in generic gates, an estimate before technology mapping | 444,390 gates, 95,506 of them flops, 78,418 of those in the operand buffer. The generic synthesis took 74 s inside `make synth` | | `make synth` |
 | Dot unit laid out alone, ASAP7, 3,125 ps, routed on M2 to M7 with M7 power pins, inputs launched from one of its own registers (Layout) | 63,264 cells, 8,234.5 um2, worst setup slack 95.5 ps (WC) and 1,740.5 ps (BC), worst hold slack 19.1 ps (WC) and 17.9 ps (BC), every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-dot` |
+| Dot unit layout above, hold of its input paths with the inputs launched from its earliest register (`make -C syn pnr-corners-dot` on that layout) | -2.2 ps at WC (`a_i[443]` into `a_q[443]`), 3.1 ps at BC | 0 ps or more | `make -C syn pnr-corners-dot` |
 | Dot unit layout run as above, 6 threads and 2 detailed-route threads, beside bar's layout and test jobs of other work | 8,775 s wall time, 20.27 GiB peak resident (detailed route 6,431 s, 20,754 MB peak in its log) | fits in 24 GB | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2` |
 | 2 x 2 dot array from that unit's abstract, inputs launched at a unit's clock pin plus the unit's register clock arrivals | not finished (Known issues) | 0 ps or more, none unrouted, none, every instance connected | `make pnr-array` |
 | bar at 4 barriers laid out, ASAP7, 3,125 ps, inputs launched from one of its own registers | 8,063 cells, 956.9 um2, worst setup slack 5.9 ps (WC) and 1,584.3 ps (BC), worst hold slack 21.3 ps (WC) and 17.7 ps (BC), no negative slack, every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-bar` |
+| bar layout above, hold of its input paths with the inputs launched from its earliest register | 18.9 ps at WC, 15.9 ps at BC | 0 ps or more | `make -C syn pnr-corners-bar` |
 | bar layout run on 2 cores (`PNR_CORES=2`) beside the first stages of the dot unit layout | 1,582 s wall time, 3.14 GB peak memory | | `make pnr-bar PNR_CORES=2` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
