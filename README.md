@@ -159,7 +159,7 @@ run on them with `make -C syn pnr-corners-UNIT`. The dot unit fails it at WC (Kn
 | Unit | Cells | Measured by |
 |---|---|---|
 | cmd at `Depth` = 4 (of 32 entries per queue), `Barriers` = 4 | 91,349 | `make -C syn pnr-netlist-cmd` |
-| tdma at `ReadTags` = 4 (of 32), `WriteTags` = 4 (of 16) | 110,347 | `make -C syn pnr-netlist-tdma` |
+| tdma at `ReadTags` = 4 (of 32), `WriteTags` = 4 (of 16) | 120,382 | `make -C syn pnr-netlist-tdma` |
 | tmem, full size, 64 RAM macros | 192,829 | `make synth` |
 | acc, full size, 128 RAM macros | 154,460 | `make synth` |
 | epi, full size | 463,695 | `make synth` |
@@ -382,7 +382,7 @@ netlist-top` that builds it, around the same libraries.
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 91,349 cells, 12,262 um2, 106 s wall time and 1.02 GB on a shared machine. Before each queue's decode held only the checks of its own command kinds and lost the reset of its data registers, 116,845 cells and 14,869 um2 | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
-| tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 110,347 cells, 14,115 um2, 778 s wall time and 1.74 GB on a shared machine | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
+| tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 120,382 cells, 15,164 um2, 171 s wall time and 1.96 GB beside `make synth` and a layout | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
 | Synthesized cmd, bar, tdma, tmem, seq, opc, epi, acc and dot unit (`make synth` netlists), each alone from unknown state through reset | every control output known from the last cycle of reset on, and the dot unit's `d_o` from the seventh. The seq netlist is of the RTL before the accumulator write register (design review, D-P1), and its write valid was then checked from the first cycle after reset. The seq run has not been repeated since | every control output known | `make netlist-xcheck` |
 | Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 66 GiB to compile the 6,399,366 cells of its units | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
@@ -477,7 +477,7 @@ netlist-top` that builds it, around the same libraries.
 - `make pnr` lays out only the dot unit, the 2 x 2 dot array and bar. cmd, tdma, tmem, acc, epi,
   opc and seq are not laid out at any size (Layout gives the reason), so their timing with wires,
   clock trees and hold repair is known only from `make synth`, before placement.
-- cmd and tdma stay past 40,000 cells at their layout sizes: 91,349 and 110,347 cells after the
+- cmd and tdma stay past 40,000 cells at their layout sizes: 91,349 and 120,382 cells after the
   flow's synthesis, against 234,634 and 131,806 at full size (`make synth`). Most of their cells do not follow
   the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
   the requirements set for a layout.
@@ -511,7 +511,8 @@ netlist-top` that builds it, around the same libraries.
   rest, and the ten dot unit cases on the dot unit netlist, passed with the generated wrappers,
   before the copies (Netlist simulation).
   Both targets need the netlists of `make synth` and fail without them.
-- `make coverage` over the runs of `make test` gives 98.5% of lines (777 of 789) and 99.0% of
+- `make coverage` over the runs of `make test`, in a run before the tile DMA merged contiguous rows
+  whatever their tmem rows, gave 98.5% of lines (777 of 789) and 99.0% of
   branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
   of the build without FP4, which no coverage build contains, are not tested. Verilator 5.052
