@@ -200,24 +200,27 @@ the same file. The top-level test files get the shipped builds from
        and read, reset in mid-traffic, requests on both ports during reset
        and in the first cycle after it
    * - ``dv/unit/tdma/test_tdma.py``
-     - LOAD edges and zero fill for every element size, merged rows,
-       the AR and AW shapes of LOAD and STORE boxes against bursts cut from
-       the Interface rule (contiguous rows at any tmem stride, unaligned
-       rows, runs ending short of, at and past a 64-byte boundary, a 2 KiB
-       run and one row more, rows split by out-of-bounds rows, rows clipped
-       on either side), with every byte a STORE burst addresses inside the
-       box, overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
-       walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and its absolute-maximum
-       write, STORE_ACC with WREADY toggling every cycle and at random
-       (every byte strobed exactly once), AXI errors with the tags full and with older LOADs in flight,
-       a write error while a younger AW waits for AWREADY, a later STORE_ACC
-       after the queue's abort,
-       aborts (also in the first cycles after a LOAD is taken, and with the
-       LOAD's writes held in the tile memory lanes before a LOAD of its range
-       in the same context), reset in
-       mid-traffic, and load, store and STORE_ACC
-       bandwidth. Five of the cases run again on the tile memory of the
-       design.
+     - LOAD edges and zero fill for every element size, merged rows, the AR
+       and AW shapes of LOAD and STORE boxes against bursts cut from the
+       Interface rule (contiguous rows at any tmem stride, unaligned rows,
+       runs ending short of, at and past a 64-byte boundary, a 2 KiB run and
+       one row more, rows split by out-of-bounds rows, rows clipped on
+       either side), with every byte a STORE burst addresses inside the box,
+       overlapping tmem ranges, unaligned row ends, 4 KiB page edges, 4-D
+       walks, rows filled on both sides, STORE from tmem, raw STORE_ACC and
+       its absolute-maximum write, STORE_ACC with WREADY toggling every
+       cycle and at random (every byte strobed exactly once), overlapping
+       STOREs and a STORE_ACC's absolute maximum that end at 2\ :sup:`40`
+       (Interface, Store ordering), AXI errors with the tags full and with
+       older LOADs in flight, a write error while a younger AW waits for
+       AWREADY, a write error in the cycle in which the engine takes a
+       waiting STORE or STORE_ACC (``store_in_fault_cycle``, with a
+       STORE_ACC after the queue's abort that completes in full), aborts
+       (also in the first cycles after a LOAD is taken, and with the LOAD's
+       writes held in the tile memory lanes before a LOAD of its range in
+       the same context), reset in mid-traffic, and load, store and
+       STORE_ACC bandwidth. Five of the cases run again on the tile memory
+       of the design.
    * - ``dv/unit/tdma/test_tdma_progress.py``
      - The LOAD progress harness in Verilator with a random fair driver
        (see LOAD progress)
@@ -602,11 +605,13 @@ run, and once a run hits it the script fails until the entry is removed.
 
 The table gives the figures of the ``make test`` run (612 passed, two
 known failures) of the four-core CI run with the dot unit's pin registers
-in Run time, read by ``make coverage``: 320 runs of the unit and top-level testbenches, the full dot
-array and the default top-level build included. The reduced top-level
-builds are built without coverage and add nothing. Every unit is above
-90% of lines and of branches, and every bin of the 50 cover points was
-hit.
+in Run time, read by ``make coverage``: 320 runs of the unit and top-level
+testbenches, the full dot array and the default top-level build included.
+The reduced top-level builds are built without coverage and add nothing.
+Every unit is above 90% of lines and of branches, and every bin of the 50
+cover points was hit. That run came before the row merging and the 41-bit
+write burst end of the tile DMA, so the tdma figures are of the earlier
+engine.
 
 .. list-table::
    :header-rows: 1
@@ -2201,8 +2206,9 @@ instead, so the bounds are stated for live heads.
    * - Bytes left the merge register and the cutter (``cut_in_bound``)
      - 17
      - The row is closed in the merge register in cycle 13, and the cutter
-       loads its first burst into the AR register in cycle 14. The second
-       burst is loaded in the cycle the first AR is accepted, by cycle 16.
+       loads its first burst into the AR register in cycle 14. It steps
+       over that burst's chunks in cycle 15 and loads the second burst in
+       cycle 16, since the first AR is accepted by then (``ArBound``).
    * - Last AR accepted (``addr_in_bound``)
      - 19
      - The second AR is presented by cycle 17 and accepted by cycle 18.
@@ -2265,11 +2271,14 @@ the last step can break the bound, so the earlier ones are skipped. The
 first LOAD has left every stage, and its work never comes back to a stage
 it has left, so the assumptions hold for it in the later cycles too. For a
 later head they can only remove traces in which the first LOAD has already
-retired, and in those the bound cannot fail. It passed in two runs on one core beside other jobs,
-with 370 s and 458 s of process time (the second run by
-``make formal-long``, 502 s of wall time). That does not fit the time of
-``make formal``, so ``make formal-long`` runs it
-(``dv/formal/test_formal_long.py``, with a limit of 1,800 s).
+retired, and in those the bound cannot fail. It passed in two runs on one
+core beside other jobs, with 370 s and 458 s of process time (the second
+run by ``make formal-long``, 502 s of wall time), on the load engine before
+the row merging. On the present engine ``make formal-long`` passed it in
+715 s of wall time and 714 s of process time, on one core beside other
+jobs, with a peak of 1.2 GB. That does not fit the time of ``make formal``,
+so ``make formal-long`` runs it (``dv/formal/test_formal_long.py``, with a
+limit of 1,800 s).
 
 The budget is not exact. With a bound of 40 cycles in place of 55, the same
 task took 210 s of process time on one core and found a head that retired
@@ -2322,9 +2331,8 @@ The reset synchronizer (``ywm_rst_sync``) is also read alone with
 ``SYNTHESIS`` defined, as the flow reads it, and mapped to single-bit flops.
 Its output must be the Q of an asynchronously cleared flop behind a chain of
 two such flops that ``rst_ni`` clears, and no input may reach it through
-logic. In simulation the output is also gated with ``rst_ni``, because the
-testbench holds reset from time zero and Verilator sees no falling edge to
-clear the flops before the first clock edge.
+logic. The simulation view keeps an ``rst_ni`` gate on the output
+(Architecture, Reset), which is why this run defines ``SYNTHESIS``.
 
 cmd drives the command and APB outputs of the block, and a third kind of run
 checks its ports. ``ywm_cmd`` is read alone at full size (32 entries per
@@ -2648,7 +2656,8 @@ Make targets
      - Yosys reads each shipped build with the dot units and opc as black
        boxes, and each of their parameter sets alone, and finds no
        unintended latch, combinational loop, undriven or multiply driven
-       net (see Elaboration check)
+       net. cmd and the synthesis view of the reset synchronizer are also
+       read alone and their output cones checked (see Elaboration check)
    * - ``make formal``
      - The proofs in ``dv/formal``, side by side: barrier phase and
        counts, the burst accounting, completion and byte counts of the
@@ -2680,8 +2689,11 @@ Make targets
        also lists and times the unregistered paths between units. Setup is
        checked at the slow corner and hold at the fast corner, for the
        whole block, for the endpoints of every unit (the dot unit in its
-       own run), for the paths into every unit and for every crossing. The
-       target fails on a negative slack or a group without a timed path,
+       own run), for the paths into every unit and for every crossing.
+       Only data pins are timed. ``rst_ni`` of ``ywm_top`` is a false
+       path, because the synchronizer releases it, and the reset pins of
+       the units and their recovery and removal checks are left out,
+       because resets stay unbuffered until placement. The target fails on a negative slack or a group without a timed path,
        and when a crossing has no row in Architecture (Unit boundaries,
        Block ports) or the report lacks a crossing list or has a line that
        the check cannot read. The report breaks seq down into its ASAP7 flops
@@ -3182,24 +3194,26 @@ Not covered yet
 * ``make synth`` times the block after synthesis only. Wires, placement
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
-  of one unit. Its crossing list, the check of that list against
-  Architecture (Unit boundaries) and the hold checks of the units, of the
-  paths into them and of the crossings have not yet run on the full-size
-  block. bar passes its layout (``make pnr-bar``, at 4 barriers).
-  The dot unit passed its layout before its inputs were registered, with
-  the platform's default power grid and routing up to M7. Neither the dot
-  unit nor the 2 x 2 dot array has been laid out with the present grids,
-  in which the unit's M7 straps are its power pins and the array's M8
-  straps reach them (README, Layout), and the array has no passing
-  layout. The array grid has been built only on a trial abstract of the
-  placed unit (README, Known issues).
-  The synthesized whole block has not been simulated (Netlist
-  simulation). Every unit netlist of the current RTL passes from unknown
-  state, each alone (``make netlist-xcheck``). The top-level case passes
-  with each unit as its netlist, one unit per run (``make netlist-top``).
-  seq passed it as the top-level build and case of that target alone,
-  around its eight libraries, and the other units passed it with the
-  generated wrappers, before the copies.
+  of one unit. It has not been run since seq's write register, the row
+  merging and 41-bit write burst end of the tile DMA, the synthesis view of
+  the reset synchronizer and the hold checks of the timer. Its crossing
+  list, the check of that list against Architecture (Unit boundaries) and
+  the hold checks of the block, the units, the paths into them and the
+  crossings have therefore not run at full size.
+* The dot unit and bar pass their layouts (README, Layout) with their
+  inputs launched from one register of their own. A neighbour register
+  that sits earlier on its clock tree than that one is not covered, and
+  the dot unit's hold slack at BC is smaller than the spread of its
+  register clock arrivals there. The 2 x 2 dot array has no finished
+  layout.
+* The synthesized whole block has not been simulated (Netlist
+  simulation). The unit netlists of ``make netlist-xcheck`` and
+  ``make netlist-top`` are those of the last ``make synth``, so seq's
+  predates its write register and tdma's the row merging. Each passed
+  from unknown state alone, and the top-level case passed with each unit
+  as its netlist, one unit per run. seq passed it as the top-level build
+  and case of that target alone, around its eight libraries, and the
+  other units passed it with the generated wrappers, before the copies.
   The dot unit netlist also passes ten cases of the dot unit test, in
   Verilator with our flip-flop model, and its accuracy cases have not been
   run on it.
