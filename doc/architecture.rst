@@ -601,8 +601,8 @@ are registered once per column or row in opc, and only the choice is repeated in
 With one-hot selects the choice cost about 1,800 cells per unit (57,100 against 55,300 without
 the select stage, before the unit's pin registers were added), against about 6,900 with 2-bit
 selects. The choice sits ahead of the pin registers, so the unit registers one B operand instead
-of four candidates and the selects. With those registers the unit is 60,361 cells and keeps a
-worst setup slack of +659.3 ps at 3,125 ps (``make synth``). A dense step sends its B in
+of four candidates and the selects. With those registers the unit is 59,153 cells and keeps a
+worst setup slack of +618.4 ps at 3,125 ps (``make synth``). A dense step sends its B in
 candidate 0 and selects it in every slot.
 
 opc also checks every group of the step in the 8 rows of the block for a duplicate position and
@@ -984,13 +984,10 @@ when a block output on the list has no row in Block ports, when a block
 input reaches a block output, and when the report lacks either crossing
 list or has a line that the check cannot read.
 
-This check has not yet run on the full-size block. The last full-size run,
-on the RTL before seq's write register, found 13 port pairs between units
-with the same rule, and we compared each one with the table by hand. Every
-pair belonged to a row, and the only one that the table had not described,
-the read lane enables of tdma, is an AND of two registers. The write
-register should take the pairs of seq's accumulator write off the list,
-but ``make synth`` has not been run on it yet.
+On the full-size block the check finds 34 crossings, each with its row
+above or in Block ports, and every one meets setup and hold (README,
+Measured results). seq's accumulator write leaves its write register, so
+it is not on the list.
 
 Crossings chain where a unit passes an input to an output without a
 register. tdma's request readies follow cmd's abort register through an OR

@@ -3144,11 +3144,9 @@ Not covered yet
 * One unit output reaches logic in the next unit without a register on
   either side (Architecture, Unit boundaries): seq's accumulator read
   request. The layouts of ``make pnr`` do not time this path whole, and no
-  test can show it, because the simulation has no wire delay. The
-  accumulator write now leaves seq from its write register (Design review,
-  D-P1), but ``make synth`` has not been run since, so neither the path
-  into the write register nor the one from it into the acc banks has a
-  timing figure.
+  test can show it, because the simulation has no wire delay. ``make
+  synth`` times it in the assembled block, without wires (README, Measured
+  results).
 * The overflow count of the error log saturating at 0xFFFF (Interface,
   Registers) is not tested, because it needs 65,536 lost records.
 * Whether a block was forwarded into C is not seen at the ports, so the
@@ -3194,18 +3192,12 @@ Not covered yet
 * ``make synth`` times the block after synthesis only. Wires, placement
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
-  of one unit. It has not been run since seq's write register, the row
-  merging and 41-bit write burst end of the tile DMA, the synthesis view of
-  the reset synchronizer and the hold checks of the timer. Its crossing
-  list, the check of that list against Architecture (Unit boundaries) and
-  the hold checks of the block, the units, the paths into them and the
-  crossings have therefore not run at full size.
-* The dot unit and bar pass their layouts (README, Layout) with their
-  inputs launched from one register of their own. A neighbour register
-  that sits earlier on its clock tree than that one is not covered, and
-  the dot unit's hold slack at BC is smaller than the spread of its
-  register clock arrivals there. The 2 x 2 dot array has no finished
-  layout.
+  of one unit.
+* The dot unit and bar were laid out with their inputs launched from one
+  register of their own (README, Layout). Timed again with the launch at
+  their earliest register, bar still meets hold, but the dot unit misses
+  it at WC by 2.2 ps on one input path, because hold repair never saw that
+  launch. The 2 x 2 dot array has no finished layout.
 * The synthesized whole block has not been simulated (Netlist
   simulation). The unit netlists of ``make netlist-xcheck`` and
   ``make netlist-top`` are those of the last ``make synth``, so seq's

@@ -164,7 +164,7 @@ run on them with `make -C syn pnr-corners-UNIT`. The dot unit fails it at WC (Kn
 | acc, full size, 128 RAM macros | 154,460 | `make synth` |
 | epi, full size | 463,695 | `make synth` |
 | opc, full size | 357,244 | `make synth` |
-| seq, full size, before the accumulator write register | 960,121 | `make synth` |
+| seq, full size | 967,494 | `make synth` |
 
 The size parameters of cmd and tdma change only the queue entries, the barrier flags and the tag
 tables, so both stay past 90,000 cells. At the layout size of bar, a wait on a barrier from 4 up
@@ -365,13 +365,13 @@ netlist-top` that builds it, around the same libraries.
 | E5M2 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | E4M3 x E5M2 fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
 | FP4 with E8M0 scales fused steps correctly rounded, 100,032 random steps over 40 binades | 100%, none beyond the bound | 99.9% | `make test` (dot unit test) |
-| Cells per dot unit, ASAP7 | 60,361 | | `make synth` |
-| Dot unit alone at 3,125 ps, ASAP7, after synthesis | worst setup slack 659.3 ps at the slow corner (stage 2), worst hold slack 12.1 ps at the fast corner, printed by a run that did not yet count hold | 0 ps or more | `make synth` |
-| Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 228.8 ps at the slow corner (dot array result through seq into the acc banks), worst hold slack 15.7 ps at the fast corner, printed by a run that did not yet count hold or time the crossings for it | 0 ps or more | `make synth` |
-| Unregistered paths after synthesis, listed before the timer took over the crossing list | 13 port pairs between units (2,505 bits), worst setup slack 228.8 ps (seq `acc_wr_o` into acc), and 26 pairs at the block ports, worst 1,237.5 ps (`m_axi_bid_i` into tdma) | 0 ps or more | `make synth` |
-| Cells of the whole block after synthesis, ASAP7, before the accumulator write register | 6,399,666 and 192 RAM macros: 64 dot units 3,863,104, seq 960,121, epi 463,695, opc 357,244, cmd 234,634, tmem 192,829, acc 154,460, tdma 131,806, bar 41,473, top-level glue 300 | | `make synth` |
-| `make synth` from an empty work folder, 3 jobs (the default `NUM_CORES=3`), beside other jobs of about 2 to 4 GB | 3,459 s wall time, 12.4 GB peak of its largest process (the timer, 418 s). Unit synthesis 46 minutes for opc (9.0 GB), 35 for seq (3.1 GB) and 24 for epi (3.0 GB). Memory in use on the machine peaked at 15.8 GB | | `make synth` |
-| seq in generic gates, an estimate before technology mapping | 444,390 gates, 95,506 of them flops, 78,418 of those in the operand buffer. The generic synthesis took 74 s inside `make synth` | | `make synth` |
+| Cells per dot unit, ASAP7 | 59,153 | | `make synth` |
+| Dot unit alone at 3,125 ps, ASAP7, after synthesis | worst setup slack 618.4 ps at the slow corner (stage 2, `c_q` into `s2_path_sum_q`), worst hold slack 12.1 ps at the fast corner (`a_i[0]` into `a_q[0]`) | 0 ps or more | `make synth` |
+| Whole block after synthesis at 3,125 ps, ASAP7, data pins only | worst setup slack 227.0 ps at the slow corner (seq's accumulator write register into the write data of the acc banks), worst hold slack 15.7 ps at the fast corner (`m_axi_arready_i` into tdma), and no negative slack at the endpoints of any unit | 0 ps or more | `make synth` |
+| Unregistered paths after synthesis (crossings), each timed in the whole block | 34 crossings, each with its row in the architecture notes. Between units the worst setup slack is 905.4 ps (seq `acc_rd_req_o` into acc) and the worst hold slack 61.9 ps (cmd `store_req_o` into tdma). At the block ports they are 1,280.5 ps (`m_axi_bid_i` into tdma) and 15.7 ps (`m_axi_arready_i` into tdma) | 0 ps or more | `make synth` |
+| Cells of the whole block after synthesis, ASAP7 | 6,340,540 and 192 RAM macros: 64 dot units 3,785,792, seq 967,494, epi 463,695, opc 357,244, cmd 234,634, tmem 192,829, acc 154,460, tdma 142,620, bar 41,473, top-level glue 299 | | `make synth` |
+| `make synth` from an empty work folder, 3 jobs (the default `NUM_CORES=3`), beside the placement of the array layout and test jobs | 3,347 s wall time, 13.4 GB peak of its largest process (the timer, 647 s). Unit synthesis 42 minutes for opc (9.2 GB), 28 for seq (3.1 GB) and 26 for epi (3.0 GB) | | `make synth` |
+| seq in generic gates, an estimate before technology mapping | 446,509 gates, 97,606 of them flops, 78,418 of those in the operand buffer. The generic synthesis took 103 s inside `make synth` | | `make synth` |
 | Dot unit laid out alone, ASAP7, 3,125 ps, routed on M2 to M7 with M7 power pins, inputs launched from one of its own registers (Layout) | 63,264 cells, 8,234.5 um2, worst setup slack 95.5 ps (WC) and 1,740.5 ps (BC), worst hold slack 19.1 ps (WC) and 17.9 ps (BC), every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-dot` |
 | Dot unit layout above, hold of its input paths with the inputs launched from its earliest register (`make -C syn pnr-corners-dot` on that layout) | -2.2 ps at WC (`a_i[443]` into `a_q[443]`), 3.1 ps at BC | 0 ps or more | `make -C syn pnr-corners-dot` |
 | Dot unit layout run as above, 6 threads and 2 detailed-route threads, beside bar's layout and test jobs of other work | 8,775 s wall time, 20.27 GiB peak resident (detailed route 6,431 s, 20,754 MB peak in its log) | fits in 24 GB | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2` |
@@ -430,32 +430,17 @@ netlist-top` that builds it, around the same libraries.
   (design review, F-R7).
 - `make synth` times the block after synthesis only, so wires, placement and the buffering of resets
   and of the operand fan-out from seq and opc to the 64 dot units are not in its slack. It needs
-  about 13.5 GB free. Its largest process is the timer at 12.4 GB, and the synthesis of opc (9.0 GB)
+  about 14.5 GB free. Its largest process is the timer at 13.4 GB, and the synthesis of opc (9.2 GB)
   runs beside that of seq (3.1 GB) and the generic synthesis of seq. If the machine runs out of
   memory, the kernel ends the largest job, opc's Yosys, and the run fails.
 - The unregistered paths between units (Architecture, Unit boundaries) are timed only by
   `make synth`, before placement, because `make pnr` lays out each unit alone and budgets every
-  unit port as a register of the neighbouring unit. The last full-size run found 13 port pairs,
-  and we compared each with the table of the architecture notes by hand. That run came before seq
-  registered the accumulator write (design review, D-P1), when the path from the dot array
-  through seq into the acc banks was the worst of the block. The timer's own crossing list and
-  its check against that table have not yet run at full size, and `make synth` has not been run
-  since, so the block's slack under Measured results still names that path.
-- seq was 960,121 ASAP7 cells (`make synth`) before the accumulator write register, a seventh of the block. In generic gates it is
-  444,390. Most of that is the 64-to-1 row multiplexers that pick the eight rows of a step from
+  unit port as a register of the neighbouring unit.
+- seq is 967,494 ASAP7 cells (`make synth`), a seventh of the block. In generic gates it is
+  446,509. Most of that is the 64-to-1 row multiplexers that pick the eight rows of a step from
   the banks and the row multiplexer of the B returns, and the double-buffered A slice and
   metadata with the kept scale chunk (57,344 flops). A sparse FP4 step uses all 128 bits of a
   metadata chunk, so metadata is kept whole.
-- `make synth` has not been run since the tile DMA carried the end of a write burst in 41 bits,
-  merged contiguous rows whatever their tmem rows and read runs in 64-byte beats from their first
-  byte, since the reset synchronizer drove its output from its last flop alone in synthesis, and
-  since its timer counted hold at BC and took an empty scope as the whole design when classing
-  the ports of the dot unit timed alone. The cell counts and slacks of `make synth` under Measured
-  results are of the earlier RTL and script. A generic Yosys synthesis of tdma gives about 11%
-  more gates than before the row merging (92,344 against 102,569, without technology mapping),
-  and the new placement logic of the load engine's R path has not been timed. The crossings into
-  the dot unit, which the earlier port classes could not find, have not been listed, so the
-  crossing check may find rows that the architecture notes lack.
 - A LOAD or STORE of rows shorter than 64 bytes that are contiguous in memory, at a tmem stride
   that puts several lanes of one beat in one bank (16-byte rows at stride 64 with no swizzle),
   needs several grants of that bank per beat. It then runs below one beat per cycle, and the DMA
@@ -478,7 +463,7 @@ netlist-top` that builds it, around the same libraries.
   opc and seq are not laid out at any size (Layout gives the reason), so their timing with wires,
   clock trees and hold repair is known only from `make synth`, before placement.
 - cmd and tdma stay past 40,000 cells at their layout sizes: 91,349 and 120,382 cells after the
-  flow's synthesis, against 234,634 and 131,806 at full size (`make synth`). Most of their cells do not follow
+  flow's synthesis, against 234,634 and 142,620 at full size (`make synth`). Most of their cells do not follow
   the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
   the requirements set for a layout.
 - O4 and P2 of the two reviews of the registered operand port and unit handshakes (design
