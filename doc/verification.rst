@@ -273,7 +273,8 @@ the same file. The top-level test files get the shipped builds from
        soak (``tb_errors_soak.py``) on the default build
    * - ``dv/top/test_store_order.py``
      - The Store ordering and write-error cases of ``tb_store_order.py``
-       (listed under Top-level tests and Error paths) on the default build
+       and the random sweeps of ``tb_store_sweep.py`` (listed under
+       Top-level tests and Error paths) on the default build
    * - ``dv/top/test_builds.py``
      - One short test per reduced build (``tb_builds.py``), each on its own
        Verilator build
@@ -693,7 +694,10 @@ completion. Every test runs these checks:
   accepted LOAD (for AR) or store (for AW) whose box holds the burst's
   bytes and has not had them yet. Commands that the model completes are
   taken before faulted and cancelled ones, so a retry of a faulted
-  command's box after HALT_CLEAR keeps its own bursts. A burst outside
+  command's box after HALT_CLEAR keeps its own bursts. A command that has
+  retired when the scoreboard compares a stream takes no later burst, so a
+  cancelled store that never wrote its box cannot take the bursts of a
+  later faulted or cancelled store over the same bytes. A burst outside
   that box, a byte read or written twice by one command, a strobe outside
   the command's bytes and, for a command that completes, a strobe missing
   from them all fail.
@@ -782,6 +786,21 @@ completion. Every test runs these checks:
      - A raw STORE_ACC of 64 rows of 64 bytes whose last row ends at
        2\ :sup:`40`, with the absolute maximum in its last 4 bytes. The
        amax burst waits for that row's B, and the amax word stands.
+   * - ``store_order_random_sweep`` (``tb_store_sweep.py``)
+     - Three rounds of ten random STOREs and raw STORE_ACCs, some with an
+       absolute maximum, over seven tensors of 4-byte elements. Five
+       overlap in the last 4 KiB below 2\ :sup:`40`, with rows ending at
+       2\ :sup:`40` and 16 and 64 bytes below it, and two overlap across
+       the 4 KiB boundary at 2\ :sup:`39`. Half of the stores reuse the
+       tensor of the one before. B comes 4 to 40 cycles after a burst's
+       last W beat, or 100 to 400 cycles for 15% of the bursts. Each round
+       ends with a store-queue NOP arrival, a LOAD of one zone that waits
+       for it, and a STORE of what the LOAD read. Every later AW of an
+       overlapping pair must be accepted after the earlier B, at least 10
+       AWs must be accepted within 4 cycles of the B they overlap, and
+       bursts must end at 2\ :sup:`40`, 2\ :sup:`40` − 16 and
+       2\ :sup:`40` − 64. Both zones must equal the expected image after
+       every round.
    * - ``bursts_rows_16b_tmem_stride_2``
      - LOAD and STORE of 64 contiguous 16-byte rows at a tmem stride of 2
        chunks, one burst of 16 64-byte beats each
@@ -832,6 +851,15 @@ a longer chain is cut into runs, where the bursts of a run are cut, or
 whether a row without in-bounds bytes separates the rows around it.
 Elsewhere the bursts must meet the rules above under some choice of
 these (``bursts_run_limit``).
+
+The two sweeps of ``tb_store_sweep.py`` compare both zones byte by byte
+with an expected image after every round, beside the scoreboard. A second
+run of the model without AXI errors gives the bytes that every store would
+write, those of cancelled stores included. A completed store sets its
+bytes exactly. A byte written by the faulting store or a younger one may
+keep its value from before or take the value of any of those stores
+(Interface, What stands after a fault), and a later completed store makes
+it exact again.
 
 The requirements' corner cases map to these tests: tile edges with zero
 fill to ``box_loads_edge_fill_and_swizzle``, and an AXI error in mid-load
@@ -1469,6 +1497,20 @@ retirements imply.
        command's first AW from S1's last B.
    * - ``write_error_allocation_store``
      - As above with a STORE of 8 rows of 1 KiB as the fifth command
+   * - ``write_error_random_sweep`` (``tb_store_sweep.py``)
+     - Ten rounds of six random STOREs and STORE_ACCs over the tensors of
+       ``store_order_random_sweep``, each arriving on the round's barrier,
+       under the same B latencies. Six of them put SLVERR on one byte
+       written by one or two of the later stores. The B responses of
+       older stores still open when the error burst has its last W beat
+       are moved to 4 cycles before or 3 after the error response, so the
+       engine takes new stores around it. The first store that writes a
+       failing byte must be logged, with the AWADDR of its first error
+       response, and the barrier must count only the stores before it. No
+       AW may rise and no newly presented W beat may carry a strobe after
+       the first error response. HALT_CLEAR follows a faulted round. At
+       least five rounds must fault, and in at least three an older
+       store's last B must lie within 8 cycles of the error response.
    * - ``barrier_arrival_uninitialized``
      - A LOAD, an MMA and a STORE arriving on barriers never initialized.
        Their own writes stand and are read back through later stores.

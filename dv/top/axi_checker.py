@@ -112,6 +112,7 @@ class CommandBytes:
     written: Intervals = field(default_factory=Intervals)  # strobed W bytes
     rewrite: tuple = None  # the amax element, once its burst may write it again
     amax_seen: bool = False  # the burst of the amax word has been matched
+    closed: bool = False  # retired while the AXI port was quiet, so it owns no later burst
 
 
 @dataclass
@@ -215,7 +216,7 @@ class AxiChecker:
         """
         model = self.env.model
         status = {r.seq: r.status for r in model.retirements[queue]} if model else {}
-        tracked = sorted(self._tracked(queue),
+        tracked = sorted((record for record in self._tracked(queue) if not record.closed),
                          key=lambda record: (status.get(record.seq, "done") != "done",
                                              record.seq))
         amax = self._amax_burst(low, tracked) if one_beat else None
@@ -489,7 +490,12 @@ class AxiChecker:
 
     # COMPLETION
     def check_complete(self):
-        """Every command the model completes has moved each of its in-bounds bytes."""
+        """Every command the model completes has moved each of its in-bounds bytes.
+
+        It is called with the AXI port quiet, so every command retired by then is closed.
+        A faulted or cancelled command that never moved its bytes would otherwise take the
+        bursts of a later faulted or cancelled command over the same bytes.
+        """
         model = self.env.model
         if model is None:
             return
@@ -497,6 +503,8 @@ class AxiChecker:
             self._tracked(queue)
             for retirement in model.retirements[queue]:
                 record = self.commands.get((queue, retirement.seq))
+                if record is not None:
+                    record.closed = True
                 if record is None or retirement.status != "done":
                     continue
                 moved = record.claimed if queue == cm.Q_LOAD else record.written

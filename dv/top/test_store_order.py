@@ -17,9 +17,19 @@ STORE_ORDER_TESTS = [
     "write_error_allocation_store",
 ]
 
+SWEEP_TESTS = [
+    "store_order_random_sweep",
+    "write_error_random_sweep",
+]
+
 KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", [case(name, KNOWN_ISSUES) for name in STORE_ORDER_TESTS])
 def test_store_order(top_runner, testcase):
     run(top_runner, BUILD_NAME, TOPLEVEL, "tb_store_order", TOP_DIR, testcase=testcase, seed=1)
+
+
+@pytest.mark.parametrize("testcase", [case(name, KNOWN_ISSUES) for name in SWEEP_TESTS])
+def test_store_sweep(top_runner, testcase):
+    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_store_sweep", TOP_DIR, testcase=testcase, seed=1)
