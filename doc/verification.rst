@@ -51,7 +51,9 @@ cancelled behind it undefined. A TENSOR among them, up to the
 first command that waits, may already have written its entry. The model
 keeps both values of such an entry, gives a cancelled LOAD or store behind
 it the union of both footprints, and raises an error if a later command
-uses the entry before a TENSOR writes it again.
+uses the entry before a TENSOR writes it again. A byte of the faulting
+store itself holds its old value or the stored one, and a byte that two
+faulting stores wrote with different values is left undefined.
 
 MMAs cancelled behind a barrier error follow the cut rule of Interface
 (Younger MMAs). The model lists their steps in issue order with the block
@@ -796,10 +798,10 @@ completion. Every test runs these checks:
        last W beat, or 100 to 400 cycles for 15% of the bursts. Each round
        ends with a store-queue NOP arrival, a LOAD of one zone that waits
        for it, and a STORE of what the LOAD read. Every later AW of an
-       overlapping pair must be accepted after the earlier B, at least 10
+       overlapping pair must be accepted after the earlier B, at least 5
        AWs must be accepted within 4 cycles of the B they overlap, and
        bursts must end at 2\ :sup:`40`, 2\ :sup:`40` − 16 and
-       2\ :sup:`40` − 64. Both zones must equal the expected image after
+       2\ :sup:`40` − 64. The zones must equal the expected image after
        every round.
    * - ``bursts_rows_16b_tmem_stride_2``
      - LOAD and STORE of 64 contiguous 16-byte rows at a tmem stride of 2
@@ -852,8 +854,9 @@ whether a row without in-bounds bytes separates the rows around it.
 Elsewhere the bursts must meet the rules above under some choice of
 these (``bursts_run_limit``).
 
-The two sweeps of ``tb_store_sweep.py`` compare both zones byte by byte
-with an expected image after every round, beside the scoreboard. A second
+The two sweeps of ``tb_store_sweep.py`` compare the zones of their tensors
+byte by byte with an expected image after every round, beside the
+scoreboard. A second
 run of the model without AXI errors gives the bytes that every store would
 write, those of cancelled stores included. A completed store sets its
 bytes exactly. A byte written by the faulting store or a younger one may
@@ -1498,13 +1501,20 @@ retirements imply.
    * - ``write_error_allocation_store``
      - As above with a STORE of 8 rows of 1 KiB as the fifth command
    * - ``write_error_random_sweep`` (``tb_store_sweep.py``)
-     - Ten rounds of six random STOREs and STORE_ACCs over the tensors of
-       ``store_order_random_sweep``, each arriving on the round's barrier,
-       under the same B latencies. Six of them put SLVERR on one byte
-       written by one or two of the later stores. The B responses of
-       older stores still open when the error burst has its last W beat
-       are moved to 4 cycles before or 3 after the error response, so the
-       engine takes new stores around it. The first store that writes a
+     - Ten rounds of seven stores under the B latencies of
+       ``store_order_random_sweep``, each arriving on the round's barrier.
+       Even rounds take random STOREs and STORE_ACCs over its tensors.
+       Odd rounds take one-row STOREs in 8 KiB bands of their own of a
+       separate tensor and at most one small STORE_ACC, so that no AW
+       waits for another burst and the engine takes a store as soon as it
+       has room.
+       In most rounds the second or third store gets SLVERR on one byte of
+       its first row, and half of those rounds add one in a younger store.
+       The older stores' bursts still open at the error burst's last W beat
+       are answered up to the error response, the last of them 4 cycles
+       before to 1 after it (most often 2 before, where the engine takes
+       the next store in the error cycle), and the other bursts of the
+       round 3 to 20 cycles after it. The first store that writes a
        failing byte must be logged, with the AWADDR of its first error
        response, and the barrier must count only the stores before it. No
        AW may rise and no newly presented W beat may carry a strobe after

@@ -106,12 +106,21 @@ class GlobalMemory:
             self._page(number)[start:start + count] = data[offset:offset + count]
 
     def write_maybe(self, address, data):
-        """Bytes that may or may not have been written (a cancelled or faulted store)."""
+        """Bytes that may or may not have been written (a cancelled or faulted store).
+
+        A byte keeps one other value only, so a byte that already had a different one
+        (two faulted stores over it) is left with no defined value.
+        """
         data = np.asarray(data, dtype=np.uint8)
         for number, start, offset, count in self._spans(address, len(data)):
             values, mask = self.alternate.setdefault(
                 number, (np.zeros(PAGE_BYTES, np.uint8), np.zeros(PAGE_BYTES, bool)))
-            values[start:start + count] = data[offset:offset + count]
+            new = data[offset:offset + count]
+            clash = mask[start:start + count] & (values[start:start + count] != new)
+            if clash.any():
+                unknown = self.unknown.setdefault(number, np.zeros(PAGE_BYTES, bool))
+                unknown[start:start + count] |= clash
+            values[start:start + count] = new
             mask[start:start + count] = True
 
     def mark_unknown(self, address, length):

@@ -193,6 +193,19 @@ def test_load_places_rows_with_zero_fill():
         assert np.array_equal(data, expected), row
 
 
+def test_two_faulted_writes_leave_a_byte_undefined():
+    memory = GlobalMemory()
+    memory.write(0x5000, np.full(4, 1, np.uint8))
+    memory.write_maybe(0x5000, np.full(4, 2, np.uint8))
+    memory.write_maybe(0x5002, np.full(2, 3, np.uint8))
+    seen = GlobalMemory()
+    seen.write(0x5000, np.array([2, 1, 2, 9], np.uint8))
+    # bytes 2 and 3 may hold a 2 or a 3, so they take any value, and byte 1 keeps its two
+    assert memory.compare(seen) == []
+    seen.write(0x5001, np.array([9], np.uint8))
+    assert memory.compare(seen) == [(0x5001, 1, 9)]
+
+
 def test_store_writes_only_in_bounds_bytes():
     memory = GlobalMemory()
     memory.write(0x4000, np.full(512, 0xEE, np.uint8))
