@@ -215,8 +215,7 @@ has no control output and no flop with reset, because the array carries the step
 own pipeline. Its check is that idle operands clear every unknown from `d_o` within the unit's
 latency of seven cycles, its pin registers and six stages (`DotStages`, the step latency of 8
 less opc's cycle). seq's accumulator write valid comes from its write register, which has a
-reset, so it is checked from the last cycle of reset like the other outputs. The seq netlist of
-`make synth` predates that register, so seq has not passed this check on the current RTL.
+reset, so it is checked from the last cycle of reset like the other outputs.
 
 `NETLIST_VARIANT=pnr` runs the layout builds of bar, cmd and tdma instead, which it synthesizes
 first with `make -C syn pnr-netlist-UNIT`. The tile memory and accumulator netlists instance the
@@ -385,11 +384,11 @@ netlist-top` that builds it, around the same libraries.
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 91,349 cells, 12,262 um2, 106 s wall time and 1.02 GB on a shared machine. Before each queue's decode held only the checks of its own command kinds and lost the reset of its data registers, 116,845 cells and 14,869 um2 | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
 | tdma at its layout size (`ReadTags` 4, `WriteTags` 4) after the flow's synthesis, ASAP7 | 120,382 cells, 15,164 um2, 171 s wall time and 1.96 GB beside `make synth` and a layout | under 40,000 cells | `make -C syn pnr-netlist-tdma` |
-| Synthesized cmd, bar, tdma, tmem, seq, opc, epi, acc and dot unit (`make synth` netlists), each alone from unknown state through reset | every control output known from the last cycle of reset on, and the dot unit's `d_o` from the seventh. The seq netlist is of the RTL before the accumulator write register (design review, D-P1), and its write valid was then checked from the first cycle after reset. The seq run has not been repeated since | every control output known | `make netlist-xcheck` |
-| Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 66 GiB to compile the 6,399,366 cells of its units | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
-| Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass | every result equal to the model | `make netlist-top` |
-| Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model | every result equal to the model | `make netlist-top` |
-| Top-level case as above with seq as netlist, in eight libraries | pass, checked against the model, in one `make netlist-top NETLISTS=seq` run with the wrapper copies: libraries 1.87 to 2.25 GiB each, built two at a time beside a CI run, top level 2.30 GiB in 679 s, case 4 s. The ten dot unit cases that the target runs after it were stopped unfinished | every result equal to the model | `make netlist-top NETLISTS=seq` |
+| Synthesized cmd, bar, tdma, tmem, seq, opc, epi, acc and dot unit (`make synth` netlists), each alone from unknown state through reset | every control output known from the last cycle of reset on, and the dot unit's `d_o` from the seventh, on the netlists of the present RTL | every control output known | `make netlist-xcheck` |
+| Synthesized whole block, from unknown state and in a top-level test | not run, Icarus would need about 75 GiB to compile the 6,340,241 cells of its units | both pass | `make netlist-xcheck`, `make netlist-top NETLIST_WHOLE=1` |
+| Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass, on the present netlist | every result equal to the model | `make netlist-top` |
+| Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model, on netlists of earlier RTL. Again on the present netlists, with tdma as netlist only: pass | every result equal to the model | `make netlist-top`, `make netlist-top NETLISTS=tdma` |
+| Top-level case as above with seq as netlist, in eight libraries | pass, checked against the model, in one `make netlist-top NETLISTS=seq` run with the wrapper copies, on the netlist before the accumulator write register: libraries 1.87 to 2.25 GiB each, built two at a time beside a CI run, top level 2.30 GiB in 679 s, case 4 s. The ten dot unit cases that the target runs after it were stopped unfinished | every result equal to the model | `make netlist-top NETLISTS=seq` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores at nice 10 beside the dot unit layout and other test runs, every current test case but without the Verible format check | 2,932 s (49 minutes), passed: environment 32 s, lint 149 s, tests 1,547 s (634 passed, six known failures), elaboration 560 s, coverage 11 s, proofs 233 s (20 passed), mutants 403 s (27 killed, 3 proved equivalent, one copy); 4,929 s user CPU time, largest process 3.9 GB | half an hour (aim) | `taskset -c 0,1 .ci/run` |
 | CI run as above with the Verible format check, held ahead of elaboration while the dot unit's detailed route held 19 GB | lint 175 s, tests 1,611 s (634 passed, six known failures); ended unfinished after 25 minutes of waiting, so elaboration, coverage, proofs and mutants did not run | half an hour (aim) | `taskset -c 0,1 .ci/run` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | half an hour (aim) | `taskset -c 0,1 .ci/run` |
@@ -483,7 +482,7 @@ netlist-top` that builds it, around the same libraries.
   into acc. `make synth` times it in the assembled block, without wires. The architecture notes
   (Unit boundaries) give the reason and the cost of registering it.
 - The synthesized whole block has not been simulated, neither from unknown state nor in the
-  top-level case (Netlist simulation). Icarus would need about 66 GiB to compile the 6,399,366
+  top-level case (Netlist simulation). Icarus would need about 75 GiB to compile the 6,340,241
   cells of its units. `make netlist-top NETLIST_WHOLE=1` builds one Verilator library at a
   time, epi's at 8.06 GiB the largest, but it has not been run. The top level's own reset
   synchronizer and wiring are therefore not checked from unknown state.
@@ -492,12 +491,13 @@ netlist-top` that builds it, around the same libraries.
   when Verilator builds its scopes, before any of the optimizations that the options turn off:
   `-fno-dfg` with `-fno-gate`, and `--no-timing`, left it at 1.21 GiB, and `-fno-inline` and
   `-O0` raised it to 1.57 and 1.92 GiB.
-- `make netlist-top NETLISTS=seq` passed its top-level case with the wrapper copies, but its ten
-  dot unit cases were stopped before they ran, so that run of the target did not finish. Of the
-  other units only bar has passed its top-level case again with the copies. The
-  rest, and the ten dot unit cases on the dot unit netlist, passed with the generated wrappers,
-  before the copies (Netlist simulation).
-  Both targets need the netlists of `make synth` and fail without them.
+- `make netlist-top` has not run on every netlist of the present RTL. `make netlist-top
+  NETLISTS=tdma` passed with the wrapper copies on the present netlists, its top-level case with
+  tdma as netlist and the ten dot unit cases on the dot unit netlist (327 s, 2.54 GiB peak).
+  seq's top-level case passed with the copies on a netlist before its accumulator write
+  register, and bar's on the netlist of an earlier run. The other units passed with the
+  generated wrappers, before the copies, on netlists of earlier RTL (Netlist simulation). Both
+  targets need the netlists of `make synth` and fail without them.
 - `make coverage` over the runs of `make test`, in a run before the tile DMA merged contiguous rows
   whatever their tmem rows, gave 98.5% of lines (777 of 789) and 99.0% of
   branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
