@@ -1027,9 +1027,9 @@ no idle array cycle. The findings were all in the documents.
      - The netlist notes said that seq's write valid is checked from the
        first cycle after reset, where it now has a reset of its own.
      - Documentation
-     - The notes say the seq run predates the write register and has not
-       been repeated.
-     - ``make netlist-xcheck`` has not been run on the change
+     - The notes say that the write valid is checked from the last cycle
+       of reset.
+     - ``make netlist-xcheck`` on the seq netlist with the write register
    * - D-R3
      - The seq cases that D-P1 cites were missing from Verification's
        forwarding table.

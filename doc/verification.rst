@@ -3251,13 +3251,10 @@ Not covered yet
   it at WC by 2.2 ps on one input path, because hold repair never saw that
   launch. The 2 x 2 dot array has no finished layout.
 * The synthesized whole block has not been simulated (Netlist
-  simulation). The unit netlists of ``make netlist-xcheck`` and
-  ``make netlist-top`` are those of the last ``make synth``, so seq's
-  predates its write register and tdma's the row merging. Each passed
-  from unknown state alone, and the top-level case passed with each unit
-  as its netlist, one unit per run. seq passed it as the top-level build
-  and case of that target alone, around its eight libraries, and the
-  other units passed it with the generated wrappers, before the copies.
-  The dot unit netlist also passes ten cases of the dot unit test, in
-  Verilator with our flip-flop model, and its accuracy cases have not been
-  run on it.
+  simulation). Every unit netlist of the present RTL passes from unknown
+  state alone. Of the top-level case with one unit as its netlist, only
+  the tdma run has been repeated on the present netlists, and it passes.
+  The other units passed it on netlists of earlier RTL, seq with the
+  wrapper copies and the rest with the generated wrappers. The dot unit
+  netlist passes ten cases of the dot unit test, in Verilator with our
+  flip-flop model, and its accuracy cases have not been run on it.
