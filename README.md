@@ -73,10 +73,10 @@ On two cores (`taskset -c 0,1 .ci/run`, on a clean clone with an empty HOME) thi
 coverage 11 s, proofs 233 s and mutants 403 s. The tree then held every test case, the
 accumulator chain cases included, but not yet the Verible format check (Known issues). The cases
 of store ordering at 2^40, of a store taken in the cycle of a write error and of LOAD and STORE
-burst shapes came later. Run as cases of `make test` under `taskset -c 0,1`, with their builds ready, they add 2.9 minutes of wall time
-and 4.6 CPU-minutes (38 cases, 31 top-level and 7 of the tdma unit test). The two random sweeps
-of store ordering and write errors came after that. Run the same way under `taskset -c 6,7`, they
-take 11.3 s of wall time and 21.4 s of CPU time. The whole run on eight
+burst shapes came later. Run as cases of `make test` under `taskset -c 0,1`, with their builds
+ready, they add 2.9 minutes of wall time and 4.6 CPU-minutes (38 cases, 31 top-level and 7 of the tdma unit test). The five random sweeps
+of burst shapes, store ordering and write errors came after that. Run the same way, with the
+rule tests they changed, they add 21.3 s of wall time and 30.8 s of CPU time. The whole run on eight
 cores, beside the array layout, passed in 1,442 s (691 passed, two known failures).
 
 | Target | What it runs |
