@@ -252,11 +252,12 @@ pnr-abstract:
 	@for view in $(DOT_ABSTRACT); do test -s $$view || { echo "missing $$view"; exit 1; }; done
 
 # The corner report and its table again on a final layout in WORK
-# (6_final.odb, .sdc and .spef), without a new layout. The wall time and
+# (6_final.odb, .sdc and .spef, and 3_place.sdc for the input delay before
+# CTS), without a new layout. The wall time and
 # peak memory in the table are still those of the layout run.
 pnr-corners-%:
 	@mkdir -p $(LOGS)
-	@for file in 6_final.odb 6_final.sdc 6_final.spef; do \
+	@for file in 3_place.sdc 6_final.odb 6_final.sdc 6_final.spef; do \
 		test -f $(RESULTS)/$(call pnr_design,$*)/pnr/$$file || \
 			{ echo "missing $(RESULTS)/$(call pnr_design,$*)/pnr/$$file"; exit 1; }; \
 	done

@@ -72,6 +72,18 @@ export PLACE_DENSITY ?= 0.60
 # that replace the global route estimate do not bring a path below zero.
 export HOLD_SLACK_MARGIN ?= 20
 
+# UNIT LAYOUT INPUT LAUNCH
+# Once the clock tree of a unit layout is built, its minimum input delay is
+# lowered to cover a launch at the earliest register clock arrival. The CTS
+# stage's hold repair then runs in the hook, because cts.tcl repairs before
+# its POST hook.
+ifeq ($(FLOW_VARIANT),pnr)
+ifeq ($(filter $(DESIGN_NAME),ywm_dot_array ywm_top),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_input_launch.tcl
+endif
+endif
+
 # The flow's own reports give one figure over all corners, so each corner
 # is reported on its own after the final timing.
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/pnr_corners.tcl

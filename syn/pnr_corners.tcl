@@ -1,3 +1,5 @@
+source [file join [file dirname [info script]] input_launch.tcl]
+
 # A rerun on a finished layout loads it as the final report does.
 if { [[ord::get_db] getChip] eq "NULL" } {
   source $::env(SCRIPTS_DIR)/load.tcl
@@ -59,12 +61,7 @@ foreach corner $::env(CORNERS) {
 # The earliest and latest clock arrival at a register of the layout, per
 # corner. The array takes its input launch from those of the dot unit.
 foreach corner $::env(CORNERS) {
-  # The body runs inside the proc, so the corner is substituted here.
-  sta::with_output_to_variable latency \
-    [list report_clock_latency -include_internal_latency -scenes $corner -digits 3]
-  if { ![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $latency -> early late] } {
-    error "pnr_corners.tcl: no clock latency of corner $corner in:\n$latency"
-  }
+  lassign [register_clock_arrival $corner] early late
   puts $report [format "%s register_clock_arrival min %.1f max %.1f" $corner $early $late]
   dict set earliest_arrival $corner $early
 }
@@ -74,49 +71,10 @@ foreach corner $::env(CORNERS) {
 # of the unit. A neighbour register earlier on its tree launches sooner, so
 # at each corner the minimum input delay is moved earlier by the gap between
 # that pin and the earliest register clock arrival, the input paths are
-# timed for hold, and the constraint is set back. The array and ywm_top
-# launch their inputs otherwise.
-proc input_launch { inputs } {
-  set sdc_file [file tempfile sdc_name]
-  close $sdc_file
-  write_sdc -no_timestamp $sdc_name
-  set stream [open $sdc_name r]
-  set lines [split [read $stream] "\n"]
-  close $stream
-  file delete $sdc_name
-
-  set pattern {^set_input_delay (\S+) -clock \[get_clocks \{([^\}]+)\}\] -min -add_delay}
-  append pattern { -reference_pin \[get_pins \{([^\}]+)\}\] \[get_ports \{[^\}]+\}\]$}
-  set launches {}
-  set ports 0
-  foreach line $lines {
-    if { ![string match "set_input_delay *" $line] || ![string match "* -min *" $line] } {
-      continue
-    }
-    if { ![regexp $pattern $line -> delay clock pin] } {
-      error "pnr_corners.tcl: unexpected input delay: $line"
-    }
-    dict set launches [list $delay $clock $pin] 1
-    incr ports
-  }
-  if { [dict size $launches] != 1 || $ports != [llength $inputs] } {
-    error "pnr_corners.tcl: [llength $inputs] data inputs, $ports minimum input delays\
-      from [dict size $launches] launches: [dict keys $launches]"
-  }
-  return [lindex [dict keys $launches] 0]
-}
-
-proc clock_arrival { pin clock corner } {
-  sta::with_output_to_variable arrival \
-    [list report_arrival -scene $corner -digits 3 $pin]
-  set pattern [format {\(%s \^\) r (-?[0-9.]+):} [string map {. \\.} $clock]]
-  if { ![regexp -line $pattern $arrival -> early] } {
-    error "pnr_corners.tcl: no rising clock arrival at [get_full_name $pin] in corner\
-      $corner:\n$arrival"
-  }
-  return $early
-}
-
+# timed for hold, and the constraint is set back. The move starts from the
+# delay of the placed layout (3_place.sdc), because the CTS stage has
+# already lowered the delay that the later stages keep. The array and
+# ywm_top launch their inputs otherwise.
 proc input_hold_slack { inputs corner } {
   set slacks {}
   foreach path_end [find_timing_paths -from $inputs -path_delay min -scenes $corner] {
@@ -135,12 +93,20 @@ if { $::env(DESIGN_NAME) in {ywm_dot_array ywm_top} } {
   }
 } else {
   lassign [input_launch $inputs] delay clock launch_name
+  lassign [input_launch $inputs $::env(RESULTS_DIR)/3_place.sdc] placed_delay placed_clock \
+    placed_name
+  if { $placed_clock ne $clock || $placed_name ne $launch_name } {
+    error "pnr_corners.tcl: inputs launched by $clock at $launch_name, by $placed_clock at\
+      $placed_name after placement"
+  }
+  puts [format "minimum input delay %.4f ps from %s, %.4f ps after placement" $delay \
+    $launch_name $placed_delay]
   set launch_pin [get_pins $launch_name]
   foreach corner $::env(CORNERS) {
     set reference [clock_arrival $launch_pin $clock $corner]
     set early [dict get $earliest_arrival $corner]
     set before [input_hold_slack $inputs $corner]
-    set_input_delay -min [expr { $delay - ($reference - $early) }] -clock $clock \
+    set_input_delay -min [expr { $placed_delay - ($reference - $early) }] -clock $clock \
       -reference_pin $launch_pin $inputs
     set slack [input_hold_slack $inputs $corner]
     report_checks -from $inputs -path_delay min -scenes $corner -format full_clock_expanded \

@@ -125,16 +125,18 @@ removes the unit instances' parameters, because a macro has none.
   meets a register of a neighbouring unit. That register sits behind a clock tree like the unit's
   own, so a unit layout launches its inputs from the clock pin of one of its own registers (the
   first by name, `a_q[0]` in the dot unit) and the launch follows the insertion delay at each
-  corner. A neighbour register that sits earlier on its tree than that one is not covered by the
-  constraint, so the report times the inputs again with an earlier launch (Report). The
+  corner. A neighbour register can sit earlier on its tree than that one, so once the tree is built
+  `syn/cts_input_launch.tcl` lowers the minimum input delay by the largest gap over both corners
+  between that pin and the earliest register clock arrival, and hold repair in the CTS and global
+  route stages and the final timing see the earliest launch. The
   array's neighbour sits behind the array's tree and a unit's, so its inputs launch at a unit's
   clock pin plus the unit layout's earliest register clock arrival at BC (minimum) and its latest
   at WC (maximum), read from the unit's report. Hold is repaired to a margin of
   20 ps at both corners.
 - **Report.** After the final report, `syn/pnr_corners.tcl` runs OpenROAD's `check_power_grid` on
   VDD and on VSS and counts the macros with a grid via on both supplies. At each corner it also
-  moves the minimum input delay earlier by the gap between the launch register's clock arrival
-  and the earliest register clock arrival, times the hold of the paths from the data inputs and
+  moves the minimum input delay of the placed layout earlier by the gap between the launch
+  register's clock arrival and the earliest register clock arrival, times the hold of the paths from the data inputs and
   sets the constraint back. The array and `ywm_top` launch their inputs otherwise, so their table
   says that this hold is not timed. `syn/pnr_report.py` then prints cells, area, slack, the
   earliest and latest register clock arrival and the early-launch hold slack at the WC and BC
@@ -143,7 +145,7 @@ removes the unit instances' parameters, because a macro has none.
   both power checks pass and every expected macro is on both supplies. A missing report, figure
   or power line, or a line the script cannot read, fails the run. `make -C syn pnr-corners-UNIT`
   runs both scripts again on the final layout in the work folder (`6_final.odb`, `.sdc` and
-  `.spef`) without a new layout.
+  `.spef`, and `3_place.sdc`) without a new layout.
 
 | Layout | Cells, area | WC setup / hold slack | BC setup / hold slack | Early-launch input hold, WC / BC | Routing, power | Wall time, peak memory | Measured by |
 |---|---|---|---|---|---|---|---|
