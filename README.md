@@ -475,7 +475,12 @@ netlist-top` that builds it, around the same libraries.
   (282.9 ps), the path from `a_i[443]` into `a_q[443]` has a hold slack of -2.2 ps. At BC the
   figure is 3.1 ps (158.3 against 173.1 ps). bar passes, with 18.9 ps at WC and 15.9 ps at BC.
   Both were measured with `make -C syn pnr-corners-dot` and `pnr-corners-bar` on the finished
-  layouts, and the layouts were not run again.
+  layouts, and the layouts were not run again. The flow now repairs against the earliest launch
+  (Layout). With it, a new `make pnr-bar` passes with 41.9 ps at WC and 28.0 ps at BC. The dot
+  unit was run with it from the placement of this layout up to global route only. On global route
+  parasitics its early-launch input hold slack is 20.9 ps at WC and 26.1 ps at BC, against 2.2
+  and 6.9 ps at the same stage of this layout, and hold repair added 2,599 buffers instead of
+  707. Its detailed route has not run with the change.
 - `make pnr` lays out only the dot unit, the 2 x 2 dot array and bar. cmd, tdma, tmem, acc, epi,
   opc and seq are not laid out at any size (Layout gives the reason), so their timing with wires,
   clock trees and hold repair is known only from `make synth`, before placement.
