@@ -153,12 +153,13 @@ removes the unit instances' parameters, because a macro has none.
 |---|---|---|---|---|---|---|---|
 | Dot unit, inputs launched from its register `a_q[0]` (register clock arrival 261.6 to 314.4 ps at WC, 158.3 to 194.0 ps at BC) | 63,264 cells, 8,234.5 um2 | 95.5 ps / 19.1 ps | 1,740.5 ps / 17.9 ps | -2.2 ps (fails) / 3.1 ps, from `s2_shift_q[88]` at 261.6 and 158.3 ps against `a_q[0]` at 282.9 and 173.1 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 8,775 s on 6 threads and 2 router threads, 20.27 GiB peak resident (detailed route 6,431 s, peak 20,754 MB in its log) | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2`, early-launch hold by `make -C syn pnr-corners-dot` on that layout |
 | 2 x 2 dot array from that unit's abstract | not finished (Known issues) | | | not timed (inputs launched from the unit's arrivals) | | | `make pnr-array` |
-| bar at 4 barriers, inputs launched from its own register (register clock arrival 108.8 to 124.3 ps at WC, 59.4 to 69.8 ps at BC) | 8,063 cells, 956.9 um2 | 5.9 ps / 21.3 ps | 1,584.3 ps / 17.7 ps | 18.9 ps / 15.9 ps, from the earliest register at 108.8 and 59.4 ps against 111.1 and 61.3 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 1,582 s on 2 threads, 3.14 GB | `make pnr-bar PNR_CORES=2`, early-launch hold by `make -C syn pnr-corners-bar` on that layout |
+| bar at 4 barriers, inputs launched from its own register and hold repaired against its earliest register (register clock arrival 108.8 to 123.7 ps at WC, 59.4 to 69.8 ps at BC) | 8,064 cells, 957.0 um2 | 10.2 ps / 41.4 ps | 1,582.6 ps / 27.0 ps | 41.9 ps / 28.0 ps, from the earliest register at 108.8 and 59.4 ps against 111.5 and 61.6 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 1,469 s on 2 threads, 3.27 GB | `make pnr-bar PNR_CORES=2` |
 
 The unit layout is of the current unit RTL (its digest matches), so `make pnr-array` takes its
-abstract. Both unit layouts were made before the report timed the early launch, which was then
-run on them with `make -C syn pnr-corners-UNIT`. The dot unit fails it at WC (Known issues), so
-`make pnr-dot` fails on this layout.
+abstract. It was made before the flow repaired hold against the earliest launch, and the
+early-launch check was then run on it with `make -C syn pnr-corners-dot`. It fails that check at
+WC (Known issues), so `make pnr-dot` fails on this layout. bar was laid out again with the
+repair.
 
 | Unit | Cells | Measured by |
 |---|---|---|
@@ -379,9 +380,9 @@ netlist-top` that builds it, around the same libraries.
 | Dot unit layout above, hold of its input paths with the inputs launched from its earliest register (`make -C syn pnr-corners-dot` on that layout) | -2.2 ps at WC (`a_i[443]` into `a_q[443]`), 3.1 ps at BC | 0 ps or more | `make -C syn pnr-corners-dot` |
 | Dot unit layout run as above, 6 threads and 2 detailed-route threads, beside bar's layout and test jobs of other work | 8,775 s wall time, 20.27 GiB peak resident (detailed route 6,431 s, 20,754 MB peak in its log) | fits in 24 GB | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2` |
 | 2 x 2 dot array from that unit's abstract, inputs launched at a unit's clock pin plus the unit's register clock arrivals | not finished (Known issues) | 0 ps or more, none unrouted, none, every instance connected | `make pnr-array` |
-| bar at 4 barriers laid out, ASAP7, 3,125 ps, inputs launched from one of its own registers | 8,063 cells, 956.9 um2, worst setup slack 5.9 ps (WC) and 1,584.3 ps (BC), worst hold slack 21.3 ps (WC) and 17.7 ps (BC), no negative slack, every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-bar` |
-| bar layout above, hold of its input paths with the inputs launched from its earliest register | 18.9 ps at WC, 15.9 ps at BC | 0 ps or more | `make -C syn pnr-corners-bar` |
-| bar layout run on 2 cores (`PNR_CORES=2`) beside the first stages of the dot unit layout | 1,582 s wall time, 3.14 GB peak memory | | `make pnr-bar PNR_CORES=2` |
+| bar at 4 barriers laid out, ASAP7, 3,125 ps, inputs launched from one of its own registers and hold repaired against its earliest register | 8,064 cells, 957.0 um2, worst setup slack 10.2 ps (WC) and 1,582.6 ps (BC), worst hold slack 41.4 ps (WC) and 27.0 ps (BC), no negative slack, every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-bar` |
+| bar layout above, hold of its input paths with the inputs launched from its earliest register | 41.9 ps at WC, 28.0 ps at BC | 0 ps or more | `make pnr-bar` |
+| bar layout run on 2 cores (`PNR_CORES=2`) beside `make synth`'s netlist checks, another layout and test jobs | 1,469 s wall time, 3.27 GB peak memory | | `make pnr-bar PNR_CORES=2` |
 | Synthesized bar at 4 barriers, from unknown state through reset | every output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | Synthesized cmd at its layout size (`Depth` 4, `Barriers` 4), from unknown state through reset | every control output known from the last cycle of reset on | every control output known | `make netlist-xcheck NETLIST_VARIANT=pnr` |
 | cmd at its layout size (`Depth` 4, `Barriers` 4) after the flow's synthesis, ASAP7 | 91,349 cells, 12,262 um2, 106 s wall time and 1.02 GB on a shared machine. Before each queue's decode held only the checks of its own command kinds and lost the reset of its data registers, 116,845 cells and 14,869 um2 | under 40,000 cells | `make -C syn pnr-netlist-cmd` |
@@ -459,14 +460,13 @@ netlist-top` that builds it, around the same libraries.
 - The dot unit layout fails the early-launch hold check of its report at WC. With its inputs
   launched from its earliest register (`s2_shift_q[88]`, 261.6 ps) instead of `a_q[0]`
   (282.9 ps), the path from `a_i[443]` into `a_q[443]` has a hold slack of -2.2 ps. At BC the
-  figure is 3.1 ps (158.3 against 173.1 ps). bar passes, with 18.9 ps at WC and 15.9 ps at BC.
-  Both were measured with `make -C syn pnr-corners-dot` and `pnr-corners-bar` on the finished
-  layouts, and the layouts were not run again. The flow now repairs against the earliest launch
-  (Layout). With it, a new `make pnr-bar` passes with 41.9 ps at WC and 28.0 ps at BC. The dot
-  unit was run with it from the placement of this layout up to global route only. On global route
-  parasitics its early-launch input hold slack is 20.9 ps at WC and 26.1 ps at BC, against 2.2
-  and 6.9 ps at the same stage of this layout, and hold repair added 2,599 buffers instead of
-  707. Its detailed route has not run with the change.
+  figure is 3.1 ps (158.3 against 173.1 ps). This was measured with `make -C syn
+  pnr-corners-dot` on the finished layout, which was made before the flow repaired hold against
+  the earliest launch (Layout). The unit was run with that repair from the placement of this
+  layout up to global route only. On global route parasitics its early-launch input hold slack
+  is then 20.9 ps at WC and 26.1 ps at BC, against 2.2 and 6.9 ps at the same stage of this
+  layout, and hold repair added 2,599 buffers instead of 707. Its detailed route has not run
+  with the repair, so `make pnr-dot` has no passing layout of the present flow.
 - `make pnr` lays out only the dot unit, the 2 x 2 dot array and bar. cmd, tdma, tmem, acc, epi,
   opc and seq are not laid out at any size (Layout gives the reason), so their timing with wires,
   clock trees and hold repair is known only from `make synth`, before placement.
