@@ -127,10 +127,11 @@ export BC_LIB_FILES += $(DOT_UNIT_RESULTS)/ywm_dot_unit_BC.lib
 export DOT_UNIT_CORNERS = $(DOT_UNIT_RESULTS)/ywm_dot_unit_corners.rpt
 export PDN_TCL = $(REPO_ROOT)/syn/pdn_array.tcl
 export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/array_macros.tcl
-# Signals route up to M7, over the channels only, because the unit abstract
-# blocks M1 to M7. M8 carries the power straps across the units.
+# The unit abstract blocks M1 to M7, so M2 to M7 route in the channels
+# only, and those overflow under the operand broadcast. Signals therefore
+# also take M8 between the power straps and M9 over the units.
 export MIN_ROUTING_LAYER = M2
-export MAX_ROUTING_LAYER = M7
+export MAX_ROUTING_LAYER = M9
 # The array's own cells are a few hundred flops and buffers. Timing-driven
 # global placement buffered its 10,000 port nets again in every pass (about
 # 29,000 buffers) and passed 1.8 GB in 10 minutes, so it is placed by

@@ -120,7 +120,8 @@ removes the unit instances' parameters, because a macro has none.
   (`syn/dot_unit_pins.tcl`), and the die is sized for 30% utilization to give them room.
 - **Array.** Its grid (`syn/pdn_array.tcl`) gives the channels the unit's own grid and runs VDD
   and VSS straps on M8, 0.96 um wide every 10.8 um, across the core, with M7 to M8 vias onto every
-  unit's M7 pins. Its signals route on M2 to M7 in the channels. The units sit on a grid in the
+  unit's M7 pins. Its signals route on M2 to M7 in the channels, on M8 between the straps and on
+  M9 over the units. The units sit on a grid in the
   centre with 80 um channels (`syn/array_macros.tcl`), and the die is sized for 40%.
 - **Constraints.** Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a
   minimum of 20 ps, and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port
@@ -449,13 +450,18 @@ netlist-top` that builds it, around the same libraries.
   that puts several lanes of one beat in one bank (16-byte rows at stride 64 with no swizzle),
   needs several grants of that bank per beat. It then runs below one beat per cycle, and the DMA
   head bound of Interface is not shown for it (design review, M4). No test runs such a case.
-- The 2 x 2 dot array (`make pnr-array`) has no finished layout from the routed unit. The run
-  with the current input launch was started after the unit layout and had not finished when
-  these figures were taken. An earlier run, with a fixed 250 ps input latency, had no setup or
-  hold violation after clock tree synthesis but was stopped in global routing, still in its
-  iterations to remove overflow in the channels, which carry every unit pin on M2 to M7. Its M8
-  grid was checked in a trial on an abstract of the placed unit, where every one of the four
-  units had M7 to M8 vias on all 15 of its VDD pins and all 15 of its VSS pins, and
+- The 2 x 2 dot array (`make pnr-array`) has no finished layout from the routed unit. A run
+  with its signals on M2 to M7 alone, from the present unit abstract and input launch, met setup
+  after clock tree synthesis (3,292 hold buffers added) but kept 4,632 overflows in the channels
+  after 15 of the global router's 30 iterations, and it was stopped in the 18th, after 81
+  minutes of global route. From that run's clock tree stage we ran the global route again with
+  M8 and M9 added (the flow's `do-grt` step, the layers set again before it because the flow
+  keeps those of the floorplan). It routed without overflow in 7 minutes. The change is in
+  `syn/config.mk`, but no `make pnr-array` has run with it from the floorplan, and the detailed
+  route of the trial had not finished when these figures were taken. The dot unit abstract will
+  change with the unit's next layout (early-launch hold repair), so the array must then run
+  again. Its M8 grid was checked in a trial on an abstract of the placed unit, where every one
+  of the four units had M7 to M8 vias on all 15 of its VDD pins and all 15 of its VSS pins, and
   `check_power_grid` has not run to the end on the array.
 - The dot unit layout fails the early-launch hold check of its report at WC. With its inputs
   launched from its earliest register (`s2_shift_q[88]`, 261.6 ps) instead of `a_q[0]`
