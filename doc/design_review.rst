@@ -119,7 +119,7 @@ Plan review
      - ``make synth`` times the whole block after synthesis and
        ``make -C syn synth-unit`` one dot unit alone, whose worst path is
        in stage 2 (README, Measured results). Neither run is part of CI.
-       The dot unit also passes its layout (``make pnr-dot``).
+       The dot unit has been laid out (``make pnr-dot``, README, Layout).
    * - R9
      - FP4 with C = 2\ :sup:`20`, one product of 2\ :sup:`−4` in one block and
        32 products of 2\ :sup:`−29` in another. Exact block sums give
