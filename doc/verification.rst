@@ -606,15 +606,12 @@ that no test reaches yet is listed, with its reason, in
 same way as a known test failure. It is reported but does not fail the
 run, and once a run hits it the script fails until the entry is removed.
 
-The table gives the figures of the ``make test`` run (612 passed, two
-known failures) of the four-core CI run with the dot unit's pin registers
-in Run time, read by ``make coverage``: 320 runs of the unit and top-level
-testbenches, the full dot array and the default top-level build included.
-The reduced top-level builds are built without coverage and add nothing.
-Every unit is above 90% of lines and of branches, and every bin of the 50
-cover points was hit. That run came before the row merging and the 41-bit
-write burst end of the tile DMA, so the tdma figures are of the earlier
-engine.
+The table gives the figures of the ``make test`` run (699 passed, two
+known failures) of an eight-core CI run on the present tree, read by
+``make coverage``: 386 runs of the unit and top-level testbenches, the full
+dot array and the default top-level build included. The reduced top-level
+builds are built without coverage and add nothing. Every unit is above 90%
+of lines and of branches, and every bin of the 50 cover points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -633,8 +630,8 @@ engine.
      - 24 of 24, 100%
      -
    * - tdma
-     - 127 of 128, 99.2%
-     - 331 of 336, 98.5%
+     - 145 of 146, 99.3%
+     - 343 of 348, 98.6%
      - a kill reaching the walker while it starts, the walker's default
        state, and 4 if branches that return from a function
    * - tmem
@@ -643,7 +640,7 @@ engine.
      - an age counter and a lane wait counter at their maximum, and a
        full lane's ready held low
    * - seq
-     - 123 of 133, 92.5%
+     - 127 of 137, 92.7%
      - 178 of 180, 98.9%
      - 8 case items and 2 if branches that return from a function, and
        two loops over the stages between the fire and the opc input, which
@@ -654,9 +651,10 @@ engine.
      - the branch of the build without FP4, which no coverage build
        contains
    * - dot
-     - 84 of 84, 100%
-     - 48 of 48, 100%
-     -
+     - 92 of 98, 93.9%
+     - 50 of 54, 92.6%
+     - two constant functions of the select stage (a parameter and a
+       static assertion), which run only at elaboration
    * - acc
      - 10 of 10, 100%
      - 18 of 18, 100%
@@ -674,8 +672,8 @@ engine.
      - 26 of 26, 100%
      -
    * - all
-     - 777 of 789, 98.5%
-     - 1,055 of 1,066, 99.0%
+     - 807 of 825, 97.8%
+     - 1,069 of 1,084, 98.6%
      -
 
 Verilator 5.052 never counts a case item or an if branch whose statement

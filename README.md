@@ -77,7 +77,7 @@ burst shapes came later. Run as cases of `make test` under `taskset -c 0,1`, wit
 ready, they add 2.9 minutes of wall time and 4.6 CPU-minutes (38 cases, 31 top-level and 7 of the tdma unit test). The five random sweeps
 of burst shapes, store ordering and write errors came after that. Run the same way, with the
 rule tests they changed, they add 21.3 s of wall time and 30.8 s of CPU time. The whole run on eight
-cores, beside the array layout, passed in 1,442 s (691 passed, two known failures).
+cores, beside a trial route of the array, passed in 1,131 s (699 passed, two known failures).
 
 | Target | What it runs |
 |---|---|
@@ -406,6 +406,7 @@ netlist-top` that builds it, around the same libraries.
 | CI run as above on four cores (`taskset -c 0-3`), with the port registers of the dot unit and the cases added for them, beside netlist simulation on the other four | 1,494 s (25 minutes), passed: tests 827 s (612 passed, two known failures), proofs 69 s, mutants 222 s (two copies) | half an hour (aim) | `taskset -c 0-3 .ci/run` |
 | CI run as above on all eight cores, with the seq netlist libraries building beside it on two jobs, after the soaks, the LOAD progress proofs and the netlist library changes | 1,151 s (19 minutes), passed: tests 524 s (621 passed, six known failures), proofs 106 s, mutants 156 s (four copies), coverage 98.5% of lines and 99.0% of branches | half an hour (aim) | `.ci/run` |
 | CI run as above on all eight cores, on the tree with the registered accumulator write, the reset hold from time zero and the Verible format check, beside the 2 x 2 array layout | 992 s (17 minutes), passed: tests 653 passed and two known failures in 459 s, proofs 20 passed, mutants 27 killed and 3 proved equivalent; largest process 3.8 GB | half an hour (aim) | `.ci/run` |
+| CI run as above on all eight cores, on the tree with the burst, store order and write error sweeps and the early-launch hold repair, beside a trial route of the 2 x 2 array | 1,131 s (19 minutes), passed: tests 699 passed and two known failures in 531 s, mutants 29 killed and 1 proved equivalent in 141 s; largest process 3.8 GB | half an hour (aim) | `.ci/run` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.3 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
@@ -511,9 +512,8 @@ netlist-top` that builds it, around the same libraries.
   register, and bar's on the netlist of an earlier run. The other units passed with the
   generated wrappers, before the copies, on netlists of earlier RTL (Netlist simulation). Both
   targets need the netlists of `make synth` and fail without them.
-- `make coverage` over the runs of `make test`, in a run before the tile DMA merged contiguous rows
-  whatever their tmem rows, gave 98.5% of lines (777 of 789) and 99.0% of
-  branches (1,055 of 1,066) of the RTL, every unit above 90%, and every cover point bin hit (per
+- `make coverage` over the runs of `make test` gives 97.8% of lines (807 of 825) and 98.6% of
+  branches (1,069 of 1,084) of the RTL, every unit above 90%, and every cover point bin hit (per
   unit in Verification). The error log's overflow count saturating at 0xFFFF and opc's branch
   of the build without FP4, which no coverage build contains, are not tested. Verilator 5.052
   does not count 14 case items and if branches of seq and tdma functions that return from
