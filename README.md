@@ -457,9 +457,11 @@ netlist-top` that builds it, around the same libraries.
   after 15 of the global router's 30 iterations, and it was stopped in the 18th, after 81
   minutes of global route. From that run's clock tree stage we ran the global route again with
   M8 and M9 added (the flow's `do-grt` step, the layers set again before it because the flow
-  keeps those of the floorplan). It routed without overflow in 7 minutes. The change is in
-  `syn/config.mk`, but no `make pnr-array` has run with it from the floorplan, and the detailed
-  route of the trial had not finished when these figures were taken. The dot unit abstract will
+  keeps those of the floorplan). It routed without overflow in 7 minutes. On the global route's
+  parasitics 815 endpoints then fell below the 20 ps hold margin, the worst a unit input at
+  -99.5 ps (`a_i[206]` of unit (1,1)), and the trial was stopped during that hold repair, before
+  its detailed route. The layer change is in `syn/config.mk`, but no `make pnr-array` has run
+  with it from the floorplan. The dot unit abstract will
   change with the unit's next layout (early-launch hold repair), so the array must then run
   again. Its M8 grid was checked in a trial on an abstract of the placed unit, where every one
   of the four units had M7 to M8 vias on all 15 of its VDD pins and all 15 of its VSS pins, and
