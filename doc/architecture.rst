@@ -12,9 +12,8 @@ and 32 transaction barriers are the only link between them.
 
 The data path follows the fused multi-term dot product of "NVIDIA Tensor
 Core" (section "dot4 unit"), in which products and C are aligned to the
-largest exponent in fixed point and summed. We keep a 48-bit window with guard and
-sticky bits and round once to nearest even per step, where the reference
-truncates and rounds toward zero. The swizzled staging and double-buffered
+largest exponent in fixed point and summed, with the window and rounding
+that Numerics gives. The swizzled staging and double-buffered
 tile copies follow "Tensor Core: the GPU unit that does a block matrix
 multiply-add in one instruction" (sections 4 and 6). Numerics
 gives the arithmetic to the bit, and Interface gives everything seen at the
@@ -552,9 +551,9 @@ No block recurs within 7 cycles, so no step is ever held for it, and a
 result is never taken in the cycle it leaves the array. The result data
 ends in the write register. The array's own control registers (valid,
 error, error row and group, and tag) still drive seq's fault, pop, done and
-flush logic in the cycle they arrive, and ``make synth`` has not timed
-those paths since the write register was added. Chained N = 8 MMAs run with forwarding and
-without a bubble.
+flush logic in the cycle they arrive. ``make synth`` times these paths in
+the assembled block. Chained N = 8 MMAs run with forwarding and without a
+bubble.
 
 An MMA leaves seq's queue in the cycle its last result leaves the array,
 and its done reaches cmd two cycles later, in the cycle after its last
@@ -598,12 +597,10 @@ covers half 0, quarter 0 and significand bits 3:0, select 1 bits 7:4, select 2 q
 bits 11:8, select 3 quarter 3 and bits 15:12, and select 4 the other fields of half 1 and
 quarter 1. One 4:1 AND-OR choice per bit thus serves all formats. The candidates and selects
 are registered once per column or row in opc, and only the choice is repeated in the 64 units.
-With one-hot selects the choice cost about 1,800 cells per unit (57,100 against 55,300 without
-the select stage, before the unit's pin registers were added), against about 6,900 with 2-bit
-selects. The choice sits ahead of the pin registers, so the unit registers one B operand instead
-of four candidates and the selects. With those registers the unit is 59,153 cells and keeps a
-worst setup slack of +618.4 ps at 3,125 ps (``make synth``). A dense step sends its B in
-candidate 0 and selects it in every slot.
+One-hot selects keep the choice at about 1,800 cells per unit, against about 6,900 with 2-bit
+selects (``make -C syn synth-unit``, on the unit without its pin registers). The choice sits
+ahead of the pin registers, so the unit registers one B operand instead of four candidates and
+the selects. A dense step sends its B in candidate 0 and selects it in every slot.
 
 opc also checks every group of the step in the 8 rows of the block for a duplicate position and
 passes ``err``, the lowest failing row and that row's lowest failing group beside the step. The

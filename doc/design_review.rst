@@ -4,9 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it and were given only the requirements and the plan. They worked concrete
 cases through it (operations meeting on the same state, full queues,
-errors and resets in mid-operation) and recomputed its budgets. Every
-finding below was fixed in the plan before RTL was written, and each one
-names the test or run that covers it.
+errors and resets in mid-operation) and recomputed its budgets. The
+findings of the first two reviews were fixed in the plan before RTL was
+written. Every finding names the test or run that covers it.
 
 Top-level tests are cocotb tests in ``dv/top/tb_*.py``, each run by the
 ``test_*.py`` file beside it. The GEMM utilization test is ``gemm_fp16_256``
@@ -14,10 +14,10 @@ in ``dv/top/tb_gemm.py``, run by ``make test`` and alone by ``make test-gemm``. 
 ``dv/unit/<unit>/test_<unit>.py``. Every top test runs the AXI protocol and
 box checker of the top-level environment on every AR, AW and W beat.
 
-Every test named below is run by ``make test``, except the barrier proof
-of R4, which ``make formal`` runs, the synthesis runs of R8
-(``make synth`` and ``make -C syn synth-unit``), which are not part of CI,
-and the elaboration run of C6, which ``make elab`` runs.
+Every test named below is run by ``make test``, except where a row names
+another make target or says that a check was run by hand. ``make synth``,
+``make -C syn synth-unit``, ``make netlist-xcheck`` and the layouts of
+``make pnr`` are not part of CI.
 
 Plan review
 -----------
@@ -898,11 +898,9 @@ Each row gives the fix, and the last column says what covers it or that it is st
        ``chain_beside_store_acc``, ``store_acc_behind_mma``),
        ``chained_k16_n8_fp16``, ``chained_k16_idle_cycles``, the sparse
        duplicate-index cases and the ``halt_clear_steps_in_array`` cases
-       (``make test``). ``make synth`` has not been run on the change, so
-       the paths into and out of the write register have no timing figure
-       and the ASAP7 flop count waits for it, and the seq netlist check of
-       the write valid in reset (``make netlist-xcheck``) has not been run
-       either.
+       (``make test``). ``make synth`` times the paths into and out of the
+       write register in the assembled block, and ``make netlist-xcheck``
+       checks the write valid of the seq netlist in reset.
    * - D-P2
      - The cycle of the C read, on which the forwarding window depends.
        The step table puts the acc read of C in cycle 0, while Unit
@@ -970,7 +968,8 @@ Each row gives the fix, and the last column says what covers it or that it is st
        as its run starts, beside the abstract, and ``make pnr-array`` stops
        at once when it is missing or differs from the current sources.
      - The check was run by hand on a work folder with a stale and with a
-       matching digest. No layout has run with it yet.
+       matching digest. The present dot unit layout keeps its digest beside
+       its abstract (README, Layout).
    * - D-P5
      - Documents left at values from before the change. The netlist check
        of the dot unit is given a unit latency of six cycles (README,
@@ -991,9 +990,9 @@ Each row gives the fix, and the last column says what covers it or that it is st
        again.
      - The unit latency reads seven cycles. ``make synth``,
        ``make netlist-xcheck`` and the rate cases of ``make test`` were run
-       again on the changed RTL and their figures replaced. The layout
-       figures say that they are of the earlier RTL until ``make pnr-dot``
-       and ``make pnr-array`` run again.
+       again on the changed RTL and their figures replaced. ``make pnr-dot``
+       has laid out the changed unit, and ``make pnr-array`` has no
+       finished layout (README, Known issues).
 
 Review of the registered accumulator write
 ------------------------------------------
@@ -1048,9 +1047,9 @@ no idle array cycle. The findings were all in the documents.
        and tag registers drive seq's fault, pop, done and flush logic in
        the cycle they arrive.
      - Documentation (paths untimed)
-     - Architecture names these paths and says that ``make synth`` has not
-       timed them since the change.
-     - ``make synth`` has not been run on the change
+     - Architecture names these paths, which ``make synth`` times in the
+       assembled block.
+     - ``make synth``
    * - D-R6
      - Interface (Faults) said an aborted MMA's writes are suppressed from
        the abort cycle. The result already in the write register is still
@@ -1069,8 +1068,9 @@ no idle array cycle. The findings were all in the documents.
      - The seq cell count of the README was given as current, although it
        is of the RTL before the write register.
      - Documentation
-     - The count is marked as predating the write register.
-     - ``make synth`` has not been run on the change
+     - The README gives the count of ``make synth`` on the RTL with the
+       write register.
+     - ``make synth``
 
 Review of row merging in the tile DMA
 -------------------------------------

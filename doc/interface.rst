@@ -1055,8 +1055,8 @@ never holds a row.
 A scale or metadata descriptor is accepted under the same rule with the
 row_chunks of its own rows. When row_chunks = 1 it is also accepted with
 S = 1 and mode none (code 0), because 64 consecutive chunks sit in 64
-different banks. A reserved code is rejected with ``ERR_ALIGN``. Other
-scale and metadata descriptors are rejected with ``ERR_ALIGN``.
+different banks. Every other scale or metadata descriptor, a reserved
+swizzle code included, is rejected with ``ERR_ALIGN``.
 
 As an example, take an FP16 A with K = 64. Each row is 128 bytes, which is
 8 chunks, so the stride is 8 chunks and the mode SWZ_8. The LOAD that
@@ -1227,10 +1227,10 @@ The epilogue produces 32 output values per cycle, so a 16-bit output fills
 one 64-byte beat per cycle. FP32 and raw output are limited to one beat of
 16 values per cycle by the write port, and FP8 output fills a beat every
 second cycle. Without stalls, a 64 × 256 tile with FP16 output, scale and
-bias took 559 cycles from the request to its 512th beat, including the
-vector reads and the pipeline fill. This was measured by the epilogue unit
-test (``beat_rate`` in ``dv/unit/epi``, run by ``make test``), which fails
-above 592 cycles.
+bias takes at most 592 cycles from the request to its 512th beat, including
+the vector reads and the pipeline fill. The epilogue unit test checks this
+limit (``beat_rate`` in ``dv/unit/epi``, run by ``make test``), and the
+README gives the measured count (Measured results).
 
 Absolute maximum
 ~~~~~~~~~~~~~~~~

@@ -102,11 +102,10 @@ file names another, and the initial-state cases of the soak run one stream
 from seeds 1 to 64 (Soak).
 
 The top-level testbench (``dv/tb/ywm_tb_top.sv``) holds the engine in
-reset from time zero until it has seen ``rst_n`` low. Without the hold, an
-assertion of the engine was evaluated at time 0 on the drawn values, before
-the testbench had driven a clock edge or its reset, and from 8 of the 64
-seeds one failed there. The unit testbenches drive the reset of their
-module directly and have no such hold.
+reset from time zero until it has seen ``rst_n`` low. Without the hold, the
+assertions of the engine are evaluated at time 0 on the drawn values, before
+the testbench has driven a clock edge or its reset. The unit testbenches
+drive the reset of their module directly and have no such hold.
 
 A simulator build is named after its configuration (toplevel, sources,
 parameters and options), so every test file that asks for the same
@@ -304,6 +303,9 @@ the same file. The top-level test files get the shipped builds from
      - Dependent MMA chains into one accumulator region, STORE_ACC ordering
        behind an MMA and a wait after two barrier completions
        (``tb_chain.py``, listed under Accumulator chains and ordering)
+   * - ``dv/top/test_soak.py``
+     - The soak streams, the initial-state cases and the reduced soak case
+       (``tb_soak.py``, listed under Soak) on the default build
    * - ``dv/formal/test_formal_bar.py``
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/test_formal_burst.py``
@@ -1035,12 +1037,8 @@ every legal command waits on a barrier that is never initialized and ends
 through the watchdog. Their outcome is therefore the same in every build.
 Each reduced build also runs its build test (``dv/top/test_builds.py``).
 
-The full matrix takes about 13,000 cycles. It is the slowest part of
-``dv/top/test_port.py`` in ``make test``. Run alone with two workers on a
-shared machine (load average about 10), it took 30 s on the default build.
-The reduced builds are compiled at ``-Og`` (see Run time), where the full
-matrix took 22 s to 26 s without FP4 on two cores, against 345 s to 361 s
-at ``-O0``.
+The full matrix takes about 13,000 cycles, the longest case of
+``dv/top/test_port.py`` (see Run time).
 
 Formats and the epilogue
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1333,7 +1331,7 @@ changes the sum.
        runs once a third completion flips the phase to 1.
 
 The model reads the level of the phase bit when a head is tried, as
-Interface states, so it needed no change for the last case.
+Interface states.
 
 Every ``chain_<a>`` case measured 8.00 cycles per MMA, no idle array
 cycle, in runs of those cases alone (``dv/top/test_chain.py``, which
@@ -1433,16 +1431,16 @@ soak injects no error and no reset.
        assertion failed at time 0 without the reset hold of the testbench
        (Test files).
    * - ``initial_state_<n>`` of ``test_soak_initial_state_long``
-     - The same stream from every other simulator seed from 1 to
+     - The same stream from each of the other simulator seeds from 1 to
        ``YWM_INITIAL_STATES`` (64 by default), with ``make test-top-long``
        only
    * - ``store_acc_over_own_amax``
      - Reduced from seed 1111: a raw STORE_ACC of 64 columns whose absolute
        maximum lands on an element of its own box, then a raw STORE_ACC of
-       40 columns into the same box. The box checker gave the first one's
-       amax burst to the second, and then failed the second one's row over
-       it as a second write of the first. The engine was right, and the
-       box checker now takes that burst as the amax word.
+       40 columns into the same box. The box checker must take the first
+       one's amax burst as its word, not as bytes of the second, and must
+       not count the second one's row over it as a second write of the
+       first.
    * - ``soak_seed_<n>`` of ``test_soak_long``
      - ``YWM_SOAK_SEEDS`` streams (100 by default) from seed
        ``YWM_SOAK_FIRST_SEED`` (1000), each of 30 to 200 commands as its
@@ -1472,16 +1470,15 @@ with two workers on two cores, in two runs:
      - 77, 44 and 23
      - 19 s and 71 s
 
-In the first run, seeds 1111, 1135, 1159 and 1167 failed in the box checker
-on the case of ``store_acc_over_own_amax``. With the corrected checker all
-four passed, with the generator of that run. Every other stream passed at
-once. So in all 320 streams every command retired as the model retired it,
-with no unexpected fault and no hang, and every byte in memory equal to
-the model's. The second run had 72 long chains in 50 streams, 31 streams
-of short MMAs and 25 sent in job order. Over both runs the soak hit 198
-of the 282 cover point bins. The others are those of faults, AXI errors,
-the error log, resets, duplicate 2:4 indices, PSLVERR and the APB
-registers that the soak does not read.
+Seeds 1111, 1135, 1159 and 1167 of the first run passed when run again with
+the box checker that ``store_acc_over_own_amax`` checks, and every other
+stream passed at once. In all 320 streams every command retired as the
+model retired it, with no unexpected fault and no hang, and every byte in
+memory equal to the model's. The second run had 72 long chains in 50
+streams, 31 streams of short MMAs and 25 sent in job order. Over both runs
+the soak hit 198 of the 282 cover point bins. The others are those of
+faults, AXI errors, the error log, resets, duplicate 2:4 indices, PSLVERR
+and the APB registers that the soak does not read.
 
 We ran the 64 initial-state cases of ``make test-top-long`` alone, through
 pytest with two workers, and all 64 passed, in 7 to 15 s each. The eleven
@@ -1761,8 +1758,8 @@ rows 0 to 8. Every trial must match the model, and the case writes the
 cycles after the error edge at which AR were presented. In four of the six
 trials the engine presented one or two more AR, one and two cycles after the
 error edge. Their beats were dropped and every result matched the model.
-Interface now gives that bound of two cycles, which the monitor checks in
-this case and in the soak.
+The monitor checks the bound of two cycles that Interface (AXI errors)
+gives, in this case and in the soak.
 
 The three fixed seeds take 21, 13 and 15 s on two cores (``taskset -c 0,1``),
 and ``read_error_ar_reaction`` 9 s.
@@ -1885,16 +1882,16 @@ below.
 The process times are the CPU times that sby reported for its Yosys and
 solver processes, from one run of ``make formal`` with ``FORMAL_JOBS=6``
 beside other jobs on the 8-core machine (a load average of about 20). All
-18 proofs passed. The run took 199 s and 386 CPU-seconds in all, pytest
-included, which is about 6.5 CPU-minutes, so two cores need at least
-three and a half minutes for it. The barrier proof is the longest, at 179 s
-of wall time. In an earlier run of the same proofs the process time of a
-single task differed by up to 40%. The two LOAD progress tasks were added
-later and measured on their own, with two workers on two cores
-(``make formal`` cases run with ``taskset -c 0,1``) beside other jobs (a
-load average of about 9 to 11). Both passed in 131 s of wall time with the
-process times in the table, and in 68 s with 67 s and 19 s in a second
-run, so they add at most about a minute to a two-core run.
+18 proofs of that run passed. The run took 199 s and 386 CPU-seconds in
+all, pytest included, which is about 6.5 CPU-minutes, so two cores need at
+least three and a half minutes for it. The barrier proof is the longest, at
+179 s of wall time. In an earlier run of the same proofs the process time
+of a single task differed by up to 40%. The two LOAD progress tasks were
+measured on their own, with two workers on two cores (``make formal`` cases
+run with ``taskset -c 0,1``) beside other jobs (a load average of about 9
+to 11). Both passed in 131 s of wall time with the process times in the
+table, and in 68 s with 67 s and 19 s in a second run, so they add at most
+about a minute to a two-core run.
 
 The barrier proof (``dv/formal/bar``) runs ``ywm_bar`` with two barriers
 against a reference of INIT and arrivals.
@@ -2071,17 +2068,14 @@ burst-accounting proofs. The engines assert the range of the AXI IDs
 Proof tasks
 """""""""""
 
-With every invariant in one induction step the solvers did not finish
-in the trials below, which were run by hand outside ``make formal``.
-On the earlier harness with 32 read tags, smtbmc with bitwuzla, yices and
-boolector was still undecided after 5 to 7 minutes. With four tags and
-the stage balances, yices was still undecided after 10 minutes, and after
-8 minutes with two tags. ``abc pdr`` on the harness with four tags had
-proved 14 of its 230 or so assertions when it was stopped after 900 s.
-These runs shared the loaded machine, so their times are wall times. Tried
-one at a time, with the others assumed, the invariants closed in under a
-minute of process time each, most of them in 4 to 6 s, once the tags were
-cut to two and the zero-fill balance was split into its lead and tail
+With every invariant in one induction step, no solver finished in trials
+run by hand outside ``make formal``. With 32 read tags, smtbmc with
+bitwuzla, yices and boolector was undecided after 5 to 7 minutes of wall
+time, and with four and two tags yices was undecided after 10 and 8
+minutes. ``abc pdr`` with four tags had proved 14 of about 230 assertions
+after 900 s. Tried one at a time, with the others assumed, the invariants
+close in under a minute of process time each, most of them in 4 to 6 s,
+with two tags and the zero-fill balance split into its lead and tail
 pieces.
 
 The proofs are therefore split into tasks. Each task asserts its own group
@@ -2321,11 +2315,8 @@ the last step can break the bound, so the earlier ones are skipped. The
 first LOAD has left every stage, and its work never comes back to a stage
 it has left, so the assumptions hold for it in the later cycles too. For a
 later head they can only remove traces in which the first LOAD has already
-retired, and in those the bound cannot fail. It passed in two runs on one
-core beside other jobs, with 370 s and 458 s of process time (the second
-run by ``make formal-long``, 502 s of wall time), on the load engine before
-the row merging. On the present engine ``make formal-long`` passed it in
-715 s of wall time and 714 s of process time, on one core beside other
+retired, and in those the bound cannot fail. ``make formal-long`` passed it
+in 715 s of wall time and 714 s of process time, on one core beside other
 jobs, with a peak of 1.2 GB. That does not fit the time of ``make formal``,
 so ``make formal-long`` runs it (``dv/formal/test_formal_long.py``, with a
 limit of 1,800 s).
@@ -2335,10 +2326,7 @@ task took 210 s of process time on one core and found a head that retired
 after 41 cycles. The head was aborted in its 32nd cycle, while its writes
 still waited on the lanes and the younger LOAD had two read bursts under
 way, and it then waited for both of them. No bound between 41 and 55 cycles
-has been tried on this harness. Bounded runs of earlier versions of the
-harness, without the stage bounds, that asserted bounds of 39 to 46 cycles
-were still undecided when we stopped them after 5 to 10 minutes. The
-Verilator run checks the same budget.
+has been tried on this harness. The Verilator run checks the same budget.
 
 STORE progress is not proved, and neither is the release of a waiting
 command within a bound once the phase of its barrier flips. That release is
@@ -2460,8 +2448,9 @@ largest per-cell Icarus figures of the README (12.4 KiB to compile and
 ``NETLIST_MEMORY_GIB``. ``ywm_top_xcheck_tb`` then checks the outputs of
 every unit that reach the block ports, and also the values that Interface
 (Reset) gives while reset is held and in the first cycle after it. That
-branch has not run. At those figures the 6,399,366 cells of the units need
-about 76 GiB to compile, and the measured unit runs add up to about 66 GiB.
+branch has not run. At those figures the 6,340,241 cells of the units of
+``make synth`` need about 75 GiB to compile, and the measured unit runs add
+up to about 66 GiB.
 The target prints that the block was not run and still passes, so the
 block stands among the known issues of the README.
 
@@ -2478,10 +2467,9 @@ Netlist simulation). The
 rest of the block is the RTL build of ``make test``, including the dot unit
 as a hierarchical block where it stays RTL. The seq run is the exception,
 because its netlist drives the dot units and reads their results, so its
-top level inlines the dot unit. We tried hierarchical blocks for the
-netlists first. Verilator's top-level pass links every cell of every
-instance of a block before it replaces the block, so the dot unit netlist
-took 0.7 GB at one instance and passed 2.4 GB at 16 before it was stopped.
+top level inlines the dot unit. The netlists are not hierarchical blocks,
+because Verilator's top-level pass links every cell of every instance of a
+block before it replaces the block (README, Netlist simulation).
 
 Verilator 5.052 updates the platform's sequential UDPs with blocking
 assignments in its generated code, so a flop can take the new value of the
@@ -2581,48 +2569,45 @@ The miter of the cutter with the 16-beat limit of a burst reversed (``>``
 for ``<``), which changes the cut, must fail
 (``test_miter_finds_cutter_fault``). It shows that a miter can fail.
 
-Rows 22, 23 and 25 flipped the reset values of ``size3_stride_q``,
-``acc_format_o`` and ``acc_feature_o`` in the command decoder. The decoder
-registers now have no reset, because the queue reads them only while the
-stage holds a command, so the three lines are gone. The rows left the table
-with their proofs. Eight earlier rows left because their lines are gone:
+Thirteen rows have left the table because their lines are gone, and
+their numbers are not reused:
 
+* rows 8 and 15, two bounds of the cutter's 16-byte-beat rule, proved
+  equivalent before runs took 64-byte beats from their first byte;
 * rows 16, 18 and 20, reset values in the tdma walker, the load engine and
-  the W register of the store engine, which left when those data
-  registers lost their reset;
-* row 27, a reset of the command queue payload, which left with the
-  payload resets;
-* rows 34 and 35, two conditions of seq's fetch, which left when the fetch
-  was rebuilt for full rate;
-* row 36, the reset of seq's 2:4 error detail, which had survived and left
-  when the detail became a data register without reset;
-* row 37, a condition of opc's unpack loop, which left with the loop;
-* rows 8 and 15, two bounds of the cutter's 16-byte-beat rule, which had
-  been proved equivalent and left when runs took 64-byte beats from their
-  first byte.
+  the W register of the store engine, which are data registers without
+  reset;
+* rows 22, 23 and 25, reset values in the command decoder, whose registers
+  have no reset because the queue reads them only while the stage holds a
+  command;
+* row 27, a reset of the command queue payload, which has no reset;
+* rows 34 and 35, two conditions of seq's fetch before it was rebuilt for
+  full rate;
+* row 36, the reset of seq's 2:4 error detail, which had survived, and the
+  detail is now a data register without reset;
+* row 37, a condition of opc's unpack loop, which is gone.
 
 Rows 42 (the outstanding count of a command queue) and 43 (the retire
-pointer of the store engine) were then drawn across the units with seed
-4101. Row 42 is caught by the RTL assertion ``outstanding_matches`` of the
+pointer of the store engine) were drawn across the units with seed 4101.
+Row 42 is caught by the RTL assertion ``outstanding_matches`` of the
 command unit test, and row 43 by ``done_in_order`` in
-``store_top_of_memory``, the first tdma case with stores in flight together
-that failed.
+``store_top_of_memory``.
 
 The table holds 30 rows (29 killed, 1 proved equivalent).
 
 To find the case that catches a new row, ``scripts/mutants.py run --ids N
 --tests CASES`` runs the fault against the given cases in turn until one
 fails, and ``build/mutants/mutant_N.log`` names it. Short cases of the
-testbench that builds fastest are given first. We ran every tdma row
-against thirteen tdma cases, the shortest first, and each row now names
-the first case that failed. Rows 2, 4, 10, 28, 29 and 31
-are caught by RTL assertions (``done_within_expected``,
-``r_last_matches_len``, ``write_within_expected``, ``out_beats_cover``,
-``pipeline_empty_at_start`` and ``lane_held``). Row 9 is caught by the
-cycle watchdog of ``load_fill_both_sides``, because the load never
-finishes. That case takes 128 cycles, and its watchdog is set to 1,000
-cycles, about eight times its length, so the hang ends within seconds.
-The other tdma cases keep the 200,000-cycle watchdog.
+testbench that builds fastest are given first, and each tdma row names the
+first of thirteen tdma cases, the shortest first, that fails on it. Rows 2,
+4, 10, 28, 29 and 31 are caught by RTL assertions
+(``done_within_expected``, ``r_last_matches_len``,
+``write_within_expected``, ``out_beats_cover``, ``pipeline_empty_at_start``
+and ``lane_held``). Row 9 is caught by the cycle watchdog of
+``load_fill_both_sides``, because the load never finishes. That case takes
+128 cycles, and its watchdog is set to 1,000 cycles, about eight times its
+length, so the hang ends within seconds. The other tdma cases keep the
+200,000-cycle watchdog.
 
 Targets
 -------
@@ -2711,8 +2696,12 @@ Make targets
    * - ``make formal``
      - The proofs in ``dv/formal``, side by side: barrier phase and
        counts, the burst accounting, completion and byte counts of the
-       load and store engines (see Formal proofs) and the mutant
-       equivalence proofs. A proof that is undecided or times out fails.
+       load and store engines, and the stage bounds of LOAD progress (see
+       Formal proofs). A proof that is undecided or times out fails. The
+       mutant equivalence proofs are left to ``make mutants``.
+   * - ``make formal-long``
+     - The retire bound of LOAD progress, too long for ``make formal``.
+       It is not part of CI.
    * - ``make mutants``
      - Every row of the mutation table: the named cases and the
        equivalence proofs on the unchanged tree, then each fault on a copy
@@ -2720,8 +2709,8 @@ Make targets
    * - ``make test-top-long``
      - Every top-level test, including ``random_stream_seed_11`` and
        ``random_stream_seed_12``, which take over 100 s of simulation each,
-       and the soak streams of ``test_soak_long`` (``YWM_SOAK_SEEDS`` and
-       ``YWM_SOAK_FIRST_SEED`` set their number and first seed)
+       the long soak streams and initial-state cases (see Soak) and the
+       long random error soak (see Random error soak)
    * - ``make test-gemm``
      - The GEMM utilization runs alone, with their figures printed
    * - ``make test-model``, ``make test-unit``, ``make test-top``
@@ -2779,17 +2768,19 @@ CI runs ``make lint test elab coverage formal mutants``.
 Run time
 ~~~~~~~~
 
-We ran ``.ci/run`` on a clean clone of the repository with a new, empty
-HOME, restricted to two cores at nice 10 (``taskset -c 0,1 .ci/run``, under
-GNU time), on the 8-core, 24 GB machine. The tree held every case described
-in this document, the accumulator chain cases included, but not yet the
-Verible format check of ``make lint`` or the assertions of the dot unit's
-select stage. The run passed in 2,932 s (49 minutes), which misses the
-half-hour aim. It used 4,929 s of user and 418 s of system CPU time, 1.82
-of the two cores on average, so its length follows the CPU time of the
-suite. The largest process (GNU time's maximum resident set) held 3.9 GB.
-The stage times are taken from the moment each make target started its
-first command.
+The latest full run of ``.ci/run`` used all eight cores of the shared
+machine and passed within the half-hour aim (README, Measured results).
+
+The last two-core run is older. We ran ``.ci/run`` on a clean clone of the
+repository with a new, empty HOME, restricted to two cores at nice 10
+(``taskset -c 0,1 .ci/run``, under GNU time), on the 8-core, 24 GB machine.
+The tree held 634 passing tests, but not the Verible format check of
+``make lint`` or the assertions of the dot unit's select stage. The run
+passed in 2,932 s (49 minutes), which misses the half-hour aim. It used
+4,929 s of user and 418 s of system CPU time, 1.82 of the two cores on
+average, so its length follows the CPU time of the suite. The largest process (GNU time's
+maximum resident set) held 3.9 GB. The stage times are taken from the
+moment each make target started its first command.
 
 .. list-table::
    :header-rows: 1
@@ -2838,15 +2829,11 @@ threads, 19 GB in detailed route), top-level and unit test runs, lint and
 elaboration in other working copies, at a load average of 5 to 14. The
 figures are therefore above those of an idle two-core machine.
 
-We started a second run on the tree with the Verible format check and the
-select-stage assertions. Its lint, format check included, took 175 s and
-its tests 1,611 s (634 passed, six known failures). It was then held
-ahead of ``make elab``, because the detailed route of the layout held
-19 GB of the 24 GB and the elaboration's Yosys runs of opc need up to
-3.9 GB each, and it was ended unfinished after 25 minutes when the route
-had not ended. With the other stages as in the first run it would take
-about 50 minutes. Its elaboration, coverage, proofs and mutants have not
-been run on that tree.
+A second two-core run, on the tree with the Verible format check and the
+select-stage assertions, took 175 s for lint, format check included, and
+1,611 s for its tests (634 passed, six known failures). It was stopped
+ahead of ``make elab``, because a layout held 19 GB of the 24 GB, so its
+elaboration, coverage, proofs and mutants have no two-core figures.
 
 The tests of the second run give the split of ``make test``. The
 top-level builds took 265 s (default), 187 s (without FP4), 154 s (without
@@ -2873,86 +2860,17 @@ the builds. The proofs were led by the LOAD progress proof (88 s), the
 barrier proof (68 s) and the main LOAD completion proof (68 s). The
 mutation baseline took 94 s and the 27 killed rows 4 s to 29 s each.
 
-Earlier runs
-^^^^^^^^^^^^
+Build and schedule choices
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The first two-core run was made on a much earlier tree. Other jobs ran on
-the other six cores at the same time
-(synthesis, lint, elaboration and test work, at a load average of about
-10 to 25),
-sharing memory bandwidth and the last-level cache, so the figures are
-above those of an idle two-core machine. The stage times below are taken
-from the moment each make target printed its first command. The run
-started on commit deb39ca. The commits after it changed the tile memory's
-operand port (design review, O1), added two short tile memory unit cases
-and changed documents.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 40 20
-
-   * - Stage
-     - Two cores
-     - Run by
-   * - Python environment and tool checks
-     - 25 s
-     - ``.ci/run``
-   * - Lint of the four builds, two at a time
-     - 234 s
-     - ``make lint``
-   * - Tests (554 passed, one known failure), with coverage counters
-     - 1,956 s
-     - ``make test``
-   * - Elaboration, four builds and the opc and dot unit runs
-     - 597 s
-     - ``make elab``
-   * - Coverage report of the runs of ``make test``
-     - 10 s
-     - ``make coverage``
-   * - Proofs (18 passed)
-     - 150 s
-     - ``make formal``
-   * - Every row of the mutation table as it then stood (27 killed, 6 proved
-       equivalent, one copy)
-     - 437 s
-     - ``make mutants``
-   * - Whole run
-     - 3,409 s (57 minutes), passed
-     - ``.ci/run``
-
-The same run on all eight cores (``.ci/run`` without ``taskset``), on commit
-a8c8eec, with the synthesis of ``make synth`` still running on two of
-them, passed in 1,466 s (24 minutes): environment 23 s, lint
-93 s, tests 784 s (556 passed, one known failure), elaboration 275 s, coverage
-9 s, proofs 82 s and mutants 200 s (four copies). That is within the half-hour aim.
-
-With the registered unit handshakes, ``.ci/run`` passed
-on four cores (``taskset -c 0-3``) in 1,908 s while a layout ran on the
-other four: environment 17 s, lint 708 s, tests 723 s (571 passed, one
-known failure), elaboration 211 s, coverage 9 s, proofs 59 s and mutants
-181 s (two copies). The layout held nearly all the memory during lint, so
-the lint figure is not representative. A full two-core run has not been
-made since the run above. The cases added since then take 284 s of test
-time on two cores with two workers, about 2.5 minutes of a two-core run.
-
-With the registered command port, the per-queue decode, the A unit start
-and the LOAD abort fix, ``.ci/run`` passed on six cores
-(``taskset -c 0-5``) in 1,714 s, with tests 1,055 s (590 passed, two known
-failures), proofs 78 s and mutants 184 s (three copies), while the dot
-array layout ran on the other cores. The cases added since the four-core
-run took 1,240 s of wall time and 1,628 s of test time on two cores with
-two workers (``taskset -c 6,7``), which puts a two-core run at about
-73 minutes. The decode matrices of the three reduced builds took 1,504 s
-of that, because the model of a reduced build was then compiled at
-``-O0``.
-
-The reduced builds are now compiled at ``-Og``. Each serves two cases,
+The reduced builds are compiled at ``-Og``. Each serves two cases,
 its decode matrix in ``dv/top/test_port.py`` and its build test in
 ``dv/top/test_builds.py``. We built the build without FP4 on two cores
 (``taskset -c 6,7``, two compile jobs) from an empty compiler cache, four
 times at each of ``-O0``, ``-Og`` and ``-O1`` and once at ``-O2``, and ran
-the two cases on one to three of these builds per level. Other work shared the two cores at times, so one
-level's compile time varied by up to 76 s, and the table gives the range.
+the two cases on one to three of these builds per level. Other work shared
+the two cores at times, so one level's compile time varied by up to 76 s,
+and the table gives the range.
 The compile CPU time is that of the two rounds in which the three levels
 took turns.
 
@@ -2997,16 +2915,14 @@ the case that first needs it, took 654 s of wall time at ``-O0`` and
 ``dv/top/test_builds.py`` under ``taskset -c 6,7``). Run again at
 ``-Og`` with the cache kept, all 282 compiles of the three builds were
 served from it.
-That takes about 7 minutes off the estimate above, which puts a two-core
-run at about 66 minutes. A full two-core run has not been made since.
 
-A reduced build now runs only the 36 MMA and STORE_ACC cases of its decode
-matrix (Command port and APB). We ran the same six cases from cold builds
-before and after that change, on two cores with two workers (``pytest -n
-2`` under ``taskset -c 6,7``), with GNU time around pytest. No
+A reduced build runs only the 36 MMA and STORE_ACC cases of its decode
+matrix (Command port and APB). We ran the six cases from cold builds with
+the whole matrix and with the 36 cases, on two cores with two workers
+(``pytest -n 2`` under ``taskset -c 6,7``), with GNU time around pytest. No
 compiler cache was installed, so every object was compiled. Other jobs kept
-the machine at a load average of 11 to 15, so the wall times vary more
-than the CPU times.
+the machine at a load average of 11 to 15, so the wall times vary more than
+the CPU times.
 
 .. list-table::
    :header-rows: 1
@@ -3029,7 +2945,7 @@ than the CPU times.
      - 5 s, 5 s, 7 s
 
 The decode and build test times are those of the simulations alone. The
-change saves about 70 s of CPU time, about half a minute of a two-core
+36 cases save about 70 s of CPU time, about half a minute of a two-core
 run. Most of what is left is the three compiles, each a Verilator build of
 the whole block.
 
@@ -3053,21 +2969,11 @@ dependent-chain sweeps took 44 s to 65 s (``chain_sweep_fp16``,
 FP4 rate cases beside a LOAD 24 s each and the fixed soak seeds 22 s and
 27 s, against 32 s for the default decode matrix, 26 s for
 ``mma_rate_load_same_banks``, 10 s for ``step_rate_fp16`` and 6 s for
-``chained_k16_idle_cycles``. The FP4 rate cases were the last three cases
-of the whole run. The schedule now ranks these cases among the others by
-these times. The last cases in its order are now the directed cases of
-``test_top.py`` that it does not rank, which we did not time.
+``chained_k16_idle_cycles``. The schedule ranks these cases among the
+others by these times. The directed cases of ``test_top.py``, which we did
+not time, are not ranked and come last.
 
-With the pin registers of the dot unit and the cases added for them
-(the dot unit timing cases, the forwarding-window and abort cases of seq
-and the top level, and the dependent-chain sweeps), ``.ci/run`` passed on
-four cores (``taskset -c 0-3``) in 1,494 s, with tests 827 s (612 passed,
-two known failures), proofs 69 s and mutants 222 s (two copies), while
-netlist simulation ran on the other cores. The added cases took about
-200 s of test time on two cores with two workers, measured case by case,
-so a two-core run should stay near 68 minutes.
-
-Most of the time goes into the tests. Their simulator builds now take a
+Most of the time goes into the tests. Their simulator builds take a
 small part of it, and the top-level cases are bound by the Python
 testbench and model rather than by the simulator. These choices keep CI
 short without dropping or weakening a check:
@@ -3098,9 +3004,9 @@ short without dropping or weakening a check:
   make, ``os.sched_getaffinity`` in Python), so a run under ``taskset``
   or on a two-core machine scales down. That covers the pytest workers
   (``TEST_JOBS``), the compile jobs of one build (at most four), lint (at
-  most four builds at once), ``ELAB_JOBS`` (at most six) and
-  ``MUTANT_JOBS`` (at most four). The shipped top-level builds run in one
-  background thread per two cores, at most one per build, with the
+  most four builds at once), ``ELAB_JOBS`` (see Elaboration check) and
+  ``MUTANT_JOBS`` (see Mutation testing). The shipped top-level builds run
+  in one background thread per two cores, at most one per build, with the
   default build first.
 * The code that runs once (Verilator's ``__Slow`` files with the
   constructors, initial blocks and settle) is compiled at ``-O0`` in every
@@ -3116,23 +3022,13 @@ short without dropping or weakening a check:
   and then the shortest run, so that no row runs a whole test file.
   The equivalent rows are proved by miters in SymbiYosys.
 * ``make elab`` reads opc and the dot units as black boxes (see
-  Elaboration check). On two cores each build took about 100 to 120 s
-  and each of the three opc runs about 225 s.
+  Elaboration check).
 
-The six cases of ``dv/top/test_traffic.py`` came after both runs. On one
-core (``taskset -c 0``) of the shared machine, at a load average of about
-12 to 16, they took 376 s of wall time in all: 68 s and 58 s for the two
-rate cases, 49 s, 53 s and 46 s for the three seeds of
-``store_acc_beside_traffic`` and 101 s for
+On one core (``taskset -c 0``) of the shared machine, at a load average of
+about 12 to 16, six cases of ``dv/top/test_traffic.py`` took 376 s of wall
+time in all: 68 s and 58 s for the two FP16 rate cases, 49 s, 53 s and
+46 s for the three seeds of ``store_acc_beside_traffic`` and 101 s for
 ``mixed_stream_w_ready_stretches_seed_241``.
-
-``make mutants`` was also run on its own from an empty build folder, with
-two copies on six cores that other work shared (``make mutants
-MUTANT_JOBS=2`` under ``taskset -c 2-7``). It built its testbenches in
-the baseline, killed 27 rows and proved 6 equivalent (of the 33 rows the
-table then held) in 455 s of wall time and 1,009 s of CPU time. Rows 38
-and 39, on the 8 x 8 dot array, took 47 s and 70 s, and every other row
-6 to 22 s.
 
 Known issues
 ------------
@@ -3243,11 +3139,11 @@ Not covered yet
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
   of one unit.
-* The dot unit and bar were laid out with their inputs launched from one
-  register of their own (README, Layout). Timed again with the launch at
-  their earliest register, bar still meets hold, but the dot unit misses
-  it at WC by 2.2 ps on one input path, because hold repair never saw that
-  launch. The 2 x 2 dot array has no finished layout.
+* The dot unit layout was made before hold repair saw the input launch at
+  its earliest register (README, Layout). Timed with that launch, it misses
+  hold at WC by 2.2 ps on one input path. bar was laid out with the repair
+  and meets hold with that launch. The 2 x 2 dot array has no finished
+  layout.
 * The synthesized whole block has not been simulated (Netlist
   simulation). Every unit netlist of the present RTL passes from unknown
   state alone. Of the top-level case with one unit as its netlist, only
