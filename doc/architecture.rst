@@ -740,9 +740,8 @@ requests on its own bank, and a B read goes ahead beside a LOAD that
 streams into tile memory while it names no bank where the LOAD's heads have
 aged. The A, metadata and scale reads name every bank, so any aged head
 delays them by a cycle. When granted, the operand request
-takes its banks ahead of every head. Among the heads, the one that has
-waited longest goes first, with ties in the order DMA write, DMA read,
-epilogue read. Interface gives the lane handshake and the stall bounds.
+takes its banks ahead of every head. Interface gives the order among the
+heads, the lane handshake and the stall bounds.
 
 Accumulator memory
 ~~~~~~~~~~~~~~~~~~

@@ -242,14 +242,9 @@ the same file. The top-level test files get the shipped builds from
        its beat rate (see Store from the accumulator in Interface). The
        build without FP8 output repeats the format and random-tile cases.
    * - ``dv/unit/dot/test_dot.py``
-     - Random steps of every format and format pair, directed numeric
-       corners of every format, the zero flag of C, 100,000-step accuracy
-       runs for every float format, back-to-back and bubbled steps through
-       the array, and sparse steps of every format pair: all 16 index pairs
-       of a group, duplicate indices in every row and place with the lowest
-       row and group reported, ignored metadata bits, the R9 case over four
-       FP4 blocks and infinities and NaNs of B in unselected positions.
-       The timing cases put garbage on every opc and array input but the
+     - The numeric cases described under Verification in Numerics, and
+       infinities and NaNs of B in unselected sparse positions. The timing
+       cases put garbage on every opc and array input but the
        step valid, and on the C words and zero flag with ``c_valid_i``
        low, in each cycle that carries no step or C: bubbles of 1, 2 and
        3 cycles (``idle_noise_bubbles``), back-to-back steps that change format
