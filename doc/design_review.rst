@@ -1147,7 +1147,10 @@ Interface rule.
        starts 16 bytes into a line takes two bursts.
      - Documentation
      - Budgets is corrected.
-     - ``gemm_fp16_256`` (aligned operands). No case of unaligned rows
+     - ``gemm_fp16_256`` (aligned operands). The bursts of rows that
+       start off a 64-byte line are checked by ``bursts_row_976b_from_0x50``
+       and ``bursts_sweep_seed_*`` at the top level, and no case measures
+       their load rate.
    * - M7
      - A write error while a younger STORE's AW is presented with AWREADY
        low. Nothing said that the AW stays valid until AWREADY, or that a
