@@ -882,8 +882,8 @@ Each row gives the fix, and the last column says what covers it or that it is st
        that cycle, which the regions of Interface (What stands after a
        fault, Younger MMAs) require after a 2:4 index error and allow after
        an abort. Chained K = 16, N = 8 MMAs keep 8 cycles per MMA. A Yosys
-       synthesis of seq alone in generic gates, with its unchanged fetch
-       and operand buffer as black boxes, counts 15,740 flops before the
+       synthesis of seq alone in generic gates, run by hand with its
+       unchanged fetch and operand buffer as black boxes, counts 15,740 flops before the
        change and 17,840 after it, 2,100 more: 2,048 data bits, the 9-bit
        block position and the valid of the write register and 42 bits of
        the second done register whose value is not constant. Unit
