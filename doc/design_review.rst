@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in
 it and were given only the requirements and the plan. They worked concrete
 cases through it (operations meeting on the same state, full queues,
 errors and resets in mid-operation) and recomputed its budgets. The
-findings of the first two reviews were fixed in the plan before RTL was
-written. Every finding names the test or run that covers it.
+findings of that review (Plan review below) were fixed in the plan before
+RTL was written. Every finding names the test or run that covers it.
 
 Top-level tests are cocotb tests in ``dv/top/tb_*.py``, each run by the
 ``test_*.py`` file beside it. The GEMM utilization test is ``gemm_fp16_256``
@@ -883,10 +883,11 @@ Each row gives the fix, and the last column says what covers it or that it is st
        fault, Younger MMAs) require after a 2:4 index error and allow after
        an abort. Chained K = 16, N = 8 MMAs keep 8 cycles per MMA. A Yosys
        synthesis of seq alone in generic gates, run by hand with its
-       unchanged fetch and operand buffer as black boxes, counts 15,740 flops before the
-       change and 17,840 after it, 2,100 more: 2,048 data bits, the 9-bit
-       block position and the valid of the write register and 42 bits of
-       the second done register whose value is not constant. Unit
+       unchanged fetch and operand buffer as black boxes, counts 15,740
+       flops before the change and 17,840 after it, 2,100 more: 2,048 data
+       bits, the 9-bit block position and the valid of the write register
+       and 42 bits of the second done register whose value is not
+       constant. Unit
        boundaries lists the write as registered.
      - ``forward_window_recur_8_to_11``, ``chained_alternating_tiles``,
        ``write_register_overlap``, ``abort_write_register_full`` and
