@@ -2848,12 +2848,13 @@ reduced cmd build (41 s) and the FP4 accuracy run of the model (39 s).
 Both workers stayed busy to the end, and the last cases to finish were
 directed top-level cases of 5 s or less.
 
-``make elab`` ran two Yosys jobs. The four builds took 91 s to 116 s each
-and the three opc runs 170 s to 181 s each, and the opc runs start only
-once every build has finished, because their parameter sets are read from
-the builds. The proofs were led by the LOAD progress proof (88 s), the
-barrier proof (68 s) and the main LOAD completion proof (68 s). The
-mutation baseline took 94 s and the 27 killed rows 4 s to 29 s each.
+In the complete two-core run, ``make elab`` ran two Yosys jobs. The four
+builds took 91 s to 116 s each and the three opc runs 170 s to 181 s each,
+and the opc runs start only once every build has finished, because their
+parameter sets are read from the builds. The proofs were led by the LOAD
+progress proof (88 s), the barrier proof (68 s) and the main LOAD
+completion proof (68 s). The mutation baseline took 94 s and the 27 killed
+rows 4 s to 29 s each.
 
 Build and schedule choices
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
