@@ -82,10 +82,10 @@ cores, beside a trial route of the array, passed in 1,131 s (699 passed, two kno
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds, and a check that every RTL source equals the output of `verible-verilog-format`, failing on each file that differs |
-| `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on; it also measures the GEMM, chained-MMA, step-rate and accuracy targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
+| `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on. It also measures the GEMM, chained-MMA, step-rate and accuracy targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. cmd is also elaborated alone at full size, with a proof that its command ready, free counts and interrupt depend on no input and its APB response on no input but the barrier status. `ywm_rst_sync` is also read with `SYNTHESIS` defined, with a proof that its output is the last of its two flops, which `rst_ni` clears, and that no input reaches it through logic. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
 | `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting, of LOAD and STORE completion and byte counts, and of the stage bounds of LOAD progress, side by side, failing on any proof that is undecided or times out |
-| `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (30 deliberate test bugs: 29 killed, 1 proved equivalent by an unbounded SymbiYosys miter proof, see Verification, Mutation testing). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes the four dot array rows in turn. It prints the wall and CPU time of the baseline and of every row |
+| `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (30 deliberate test bugs: 29 killed, 1 proved equivalent by an unbounded SymbiYosys miter proof, see Verification, Mutation testing). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes in turn the four rows whose cases run on the dot array testbench. It prints the wall and CPU time of the baseline and of every row |
 | `make formal-long` | the SymbiYosys proofs too long for CI: the retire bound of LOAD progress (about 12 CPU-minutes) |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, the soak of mixed command streams and the random error soak (`YWM_SOAK_SEEDS` seeds each, 100 unless set, from `YWM_SOAK_FIRST_SEED` and `YWM_SOAK_FIRST`), one soak stream from every random initial state of simulator seeds 1 to `YWM_INITIAL_STATES` (64 unless set), and the GEMM utilization runs alone |
 | `make coverage` | reads the Verilator line and branch coverage and the cover points that `make test` left in the build folder, and checks them against the targets |
@@ -237,7 +237,7 @@ target then runs ten cases of the dot unit test on a 1 x 1 dot array whose unit 
 accuracy cases are left out, because each takes about 10 minutes on the netlist, and so are
 `c_zero_flag` and `fp4_block_masking`, which read unit (1,1). `NETLIST_WHOLE=1` runs the top-level
 case once with every unit as its netlist. The top level itself (`ywm_top`, the reset synchronizer
-and the step pipeline of the dot array, 300 cells in `make synth`) stays RTL in every run.
+and the step pipeline of the dot array, 299 cells in `make synth`) stays RTL in every run.
 
 Each unit netlist is verilated and compiled alone into a library (Verilator's `--lib-create`), and
 the top level instances the wrapper that Verilator generates for it, inside a module that takes
@@ -255,9 +255,8 @@ therefore instances copies of the platform's cell models, which the script write
 folder under the model's name with a `_copyN` suffix, at most 1,000 instances to a copy. A copy is
 the platform's module text under another name, so the simulated logic does not change.
 
-seq is verilated as eight libraries, because its 960,121 cells would take one library about 16 to
-19 GiB at the per-cell figures below. As one library, its Verilator run was stopped unfinished
-after 60 minutes at 8.52 GiB. The script orders the flops by name, with the flops that
+seq is verilated as eight libraries, because its 967,494 cells would take one library about 16 to
+19 GiB at the per-cell figures below. The script orders the flops by name, with the flops that
 have an asynchronous set or reset first, and gives each combinational cell the place of the first
 flop in its fan-out cone. It cuts that order into eight parts of equal cell counts and writes
 each part as a module whose nets to and from the other parts are port bits, and `ywm_seq_gates`
@@ -277,19 +276,10 @@ with the C++ compile jobs of `YWM_BUILD_JOBS`.
 Verilator breaks a loop of wrappers at variables of its own choice and evaluates the loop again
 while any of them changes. The wrapper that `--lib-create` generates picks its library's clocked or
 combinational outputs by comparing two values of the library's call counter, which goes up on
-every call, so a loop broken at that counter never settles. The first seq run of
-`make netlist-top` stopped at time 0
-with DIDNOTCONVERGE because Verilator had broken the loop at the counter of part 6 and of the 64
-dot unit blocks. The top level therefore takes a copy of each generated wrapper
+every call, so a loop broken at that counter never settles (DIDNOTCONVERGE at time 0). The top level therefore takes a copy of each generated wrapper
 (`NAME_wrapper.sv` beside the library) without the counter. The copy counts clock events, runs
 the combinational update again after each one and always gives its outputs. The count changes
-only at an edge, so it never enters a loop. A first copy that kept the select and compared the
-count with a copy of it was folded by Verilator into the combinational outputs alone, and a
-library whose inputs did not change after an edge then kept its old outputs. We ran both copies
-by hand on three small library loops against the same RTL for 40 cycles each: two libraries in a
-ring with a combinational path through one of them, one library that feeds itself and one with a
-constant input. The first copy failed the first two (the third was not run on it), and the
-present one passes all three, as do the generated wrappers. The script fails if
+only at an edge, so it never enters a loop. The script fails if
 the wrapper text is not the form that it expects, and it fails the run if Verilator reports a
 loop through a call counter in the top-level build.
 
@@ -297,16 +287,7 @@ seq also drives the dot units and reads their results. Verilator takes a library
 combinational from all its inputs, so with the dot unit as a hierarchical block the seq parts
 close a loop through the dot unit's own generated wrapper, which the script cannot replace. The
 top level of the seq run therefore keeps the dot unit inlined as RTL (`DOT_LOOP_UNITS` in the
-script), which makes it the largest top-level build of these runs. We checked each part of the
-fix on the libraries of one seq run:
-
-| Top level | Loops broken at a call counter | Top-level case |
-|---|---|---|
-| generated wrappers, dot unit as hierarchical block | part 6 and the 64 dot units | DIDNOTCONVERGE at time 0 |
-| generated wrappers, dot unit inlined | part 6 | DIDNOTCONVERGE at time 0 |
-| first wrapper copies, dot unit as hierarchical block | the 64 dot units | DIDNOTCONVERGE at time 0 |
-| first wrapper copies, dot unit inlined | none | pass |
-| present wrapper copies, dot unit inlined | none | pass |
+script), which makes it the largest top-level build of these runs.
 
 Verilator 5.052 updates the platform's UDP flip-flops with blocking assignments, which lets data
 pass two flops on one edge. The two flip-flop cells that the netlists use (`DFFHQx4_ASAP7_75t_R`
@@ -316,7 +297,7 @@ fails if a netlist holds any other sequential cell. Verilator has no unknown val
 runs start from random flop values and say nothing about X.
 
 We measured the figures below under `/usr/bin/time -v`, which gives the peak of the largest
-process, on the netlists of one `make synth` run. Both targets print them. Per cell the Icarus
+process, on the netlists of an earlier `make synth` run, whose cell counts the table gives. Both targets print them. Per cell the Icarus
 figures are nearly the same for every unit (9.4 to 12.4 KiB to compile and 3.2 to 4.7 KiB to
 run), and a Verilator library takes 17.6 to 21 KiB per cell to verilate. The C++ compile of a
 library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last column is the whole
@@ -335,6 +316,9 @@ library at two jobs takes 0.30 to 0.66 GiB, and 1.36 GiB for opc. The last colum
 | seq in eight libraries | 960,121 | 8.62 GiB, 125 s | 2.92 GiB, 51 s | 1.87 to 2.25 GiB and 99 to 146 s each, after a split of 1.58 GiB and 49 s | 2.30 GiB, 379 s, with the dot unit inlined | not measured in one run |
 | whole block, the sum of the unit runs | 6,399,366 in the units | about 66 GiB, not run | about 24 GiB | one library at a time, epi the largest | | |
 
+The peak of a library is reached when Verilator builds its scopes, before the optimizations
+that options turn off. On the dot unit netlist, `-fno-dfg` with `-fno-gate`, and `--no-timing`,
+left it at 1.21 GiB, and `-fno-inline` and `-O0` raised it to 1.57 and 1.92 GiB.
 The Verilator figures in the table were measured before the libraries took copies of the cell
 models, except those of seq. Its eight libraries were built three at a time
 (`NETLIST_LIBRARY_JOBS=3`), and their C++ compiles at two jobs took 0.30 to 1.14 GiB and 48 to
@@ -407,7 +391,7 @@ netlist-top` that builds it, around the same libraries.
 | CI run as above on all eight cores, with the seq netlist libraries building beside it on two jobs, after the soaks, the LOAD progress proofs and the netlist library changes | 1,151 s (19 minutes), passed: tests 524 s (621 passed, six known failures), proofs 106 s, mutants 156 s (four copies), coverage 98.5% of lines and 99.0% of branches | half an hour (aim) | `.ci/run` |
 | CI run as above on all eight cores, on the tree with the registered accumulator write, the reset hold from time zero and the Verible format check, beside the 2 x 2 array layout | 992 s (17 minutes), passed: tests 653 passed and two known failures in 459 s, proofs 20 passed, mutants 27 killed and 3 proved equivalent; largest process 3.8 GB | half an hour (aim) | `.ci/run` |
 | CI run as above on all eight cores, on the tree with the burst, store order and write error sweeps and the early-launch hold repair, beside a trial route of the 2 x 2 array | 1,131 s (19 minutes), passed: tests 699 passed and two known failures in 531 s, mutants 29 killed and 1 proved equivalent in 141 s; largest process 3.8 GB | half an hour (aim) | `.ci/run` |
-| 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | | `make test` (epilogue unit test) |
+| 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | at most 592 cycles (Interface, Store from the accumulator) | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.3 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
 
@@ -431,9 +415,7 @@ netlist-top` that builds it, around the same libraries.
   heads age behind the B reads and the A, metadata and A scale reads, which take every bank, and
   deny reads, and the chain leaves the port no idle cycle in which to make them up. The operand
   bound allows one denial in 5 cycles, so the case passes. With the LOAD kept off the banks of B
-  the chain keeps 16 cycles per MMA (`mma_rate_fp4_load_other_banks`). The 0.54 cycles per MMA
-  that this case lost before came from its own placement of B rows 4 to 7 in the LOAD's banks
-  (design review, F-R7).
+  the chain keeps 16 cycles per MMA (`mma_rate_fp4_load_other_banks`).
 - `make synth` times the block after synthesis only, so wires, placement and the buffering of resets
   and of the operand fan-out from seq and opc to the 64 dot units are not in its slack. It needs
   about 14.5 GB free. Its largest process is the timer at 13.4 GB, and the synthesis of opc (9.2 GB)
@@ -445,7 +427,7 @@ netlist-top` that builds it, around the same libraries.
 - seq is 967,494 ASAP7 cells (`make synth`), a seventh of the block. In generic gates it is
   446,509. Most of that is the 64-to-1 row multiplexers that pick the eight rows of a step from
   the banks and the row multiplexer of the B returns, and the double-buffered A slice and
-  metadata with the kept scale chunk (57,344 flops). A sparse FP4 step uses all 128 bits of a
+  metadata with the kept scale chunk. A sparse FP4 step uses all 128 bits of a
   metadata chunk, so metadata is kept whole.
 - A LOAD or STORE of rows shorter than 64 bytes that are contiguous in memory, at a tmem stride
   that puts several lanes of one beat in one bank (16-byte rows at stride 64 with no swizzle),
@@ -483,16 +465,10 @@ netlist-top` that builds it, around the same libraries.
   flow's synthesis, against 234,634 and 142,620 at full size (`make synth`). Most of their cells do not follow
   the queue depth or the tag counts, so `make pnr` would lay them out well above the size that
   the requirements set for a layout.
-- O4 and P2 of the two reviews of the registered operand port and unit handshakes (design
-  review) are settled by starting an A unit in the cycle its buffer is loaded (Architecture, MMA
-  step). That change was reviewed from the documents alone (design review, F-R1 to F-R7). Checked
-  against the RTL and the seq unit test, none of the findings needed an RTL change. The
-  documents are corrected, and F-R2 stands as the known failure above. The seq unit test denies
-  operand reads directly. At the top level, `mma_rate_fp4_beat_same_banks` moves one LOAD beat
-  into the banks of B over 32 cycles of a sparse FP4 MMA and loses no cycle, but the denials of
-  the operand port are not seen at the ports, so that case does not show which read, if any,
-  was denied. The A and metadata reads of an MMA take every bank, so no top-level case has a
-  LOAD whose lanes meet no operand bank at all.
+- Operand-port denials are not seen at the block ports, so no top-level case shows which read a
+  LOAD beat denies. `mma_rate_fp4_beat_same_banks` moves one LOAD beat into the banks of B over
+  32 cycles of a sparse FP4 MMA and loses no cycle. The seq unit test denies operand reads
+  directly (Verification, Not covered yet).
 - One unit output still reaches logic in the next unit without a register on either side, so the
   unit-by-unit layouts of `make pnr` do not time that path whole: seq's accumulator read request
   into acc. `make synth` times it in the assembled block, without wires. The architecture notes
@@ -502,11 +478,6 @@ netlist-top` that builds it, around the same libraries.
   cells of its units. `make netlist-top NETLIST_WHOLE=1` builds one Verilator library at a
   time, epi's at 8.06 GiB the largest, but it has not been run. The top level's own reset
   synchronizer and wiring are therefore not checked from unknown state.
-- No Verilator option that we tried cuts the memory of a netlist library. We ran the library's
-  Verilator command by hand on the dot unit netlist with each option added. The peak is reached
-  when Verilator builds its scopes, before any of the optimizations that the options turn off:
-  `-fno-dfg` with `-fno-gate`, and `--no-timing`, left it at 1.21 GiB, and `-fno-inline` and
-  `-O0` raised it to 1.57 and 1.92 GiB.
 - `make netlist-top` has not run on every netlist of the present RTL. `make netlist-top
   NETLISTS=tdma` passed with the wrapper copies on the present netlists, its top-level case with
   tdma as netlist and the ten dot unit cases on the dot unit netlist (327 s, 2.54 GiB peak).
