@@ -229,12 +229,13 @@ $(DOT_ABSTRACT):
 pnr-%:
 	@mkdir -p $(LOGS)
 	@echo "laying out $(call pnr_design,$*)"
-	@$(if $(filter dot,$*),$(dot_digest) > $(LOGS)/pnr_dot.rtl.sha256,true)
+	@$(if $(filter dot,$*),rm -f $(DOT_DIGEST) && $(dot_digest) > $(LOGS)/pnr_dot.rtl.sha256,true)
 	@/usr/bin/time -v -o $(LOGS)/pnr_$*.time bash -c '$(call PNR_FLOW,$*) grt && \
 		$(call PNR_FLOW,$*,$(PNR_ROUTE_CORES)) finish' > $(LOGS)/pnr_$*.log 2>&1 || \
 		{ tail -20 $(LOGS)/pnr_$*.log; exit 1; }
-	@$(if $(filter dot,$*),$(MAKE) --no-print-directory pnr-abstract && cp $(LOGS)/pnr_dot.rtl.sha256 $(DOT_DIGEST),true)
+	@$(if $(filter dot,$*),$(MAKE) --no-print-directory pnr-abstract,true)
 	@$(call pnr_report,$*)
+	@$(if $(filter dot,$*),cp $(LOGS)/pnr_dot.rtl.sha256 $(DOT_DIGEST),true)
 
 # The abstract of the dot unit (LEF, and Liberty per corner) from its routed
 # layout in WORK, without running the layout again. ABSTRACT_SOURCE names

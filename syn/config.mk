@@ -132,6 +132,7 @@ export MACRO_PLACEMENT_TCL = $(REPO_ROOT)/syn/array_macros.tcl
 # also take M8 between the power straps and M9 over the units.
 export MIN_ROUTING_LAYER = M2
 export MAX_ROUTING_LAYER = M9
+export LAYER_PARASITICS_FILE = $(REPO_ROOT)/syn/array_rc.tcl
 # The array's own cells are a few hundred flops and buffers. Timing-driven
 # global placement buffered its 10,000 port nets again in every pass (about
 # 29,000 buffers) and passed 1.8 GB in 10 minutes, so it is placed by

@@ -44,7 +44,10 @@ if { $layout && !$top && !$array } {
   # own tree and a dot unit's. Its launch is therefore taken at a unit's
   # clock pin, plus the unit's earliest register clock arrival at the fast
   # corner for hold and its latest at the slow corner for setup, as the
-  # report of the unit layout gives them.
+  # report of the unit layout gives them. One input delay serves both
+  # corners, so WC hold sees the BC launch, earlier by the gap between the
+  # corners' earliest arrivals, and BC setup the WC launch. Both err on the
+  # safe side.
   set units [get_cells -hierarchical -filter "ref_name == ywm_dot_unit"]
   if { [llength $units] == 0 } {
     error "constraint.sdc: no ywm_dot_unit instance for the array input reference"

@@ -9,6 +9,8 @@ CHECKS = ("setup", "hold")
 NETS = ("VDD", "VSS")
 # Layouts whose input launch is not taken at one of their own registers
 OWN_LAUNCH_EXEMPT = ("ywm_dot_array", "ywm_top")
+# The timer gives a worst slack of about 1e42 ps when it times no path.
+NO_PATH_SLACK = 1e20
 
 
 class ReportError(Exception):
@@ -137,7 +139,10 @@ def table(work, variant, design, time_file, macros):
         for check in CHECKS:
             worst = figures[(corner, check, "worst_slack")]
             total = figures[(corner, check, "total_negative_slack")]
-            rows.append((f"{corner} {check} worst slack (ps)", f"{worst:.1f}", worst >= 0))
+            if worst >= NO_PATH_SLACK:
+                rows.append((f"{corner} {check} worst slack (ps)", "no path", False))
+            else:
+                rows.append((f"{corner} {check} worst slack (ps)", f"{worst:.1f}", worst >= 0))
             rows.append((f"{corner} {check} total negative slack (ps)", f"{total:.1f}", total >= 0))
     for corner in CORNERS:
         early, late = figures[(corner, "clock_arrival")]
@@ -155,7 +160,10 @@ def table(work, variant, design, time_file, macros):
             continue
         slack, reference, _ = early_launch
         rows.append((f"{corner} launch pin clock arrival (ps)", f"{reference:.1f}", True))
-        rows.append((name, f"{slack:.1f}", slack >= 0 and not exempt))
+        if slack >= NO_PATH_SLACK:
+            rows.append((name, "no path", False))
+        else:
+            rows.append((name, f"{slack:.1f}", slack >= 0 and not exempt))
     rows.append(("unrouted nets", str(figures["unrouted_nets"]), figures["unrouted_nets"] == 0))
     rows.append(("router DRC violations", str(max(drc, router)), drc == 0 and router == 0))
     for net in NETS:
