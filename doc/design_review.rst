@@ -1130,7 +1130,10 @@ Interface rule.
      - Lesser (rate)
      - None yet. The stall bounds hold for rows of 64 bytes or more and for
        descriptors under the conflict-free rule. Listed as a known issue.
-     - Not covered
+     - ``bank_rows_16b_tmem_stride_64``, ``bank_rows_16b_tmem_stride_65_swz2``,
+       ``bank_rows_32b_tmem_stride_64`` and
+       ``bank_rows_32b_tmem_stride_65_swz2`` at the top level check data and
+       bursts and measure the time of each command, but do not check it
    * - M5
      - The cutter's step of four chunks or up to the end of a row per cycle
        could be read as never passing a row end, which gives 64 cycles per

@@ -281,6 +281,9 @@ the same file. The top-level test files get the shipped builds from
      - The Store ordering and write-error cases of ``tb_store_order.py``
        and the random sweeps of ``tb_store_sweep.py`` (listed under
        Top-level tests and Error paths) on the default build
+   * - ``dv/top/test_bank_stride.py``
+     - The cases of ``tb_bank_stride.py`` with short rows at bank-colliding
+       tmem strides (listed under Top-level tests) on the default build
    * - ``dv/top/test_builds.py``
      - One short test per reduced build (``tb_builds.py``), each on its own
        Verilator build
@@ -832,6 +835,18 @@ completion. Every test runs these checks:
      - Sixteen random LOAD and STORE pairs each, queued back to back,
        with the bursts of every command checked against the rule and the
        STORE strobes against the bytes of each burst (see below)
+   * - ``bank_rows_16b_tmem_stride_64`` (``dv/top/tb_bank_stride.py``)
+     - LOAD and STORE of 128 contiguous 16-byte rows from 0x30 at tmem
+       stride 64 without swizzle, every row in bank 0
+   * - ``bank_rows_16b_tmem_stride_65_swz2``
+     - The same rows from a 64-byte boundary at stride 65 with SWZ_2, two
+       chunks of every beat in one bank (banks 0, 0, 2, 2 in the first)
+   * - ``bank_rows_32b_tmem_stride_64``
+     - 64 contiguous 32-byte rows from 0x10 at stride 64 without swizzle,
+       every row in banks 0 and 1
+   * - ``bank_rows_32b_tmem_stride_65_swz2``
+     - 64 contiguous 32-byte rows from a 64-byte boundary at stride 65 with
+       SWZ_2 (banks 0, 1, 0, 3 in the first beat)
    * - ``gemm_fp16_256`` (``dv/top/tb_gemm.py``)
      - 256 × 256 × 256 FP16 GEMM from plain row-major operands at 160
        cycles of latency, store included. ``test_gemm_utilization``
@@ -900,6 +915,77 @@ numerics tests. E4M3 against E5M2 specials are in ``format_e4m3_e5m2`` and
 ``format_e5m2_e4m3`` and in the model's numerics tests. Duplicate 2:4
 indices are in the ``sparse_duplicate_*`` tests of Sparsity and Error
 paths.
+
+Bank-colliding tmem strides
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The ``bank_rows_*`` cases place short rows that are contiguous in memory
+at a tmem stride that puts two or four chunks of one 64-byte beat in one
+bank (Design review, M4). Each case sends its commands one at a time, each
+after the one before has retired:
+
+* a LOAD of every 1 KiB line that the rows touch, whole;
+* a STORE of the rows, which reads them from those lines;
+* a LOAD of new data into the rows and a STORE of them again;
+* a STORE of every line, whole;
+* a LOAD and a STORE of the same rows elsewhere in tmem at the
+  conflict-free stride (the row length, mode none), for comparison.
+
+The lines and the rows of a case use one swizzle mode, so the expected
+bytes follow from Interface, Placement in tile memory, without the bank
+map. The first STORE must give the old line data at the row places, the
+second the new rows, and the line STORE the old lines with the row chunks
+replaced. The test compares each of these byte by byte, and the
+scoreboard compares memory, barriers and retirements with the model. The
+bursts of every command are checked against the burst rule as in the
+``bursts_*`` cases.
+
+Each command carries its irq flag and is timed from its acceptance to
+``irq_o``, with 16 cycles of read and write latency and no backpressure.
+The times are logged and written to a file in the case's run folder, but
+not checked, because Interface gives no rate for these rows. In the last
+run they were as follows, for 2 KiB of rows each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 18 18
+
+   * - Case
+     - Beats
+     - LOAD (cycles), case stride / conflict-free
+     - STORE (cycles), case stride / conflict-free
+     - LOAD of the lines (beats per cycle)
+   * - ``bank_rows_16b_tmem_stride_64``
+     - 35
+     - 304 / 213
+     - 307 / 216
+     - 0.976
+   * - ``bank_rows_16b_tmem_stride_65_swz2``
+     - 32
+     - 209 / 208
+     - 213 / 212
+     - 0.976
+   * - ``bank_rows_32b_tmem_stride_64``
+     - 33
+     - 176 / 147
+     - 180 / 149
+     - 0.953
+   * - ``bank_rows_32b_tmem_stride_65_swz2``
+     - 32
+     - 145 / 144
+     - 149 / 148
+     - 0.954
+
+The STORE column gives the second STORE of the rows. Four chunks of a beat
+in one bank cost about 90 cycles per 2 KiB, two chunks at stride 64 cost
+about 30, and at stride 65 with SWZ_2 the cost is one cycle. Note that even
+at the conflict-free stride these rows move at 0.15 to 0.22 beats per
+cycle from acceptance to retirement, while the whole lines of the same
+cases move at 0.95 beats per cycle or more. On two cores with the build
+ready and one worker, the four cases took 40 and 42 s with the coverage
+counters of ``make test`` and 32 and 35 s without them, in two runs each,
+with as much CPU time as wall time. Most of it goes to the LOAD and the
+STORE of the whole lines.
 
 Command port and APB
 ~~~~~~~~~~~~~~~~~~~~
