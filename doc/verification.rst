@@ -278,8 +278,9 @@ the same file. The top-level test files get the shipped builds from
        ``tb_errors_decode.py``, ``tb_errors_sparse.py``) and the random error
        soak (``tb_errors_soak.py``) on the default build
    * - ``dv/top/test_store_order.py``
-     - The Store ordering and write-error cases of ``tb_store_order.py``
-       and the random sweeps of ``tb_store_sweep.py`` (listed under
+     - The Store ordering and write-error cases of ``tb_store_order.py``,
+       the random sweeps of ``tb_store_sweep.py`` and the cases at the top
+       of the address space of ``tb_address_top.py`` (listed under
        Top-level tests and Error paths) on the default build
    * - ``dv/top/test_builds.py``
      - One short test per reduced build (``tb_builds.py``), each on its own
@@ -807,6 +808,21 @@ completion. Every test runs these checks:
        bursts must end at 2\ :sup:`40`, 2\ :sup:`40` − 16 and
        2\ :sup:`40` − 64. The zones must equal the expected image after
        every round.
+   * - ``top_boxes_to_2_40`` (``tb_address_top.py``)
+     - Three LOADs of boxes ending at 2\ :sup:`40` (a 48-byte row whose
+       beat starts inside its line, 192 contiguous 16-byte rows in two
+       2 KiB runs, and a box past the end of its tensor in two dimensions),
+       STOREs of other rows into the same boxes and STOREs of what was read
+       to low memory. The bursts of each command must follow the Interface
+       rule, and memory must match the model.
+   * - ``load_error_last_beat_below_2_40``
+     - SLVERR on the last beat of a 1 KiB LOAD burst ending at
+       2\ :sup:`40`. The log detail must be 2\ :sup:`40` − 64, and after
+       HALT_CLEAR the LOAD runs again and its copy matches the model.
+   * - ``row_past_2_40_wraps``
+     - A LOAD and a STORE of one 128-byte row from 2\ :sup:`40` − 64, out
+       of range for Interface, Tensor descriptors, which takes addresses
+       modulo 2\ :sup:`40`. A known failure (Known issues).
    * - ``bursts_rows_16b_tmem_stride_2``
      - LOAD and STORE of 64 contiguous 16-byte rows at a tmem stride of 2
        chunks, one burst of 16 64-byte beats each
@@ -3166,6 +3182,16 @@ missed targets and the sign-off runs not yet made.
   LOAD kept off the banks of B the chain loses no cycle
   (``mma_rate_fp4_load_other_banks``).
 
+* ``row_past_2_40_wraps`` in the top-level tests. A tensor row that runs
+  past 2\ :sup:`40` is read and written by the engine at its addresses
+  modulo 2\ :sup:`40`, as Interface, Tensor descriptors states, so its
+  upper bytes go to address 0 in a burst of their own (2\ :sup:`40` is a
+  4 KiB boundary). The model and the AXI checker keep such addresses
+  unreduced and expect those bytes at 2\ :sup:`40` and above, so the
+  checker reports the read at address 0 as outside every box. Interface
+  does not say whether a row at address 0 joins a run that ends at
+  2\ :sup:`40`. The RTL starts a new run there.
+
 Not covered yet
 ---------------
 
@@ -3180,6 +3206,13 @@ Not covered yet
   accumulator tile in the same cycle is not seen at the ports either.
   ``store_acc_beside_traffic_seed_*`` overlaps the two in time but cannot
   show a same-cycle meeting.
+* The row merge of both DMA engines compares a row's start with the end of
+  its run in 41 bits, so a run that ends at 2\ :sup:`40` is never joined
+  by a row at address 0. With every in-bounds element below
+  2\ :sup:`40`, an in-bounds row can follow such a run in walk order only
+  where box rows overlap in memory (a zero stride), and the AXI checker
+  fails a command that reads or writes a byte twice. No test runs that
+  compare with an end of 2\ :sup:`40`.
 * Only the top level runs from more than one random initial state. Each
   unit test runs from the one seed of its test file, and the unit
   testbenches do not hold their module in reset from time zero (Test

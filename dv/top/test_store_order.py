@@ -22,7 +22,18 @@ SWEEP_TESTS = [
     "write_error_random_sweep",
 ]
 
-KNOWN_ISSUES = {}
+ADDRESS_TESTS = [
+    "top_boxes_to_2_40",
+    "load_error_last_beat_below_2_40",
+    "row_past_2_40_wraps",
+]
+
+# Known failures, each with its reason; they stay in the suite and do not fail CI.
+KNOWN_ISSUES = {
+    "row_past_2_40_wraps": "the engine takes element addresses modulo 2^40 as Interface, Tensor "
+                           "descriptors states, while the model and the AXI checker place the "
+                           "bytes past 2^40 at 2^40 and above",
+}
 
 
 @pytest.mark.parametrize("testcase", [case(name, KNOWN_ISSUES) for name in STORE_ORDER_TESTS])
@@ -33,3 +44,8 @@ def test_store_order(top_runner, testcase):
 @pytest.mark.parametrize("testcase", [case(name, KNOWN_ISSUES) for name in SWEEP_TESTS])
 def test_store_sweep(top_runner, testcase):
     run(top_runner, BUILD_NAME, TOPLEVEL, "tb_store_sweep", TOP_DIR, testcase=testcase, seed=1)
+
+
+@pytest.mark.parametrize("testcase", [case(name, KNOWN_ISSUES) for name in ADDRESS_TESTS])
+def test_address_top(top_runner, testcase):
+    run(top_runner, BUILD_NAME, TOPLEVEL, "tb_address_top", TOP_DIR, testcase=testcase, seed=1)
