@@ -819,6 +819,12 @@ completion. Every test runs these checks:
      - SLVERR on the last beat of a 1 KiB LOAD burst ending at
        2\ :sup:`40`. The log detail must be 2\ :sup:`40` − 64, and after
        HALT_CLEAR the LOAD runs again and its copy matches the model.
+   * - ``store_acc_row_before_0``
+     - A raw 64 × 16 STORE_ACC into a tensor at address 0 whose box starts
+       3 columns and 2 rows before it, so box element 0 of its first
+       in-bounds row lies at 2\ :sup:`40` − 12 modulo 2\ :sup:`40`. The
+       first burst must start at address 0, and memory must match the
+       model.
    * - ``row_past_2_40_wraps``
      - A LOAD and a STORE of one 128-byte row from 2\ :sup:`40` − 64, out
        of range for Interface, Tensor descriptors, which takes addresses

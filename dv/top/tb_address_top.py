@@ -5,7 +5,7 @@ import stimulus as st
 from env import CheckFailure, MemoryTiming, watchdog
 from model import commands as cm
 from model.engine import AxiFaults
-from tb_errors import begin, clear_halt, drain, finish
+from tb_errors import FP16, begin, clear_halt, drain, finish, operand
 from tb_store_order import TOP
 from tb_store_order import start as start_env
 from tb_top import burst_problems
@@ -139,6 +139,40 @@ async def load_error_last_beat_below_2_40(dut):
         again.add(cm.Store(**box(shape, 0, 0)).wait(loaded, 0))
         await drain(env, again.stream)
         await finish(env, barriers=(loaded,))
+    await watchdog(body(), 20000)
+
+
+# STORE_ACC ROW STARTING BELOW ADDRESS 0
+@cocotb.test()
+async def store_acc_row_before_0(dut):
+    """A raw STORE_ACC into a tensor at address 0 whose box starts 3 columns and 2 rows
+    before it. Box element 0 of the first in-bounds row then lies at 2^40 - 12, taken modulo
+    2^40, and each row is written from its first in-bounds byte."""
+    seed = 304
+    columns = 16
+    row_bytes = 4 * columns
+    env = await start(dut, seed)
+    rng = np.random.default_rng(seed)
+    st.fill_random(env.initial, rng, 0, 64 * row_bytes + 4096)
+    builder = st.Builder()
+    a = operand(env, rng, 64, 16, 0x1000_0000, 0)
+    b = operand(env, rng, columns, 16, 0x1008_0000, 256)
+    ready = builder.barrier(2, a.box_bytes + b.box_bytes)
+    mma_done = builder.barrier(1, qsel=cm.Q_MMA)
+    st.load_operand(builder, a, 0, arrive=ready)
+    st.load_operand(builder, b, 1, arrive=ready)
+    builder.add(st.mma(a, b, FP16, columns, 16, tile=0, wait=(ready, 0), arrive=mma_done))
+    builder.store_tensor(0, cm.ESZ_4, 0, [columns, 64, 1, 1],
+                         [row_bytes, 64 * row_bytes, 64 * row_bytes])
+    builder.add(cm.StoreAcc(tensor=0, start=[-3, -2, 0, 0], tile=0, n=columns,
+                            out_fmt=cm.OUT_RAW).wait(mma_done, 0))
+    begin(env)
+
+    async def body():
+        await drain(env, builder.stream)
+        aw = [burst for burst in env.checker.bursts["AW"] if burst[0] < 64 * row_bytes]
+        assert aw and aw[0][0] == 0, f"STORE_ACC bursts {aw[:4]}"
+        await finish(env, barriers=(ready, mma_done))
     await watchdog(body(), 20000)
 
 

@@ -25,6 +25,7 @@ SWEEP_TESTS = [
 ADDRESS_TESTS = [
     "top_boxes_to_2_40",
     "load_error_last_beat_below_2_40",
+    "store_acc_row_before_0",
     "row_past_2_40_wraps",
 ]
 
