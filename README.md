@@ -436,7 +436,11 @@ netlist-top` that builds it, around the same libraries.
 - A LOAD or STORE of rows shorter than 64 bytes that are contiguous in memory, at a tmem stride
   that puts several lanes of one beat in one bank (16-byte rows at stride 64 with no swizzle),
   needs several grants of that bank per beat. It then runs below one beat per cycle, and the DMA
-  head bound of Interface is not shown for it (design review, M4). No test runs such a case.
+  head bound of Interface is not shown for it (design review, M4). The `bank_rows_*` top-level
+  cases run 16-byte and 32-byte rows at stride 64 without swizzle and at stride 65 with SWZ_2,
+  and their data and bursts are right. A 2 KiB LOAD of 16-byte rows at stride 64 takes 304
+  cycles from acceptance to retirement, against 213 at a conflict-free stride, and the other
+  three shapes lose at most 29 cycles. The cases log the rate and do not check it.
 - The 2 x 2 dot array (`make pnr-array`) has no finished layout from the routed unit. A run
   with its signals on M2 to M7 alone, from the present unit abstract and input launch, met setup
   after clock tree synthesis (3,292 hold buffers added) but kept 4,632 overflows in the channels
