@@ -1,4 +1,5 @@
-"""SymbiYosys proofs of burst accounting, completion and the LOAD progress bound in the tile DMA."""
+"""SymbiYosys proofs of burst accounting, completion, Store ordering and the LOAD progress bound in
+the tile DMA."""
 
 from pathlib import Path
 
@@ -23,6 +24,8 @@ PROOFS = {
     **{f"store_done_{group}": ("ywm_tdma_store_done", group, 300) for group in STORE_DONE_GROUPS},
     "load_progress": ("ywm_tdma_load_progress", "bmc", 300),
     "load_progress_cover": ("ywm_tdma_load_progress", "cover", 300),
+    "write_tags": ("ywm_tdma_write_tags", "prove", 120),
+    "write_tags_cover": ("ywm_tdma_write_tags", "cover", 120),
 }
 
 KNOWN_ISSUES = {}
