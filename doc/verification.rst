@@ -226,6 +226,9 @@ the same file. The top-level test files get the shipped builds from
    * - ``dv/unit/tdma/test_tdma_progress.py``
      - The LOAD progress harness in Verilator with a random fair driver
        (see LOAD progress)
+   * - ``dv/unit/tdma/test_tdma_write_tags.py``
+     - The Store ordering harness in Verilator with a random driver of
+       overlapping write bursts (see Store ordering under Formal proofs)
    * - ``dv/unit/seq/test_seq.py``
      - Single and chained MMAs with forwarding, two tiles, backpressure,
        abort, reset in mid-traffic, the K walk of every format, FP4 scale
@@ -308,8 +311,9 @@ the same file. The top-level test files get the shipped builds from
      - SymbiYosys proof of barrier phase and counts
    * - ``dv/formal/test_formal_burst.py``
      - SymbiYosys proofs of read and write burst accounting, of LOAD and
-       STORE completion and byte counts, and of LOAD progress, in the load
-       and store engines of the tile DMA (see Formal proofs)
+       STORE completion and byte counts, of Store ordering in the write
+       tags and of LOAD progress, in the load and store engines of the tile
+       DMA (see Formal proofs)
    * - ``dv/formal/test_formal_long.py``
      - The retire bound of LOAD progress, run by ``make formal-long``
        instead of ``make formal``
@@ -1824,12 +1828,13 @@ Formal proofs
 side, one per core that the process may use (``FORMAL_JOBS``). The
 equivalence proofs of mutants in ``dv/formal/mutants`` are left to
 ``make mutants``. Every proof but LOAD progress is a k-induction with the
-smtbmc engine, using bitwuzla for the barrier and burst-accounting proofs
-and yices for the completion proofs, whose invariants were developed with
-yices. Such a proof passes only on the k-induction success line of sby.
-LOAD progress is a bounded proof with yices, which passes only when smtbmc
-returns pass at its full depth, and its cover task passes only when every
-cover statement is reached. Its retire bound is left to
+smtbmc engine, using bitwuzla for the barrier, burst-accounting and Store
+ordering proofs and yices for the completion proofs, whose invariants were
+developed with yices. Such a proof passes only on the k-induction success
+line of sby. LOAD progress is a bounded proof with yices, which passes only
+when smtbmc returns pass at its full depth. The cover tasks of LOAD
+progress and Store ordering pass only when every cover statement is
+reached. The retire bound of LOAD progress is left to
 ``make formal-long``. A failed step, an
 undecided result, a crash and a time-out all fail the test, and a time-out
 also ends the solvers.
@@ -1881,6 +1886,16 @@ below.
      - 28
      - 300 s
      - 23 s
+   * - Store ordering (``ywm_tdma_write_tags``, task ``prove``)
+     - Induction
+     - 3
+     - 120 s
+     - 3 s
+   * - Store ordering covers (``ywm_tdma_write_tags``, task ``cover``)
+     - Cover
+     - 8
+     - 120 s
+     - 2 s
 
 The process times are the CPU times that sby reported for its Yosys and
 solver processes, from one run of ``make formal`` with ``FORMAL_JOBS=6``
@@ -1894,7 +1909,10 @@ later and measured on their own, with two workers on two cores
 (``make formal`` cases run with ``taskset -c 0,1``) beside other jobs (a
 load average of about 9 to 11). Both passed in 131 s of wall time with the
 process times in the table, and in 68 s with 67 s and 19 s in a second
-run, so they add at most about a minute to a two-core run.
+run, so they add at most about a minute to a two-core run. The two Store
+ordering tasks were also added later. On two cores (``taskset -c 0,1``,
+pytest with two workers) beside other jobs they passed in 5 s of wall
+time and 7 CPU-seconds, pytest included.
 
 The barrier proof (``dv/formal/bar``) runs ``ywm_bar`` with two barriers
 against a reference of INIT and arrivals.
@@ -1943,8 +1961,9 @@ load engine the free signals are the burst offered by the cutter, the fault
 flag, the decision to drop an R beat and the pop of the beat buffer. In the
 store engine they are the burst offered by the cutter, the kill and
 STORE_ACC flags of the contexts, the address-overlap check of Store
-ordering, the pop of the burst queue and the valid signals of the two W
-data sources (tmem reader and epilogue realigner). The two assumptions made
+ordering (which the Store ordering proof below takes instead), the pop of
+the burst queue and the valid signals of the two W data sources (tmem
+reader and epilogue realigner). The two assumptions made
 on free signals, that a queue is popped only while it holds an entry,
 restate what the RTL does.
 
@@ -2189,6 +2208,151 @@ each fault failed the test on its own assertion: WLAST dropped on 16-beat
 bursts (``w_last_on_len``), W beats sent for a burst whose AW was dropped
 after a kill (``w_after_aw``) and a burst queue two entries deeper
 (``open_bursts_max``).
+
+Store ordering
+^^^^^^^^^^^^^^
+
+The Store ordering proof (``ywm_tdma_write_tags`` in ``dv/formal/burst``)
+takes the write tags of the store engine alone, built with four tags
+(``NumTags``), and checks the rule of Interface, Store ordering over the
+whole 40-bit address space. The case that matters is a burst whose bytes
+end exactly at 2\ :sup:`40`. An end formed in 40 bits wraps to 0, and such
+a burst then overlaps nothing. The harness forms every range itself, in 48
+bits, from the address and byte count that the burst brings into the AW
+stage. It never reads the ends that the RTL keeps to decide the property.
+
+Every input is free within these assumptions:
+
+* a burst offered to the AW stage has any 40-bit address and 1 to 16 beats
+  of 16 or 64 bytes, the bytes AXI assigns to it lie in one 4 KiB page
+  (Interface, Bursts), and it writes 1 or more of them from its address on;
+* a B response comes only for an open burst, at any time after its AW
+  handshake and with any response code;
+* the W queue is popped only while it holds a burst.
+
+The kill and STORE_ACC flags of the contexts, AWREADY and the ready of the
+read queue may change in every cycle. An open burst is one whose AW has
+been accepted and whose B response has not arrived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 72 28
+
+   * - Property
+     - Harness assertion
+   * - An AW is never presented while its range [AWADDR, AWADDR + *b*)
+       overlaps the range of an open burst
+     - ``aw_after_overlap_b``
+   * - An AW carries the address of the burst in the AW stage and an ID
+       that no open burst holds
+     - ``aw_carries_staged``, ``aw_takes_free_tag``
+   * - A burst that stays in the AW stage for a cycle in which it overlaps
+       no open burst, a tag is free and both burst queues have room is
+       presented in the next cycle, unless its context is killed then
+     - ``aw_issue_bound``
+
+The last property keeps the first from passing on a stage that holds
+bursts it need not hold. No document states a cycle bound for the AW, so
+the bound is that of the RTL, which registers the check. The room in the
+burst queues is read from the full flags of the RTL, because the queues are
+not the subject of this proof.
+
+To close the induction, the harness also asserts that the AW stage and
+every open tag hold the context, address, byte count and exclusive end of
+the burst that the harness recorded for them (``stage_matches`` and
+``tags_match``), and that a cleared AW stage holds a free tag. All of these
+are proved by k-induction of depth 3, which covers every trace from reset.
+The cover task reaches, within 8 cycles, an AW that ends at 2\ :sup:`40`
+while a burst is open, an AW released after waiting behind an open burst
+that ends at 2\ :sup:`40`, and an AW that starts where an open burst ends or
+ends where one starts. We also ran both tasks once by hand with all 16
+tags. They passed in 23 s and 4 s of process time, against 3 s and 2 s
+with four tags, so CI keeps four.
+
+The properties are also written as concurrent assertions in the harness,
+and the assumptions as concurrent assumptions.
+``dv/unit/tdma/test_tdma_write_tags.py`` runs the harness in Verilator for
+40,000 cycles with a random driver (``ywm_tdma_write_tags_tb.sv``) that
+keeps every assumption. Most of its bursts lie in the last 256 bytes of the
+top page or of page 0, or start where the burst before ended. The run
+fails unless each count below exceeds its minimum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Count
+     - Minimum
+     - Seed 1
+   * - AWs accepted
+     - 5,000
+     - 10,606
+   * - B responses
+     - 5,000
+     - 10,606
+   * - AWs that end at 2\ :sup:`40`
+     - 800
+     - 1,618
+   * - AWs released from behind an open burst that ends at 2\ :sup:`40`
+     - 300
+     - 593
+   * - AWs that start where an open burst ends or end where one starts
+     - 600
+     - 1,198
+   * - Cycles in which the staged burst overlaps an open burst
+     - 3,000
+     - 6,128
+
+We checked that the checks can fail, on copies of ``ywm_tdma_write_tags``
+with one fault each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - Fault
+     - Proof
+     - Verilator run
+   * - Exclusive end of the AW stage and the tags kept in 40 bits
+     - ``stage_matches`` fails in the base case at step 2
+     - ``stage_matches``
+   * - The same, with the invariants taken out of a copy of the harness
+     - ``aw_after_overlap_b`` fails at step 5 (bounded, depth 10)
+     - ``aw_after_overlap_b``
+   * - Overlap taken with ≤ in place of < against the end of an open
+       burst, so a burst that starts where it ends is held
+     - ``aw_issue_bound``
+     - ``aw_issue_bound``
+   * - AW check without the overlap
+     - ``aw_after_overlap_b``
+     - Not run
+   * - Tag 0 always taken as free
+     - ``aw_takes_free_tag``, ``stage_matches``
+     - Not run
+   * - AWADDR rounded down to 16 bytes
+     - ``aw_carries_staged``
+     - Not run
+   * - Tag kept after an error response
+     - ``tags_match``
+     - Not run
+   * - AW check never met
+     - ``aw_issue_bound``, and no cover is reached
+     - Not run
+
+The bounded run on the 40-bit copy found this trace. A 1-byte burst at
+0xFF_FFFF_FFFF in one 64-byte beat enters the stage in step 1, and its AW
+is accepted with ID 0 in step 3. A second 1-byte burst at the same address
+enters in step 3, and its AW is presented in step 5 while ID 0 still waits
+for its B response. The RTL assertion ``aw_no_overlap`` tests the RTL's
+own overlap signal, so it cannot catch this fault. In a Verilator run on
+that copy that we let go on past 1,000 failures of the harness assertion,
+it never fired.
+
+The proof leaves out the store engine around the write tags, so it does
+not show that the cutter's bursts keep the assumptions. The 4 KiB rule on
+them remains the RTL assertion ``aw_no_page_cross``, checked in
+simulation. W beats, the B decode and reset in mid-traffic are not
+covered.
 
 LOAD progress
 ^^^^^^^^^^^^^
