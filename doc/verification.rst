@@ -263,7 +263,8 @@ the same file. The top-level test files get the shipped builds from
      - The burst rule of ``dv/top/bursts.py`` on its own, without a
        simulator: the exact lists of the burst cases below, lists that
        break the rule, the cut of a 3 KiB chain into runs, rows too long to
-       share a run, and runs ended by an out-of-bounds row
+       share a run, runs ended by an out-of-bounds row, and rows and runs
+       that pass 2\ :sup:`40`
    * - ``dv/top/test_formats.py``, ``test_epilogue.py``, ``test_gemm.py``
      - The format, timing, epilogue and GEMM tests listed under Formats
        and the epilogue
@@ -718,7 +719,10 @@ completion. Every test runs these checks:
   fails too, and so does an AW accepted while its in-bounds byte range
   overlaps that of a burst still awaiting its B response (Interface, Store
   ordering). Both checks keep byte ranges in Python integers, so a range
-  that ends at 2\ :sup:`40` keeps its end;
+  that ends at 2\ :sup:`40` keeps its end. The model takes element
+  addresses modulo 2\ :sup:`40` (Interface, Tensor descriptors), so the
+  part of a box row past 2\ :sup:`40` is placed from address 0 in the box
+  and in memory;
 * no AXI valid sampled high at an edge in reset from the second on, and no
   AXI valid, ``cmd_ready_o`` or ``pready_o`` sampled high at an edge before
   the fourth after the release. The two readies in reset are checked by
@@ -826,9 +830,12 @@ completion. Every test runs these checks:
        first burst must start at address 0, and memory must match the
        model.
    * - ``row_past_2_40_wraps``
-     - A LOAD and a STORE of one 128-byte row from 2\ :sup:`40` − 64, out
-       of range for Interface, Tensor descriptors, which takes addresses
-       modulo 2\ :sup:`40`. A known failure (Known issues).
+     - A LOAD and a STORE of one 128-byte row from 2\ :sup:`40` − 64.
+       Software must not place in-bounds elements past 2\ :sup:`40`, but
+       the engine takes their addresses modulo 2\ :sup:`40` (Interface,
+       Tensor descriptors). The upper 64 bytes must be read from and
+       written to address 0, in bursts that follow the rule above, and
+       memory must match the model.
    * - ``bursts_rows_16b_tmem_stride_2``
      - LOAD and STORE of 64 contiguous 16-byte rows at a tmem stride of 2
        chunks, one burst of 16 64-byte beats each
@@ -886,9 +893,15 @@ alone:
 * A run is read in 64-byte beats up to its last 64-byte boundary, each
   burst as long as the 16-beat and 4 KiB rules allow, and a run that ends
   off that boundary ends with one burst of 16-byte beats.
+* Addresses are taken modulo 2\ :sup:`40`. Because 2\ :sup:`40` is a
+  4 KiB boundary, a run that passes it is cut there, and its bursts above
+  it start again from address 0.
 
 The seen bursts of every command must equal the list that these rules
-give.
+give. Interface does not say whether a row that starts at the end of a run
+modulo 2\ :sup:`40` (at address 0 after a run that ends at
+2\ :sup:`40`) joins that run, so where the two readings give different
+lists, the bursts must equal one of them.
 
 The ``bursts_sweep_seed_*`` cases draw 16 boxes each from a fixed seed.
 Each box is loaded from a tensor of its own and stored again, from the
@@ -3166,16 +3179,6 @@ missed targets and the sign-off runs not yet made.
   LOAD kept off the banks of B the chain loses no cycle
   (``mma_rate_fp4_load_other_banks``).
 
-* ``row_past_2_40_wraps`` in the top-level tests. A tensor row that runs
-  past 2\ :sup:`40` is read and written by the engine at its addresses
-  modulo 2\ :sup:`40`, as Interface, Tensor descriptors states, so its
-  upper bytes go to address 0 in a burst of their own (2\ :sup:`40` is a
-  4 KiB boundary). The model and the AXI checker keep such addresses
-  unreduced and expect those bytes at 2\ :sup:`40` and above, so the
-  checker reports the read at address 0 as outside every box. Interface
-  does not say whether a row at address 0 joins a run that ends at
-  2\ :sup:`40`. The RTL starts a new run there.
-
 Not covered yet
 ---------------
 
@@ -3195,8 +3198,10 @@ Not covered yet
   by a row at address 0. With every in-bounds element below
   2\ :sup:`40`, an in-bounds row can follow such a run in walk order only
   where box rows overlap in memory (a zero stride), and the AXI checker
-  fails a command that reads or writes a byte twice. No test runs that
-  compare with an end of 2\ :sup:`40`.
+  fails a command that reads or writes a byte twice. The burst rule
+  accepts either reading of this join, and only its own pure-Python test
+  has a run of more than one row across 2\ :sup:`40`. No top-level test
+  runs that compare with an end of 2\ :sup:`40`.
 * Only the top level runs from more than one random initial state. Each
   unit test runs from the one seed of its test file, and the unit
   testbenches do not hold their module in reset from time zero (Test

@@ -23,6 +23,7 @@ ACC_COLS = 256
 ERR_LOG_DEPTH = 16
 WINDOW_BITS = 48
 PAGE_BYTES = 4096
+ADDRESS_SPACE = 1 << 40
 
 SLICE = {cm.FMT_FP16: 16, cm.FMT_BF16: 16, cm.FMT_TF32: 8, cm.FMT_E4M3: 32,
          cm.FMT_E5M2: 32, cm.FMT_INT8: 32, cm.FMT_FP4: 64}
@@ -86,7 +87,7 @@ class GlobalMemory:
     def _spans(self, address, length):
         offset = 0
         while offset < length:
-            number, start = divmod(address + offset, PAGE_BYTES)
+            number, start = divmod((address + offset) % ADDRESS_SPACE, PAGE_BYTES)
             count = min(PAGE_BYTES - start, length - offset)
             yield number, start, offset, count
             offset += count
@@ -235,9 +236,10 @@ class AxiFaults:
 
     @staticmethod
     def _hit(ranges, low, high):
-        for range_low, range_high, resp in ranges:
-            if low < range_high and range_low < high:
-                return resp, max(low, range_low)
+        for piece_low, piece_high in address_ranges(low, high):
+            for range_low, range_high, resp in ranges:
+                if piece_low < range_high and range_low < piece_high:
+                    return resp, max(piece_low, range_low)
         return None
 
     def read_error(self, low, high):
@@ -245,6 +247,15 @@ class AxiFaults:
 
     def write_error(self, low, high):
         return self._hit(self.writes, low, high)
+
+
+def address_ranges(low, high):
+    """Bytes [low, high) taken modulo 2^40: one range, or two where they pass 2^40."""
+    length = high - low
+    low %= ADDRESS_SPACE
+    if low + length <= ADDRESS_SPACE:
+        return [(low, low + length)]
+    return [(low, ADDRESS_SPACE), (0, low + length - ADDRESS_SPACE)]
 
 
 def merge_intervals(intervals):
@@ -262,7 +273,7 @@ def box_rows(entry, start, size):
     """Rows of a box in tile-memory order: (row index, in-bounds element range, byte address).
 
     The range is (lo, hi) in box elements of the innermost dimension, empty when the row
-    is out of bounds; the address is that of box element lo.
+    is out of bounds; the address is that of box element lo, modulo 2^40.
     """
     esize = entry.esize_bytes
     rows = []
@@ -277,8 +288,8 @@ def box_rows(entry, start, size):
                 if not inside or hi <= lo:
                     rows.append((index, (0, 0), None))
                 else:
-                    address = entry.base + (start[0] + lo) * esize + sum(
-                        c * entry.stride[d] for d, c in enumerate(coords))
+                    address = (entry.base + (start[0] + lo) * esize + sum(
+                        c * entry.stride[d] for d, c in enumerate(coords))) % ADDRESS_SPACE
                     rows.append((index, (lo, hi), address))
                 index += 1
     return rows
@@ -855,8 +866,9 @@ class Engine:
 
     def _footprint(self, queue, seq, entry, start, size):
         esize = entry.esize_bytes
-        intervals = [(address, address + (hi - lo) * esize)
-                     for _, (lo, hi), address in box_rows(entry, start, size) if address is not None]
+        intervals = [piece for _, (lo, hi), address in box_rows(entry, start, size)
+                     if address is not None
+                     for piece in address_ranges(address, address + (hi - lo) * esize)]
         merged = merge_intervals(intervals)
         self.footprints[(queue, seq)] = merged
         return merged
@@ -1286,5 +1298,5 @@ def conflict_free(desc, row_chunks, scales=False):
 
 
 __all__ = ["Engine", "GlobalMemory", "TileMemory", "AxiFaults", "ModelError", "fused_block",
-           "swizzle_bank", "physical_chunk", "box_rows", "conflict_free", "select_b",
-           "first_duplicate", "sparse_detail"]
+           "swizzle_bank", "physical_chunk", "box_rows", "address_ranges", "conflict_free",
+           "select_b", "first_duplicate", "sparse_detail"]

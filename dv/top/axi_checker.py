@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 import cover_points
 from model import commands as cm
-from model.engine import TensorEntry, box_rows
+from model.engine import TensorEntry, address_ranges, box_rows
 
 BEAT_BYTES = 64
 
@@ -202,9 +202,9 @@ class AxiChecker:
         tensor = model.commands[(queue, older)]
         entry = TensorEntry(tensor.esize, tensor.base, list(tensor.extent), list(tensor.stride))
         size = command.size if command.opcode != cm.OP_STORE_ACC else [command.n, 64, 1, 1]
-        return [(address, address + (hi - lo) * entry.esize_bytes)
-                for _, (lo, hi), address in box_rows(entry, command.start, size)
-                if address is not None]
+        return [piece for _, (lo, hi), address in box_rows(entry, command.start, size)
+                if address is not None
+                for piece in address_ranges(address, address + (hi - lo) * entry.esize_bytes)]
 
     def _owner(self, queue, low, claim_of, exclusive_claims=True, one_beat=False):
         """Oldest tracked command whose box gives the burst a claim not yet taken.

@@ -1,4 +1,5 @@
 from model import commands as cm
+from model.engine import ADDRESS_SPACE, address_ranges
 
 LINE = 64
 CHUNK = 16
@@ -10,7 +11,8 @@ MAX_BEATS = 16
 # BOX GEOMETRY
 def row_ranges(tensor, copy):
     """In-bounds byte range (low, high) of every box row of a LOAD or STORE, in row order,
-    None for a row with no in-bounds byte."""
+    None for a row with no in-bounds byte. Low is taken modulo 2^40 and high is low plus the
+    row length, so a row that passes 2^40 keeps one range."""
     esize = cm.ESIZE_BYTES[tensor.esize]
     low_element = max(copy.start[0], 0)
     high_element = min(copy.start[0] + copy.size[0], tensor.extent[0])
@@ -24,19 +26,23 @@ def row_ranges(tensor, copy):
                     ranges.append(None)
                     continue
                 row = tensor.base + sum(c * tensor.stride[d] for d, c in enumerate(coords))
-                ranges.append((row + low_element * esize, row + high_element * esize))
+                low = (row + low_element * esize) % ADDRESS_SPACE
+                ranges.append((low, low + (high_element - low_element) * esize))
     return ranges
 
 
-def runs(tensor, copy, limit=RUN_LIMIT):
+def runs(tensor, copy, limit=RUN_LIMIT, join_at_wrap=False):
     """(low, high) of every run of a LOAD or STORE, in walk order.
 
     A row joins the run before it where it starts at the byte after the run ends. A row with
     no in-bounds byte ends the run, and a row that would take the run past limit bytes starts
-    the next one, so a single longer row is a run of its own.
+    the next one, so a single longer row is a run of its own. A run that reaches 2^40 keeps
+    its unreduced end, and a row that starts at that end modulo 2^40 joins it only with
+    join_at_wrap.
     """
     ranges = row_ranges(tensor, copy)
-    inside = sorted(rows for rows in ranges if rows is not None)
+    inside = sorted(piece for rows in ranges if rows is not None
+                    for piece in address_ranges(*rows))
     for before, after in zip(inside, inside[1:]):
         if after[0] < before[1]:
             raise ValueError(f"box rows overlap in memory at {after[0]:#x}")
@@ -47,10 +53,13 @@ def runs(tensor, copy, limit=RUN_LIMIT):
             joined = False
             continue
         low, high = rows
-        if joined and found[-1][1] == low and high - found[-1][0] <= limit:
-            found[-1] = (found[-1][0], high)
-        else:
-            found.append((low, high))
+        if joined:
+            first, end = found[-1]
+            meets = end == low or (join_at_wrap and end % ADDRESS_SPACE == low)
+            if meets and end + high - low - first <= limit:
+                found[-1] = (first, end + high - low)
+                continue
+        found.append((low, high))
         joined = True
     return found
 
@@ -72,17 +81,18 @@ def run_bursts(low, high):
 
     The run is read in 64-byte beats up to the last 64-byte boundary in it, each burst as
     long as the 16-beat and 4 KiB rules allow, and a run whose end is off that boundary ends
-    with one burst of 16-byte beats from there.
+    with one burst of 16-byte beats from there. 2^40 is a 4 KiB boundary, so the bursts of a
+    run that passes it are cut there and those above it start again from address 0.
     """
     wide_end = high - high % LINE
     bursts = []
     for line, beats in wide_slots(low, wide_end):
         for first in range(0, beats, MAX_BEATS):
             address = max(low, line + first * LINE)
-            bursts.append((address, min(MAX_BEATS, beats - first) - 1, 6))
+            bursts.append((address % ADDRESS_SPACE, min(MAX_BEATS, beats - first) - 1, 6))
     if high % LINE:
         tail = max(low, wide_end)
-        bursts.append((tail, (high - tail) // CHUNK - 1, 4))
+        bursts.append((tail % ADDRESS_SPACE, (high - tail) // CHUNK - 1, 4))
     return bursts
 
 
@@ -124,6 +134,8 @@ def check_bursts(observed, tensor, copy):
 
     Each burst's shape and the bytes the bursts address are checked first, so that a
     failure names its cause, and then the whole list against the rule's own list.
+    Interface does not say whether a row that starts at the end of a run taken modulo 2^40
+    joins that run, so the list may follow either reading.
     """
     bursts = sorted(observed)
     misshapen = [(burst, shape_problem(burst)) for burst in bursts if shape_problem(burst)]
@@ -134,14 +146,22 @@ def check_bursts(observed, tensor, copy):
             problems.append(f"and {len(misshapen) - 4} more bursts of a wrong shape")
         return problems
 
-    run_list = runs(tensor, copy)
-    if not _same_bytes([addressed(burst) for burst in bursts], run_list):
+    readings = [_run_problems(bursts, runs(tensor, copy)),
+                _run_problems(bursts, runs(tensor, copy, join_at_wrap=True))]
+    return [] if [] in readings else readings[0]
+
+
+def _run_problems(bursts, run_list):
+    run_bytes = [piece for run in run_list for piece in address_ranges(*run)]
+    if not _same_bytes([addressed(burst) for burst in bursts], run_bytes):
         return [f"bursts address {_show([addressed(b) for b in bursts])}, in-bounds runs "
                 f"{_show(run_list)}"]
     problems = []
     for low, high in run_list:
-        mine = [burst for burst in bursts if low <= burst[0] < high]
-        if mine != run_bursts(low, high):
+        mine = [burst for burst in bursts
+                if any(piece_low <= burst[0] < piece_high
+                       for piece_low, piece_high in address_ranges(low, high))]
+        if mine != sorted(run_bursts(low, high)):
             problems.append(f"bursts {_describe(mine)} of the run {low:#x}..{high:#x}, "
                             f"expected {_describe(run_bursts(low, high))}")
     return problems

@@ -13,7 +13,7 @@ from axi_memory import MemoryTiming, pause_pattern  # noqa: F401
 from command_agent import CommandStreamSequence, Sync  # noqa: F401
 from edges import RESET_SYNC_EDGES
 from model import commands as cm
-from model.engine import QUEUE_DEPTH, AxiFaults, Engine, GlobalMemory, box_rows
+from model.engine import QUEUE_DEPTH, AxiFaults, Engine, GlobalMemory, address_ranges, box_rows
 from registers import Registers
 from scoreboard import CheckFailure, describe  # noqa: F401
 from top_env import TopTest
@@ -72,7 +72,8 @@ class SampledEngine(Engine):
                     for _, (lo, hi), address in box_rows(entry, command.start, size)
                     if address is not None]
             self.row_starts[(queue, seq)] = sorted(low for low, _ in rows)
-            self.row_spans[(queue, seq)] = sorted(rows)
+            self.row_spans[(queue, seq)] = sorted(
+                piece for low, high in rows for piece in address_ranges(low, high))
         if command.opcode == cm.OP_STORE_ACC and command.amax_en:
             for _, _, address in box_rows(self.tables[1][command.amax_tensor],
                                           command.amax_start, [1, 1, 1, 1]):

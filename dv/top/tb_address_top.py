@@ -181,22 +181,23 @@ async def store_acc_row_before_0(dut):
 async def row_past_2_40_wraps(dut):
     """A LOAD and a STORE of one 128-byte row from 2^40 - 64, which Interface, Tensor
     descriptors takes modulo 2^40, so its upper 64 bytes are those at address 0. The LOAD's
-    row is copied to low memory for the comparison."""
+    row is copied to low memory for the comparison, and the bursts of the row must follow
+    the Interface rule with the part past 2^40 at address 0."""
     seed = 303
     env = await start(dut, seed)
     rng = np.random.default_rng(seed)
-    for address in (TOP - 64, 0, TOP, LOW_SOURCE, LOW_COPY):
+    for address in (TOP - 64, 0, LOW_SOURCE, LOW_COPY):
         st.fill_random(env.initial, rng, address, 128)
     shape = (64, (32, 1), 128, (0, 0), (32, 1), 8)
     builder = st.Builder()
-    tensor_entry(builder, cm.Q_LOAD, 0, TOP - 64, shape[1], shape[2])
+    top_load = tensor_entry(builder, cm.Q_LOAD, 0, TOP - 64, shape[1], shape[2])
     tensor_entry(builder, cm.Q_LOAD, 1, LOW_SOURCE, shape[1], shape[2])
-    tensor_entry(builder, cm.Q_STORE, 0, TOP - 64, shape[1], shape[2])
+    top_store = tensor_entry(builder, cm.Q_STORE, 0, TOP - 64, shape[1], shape[2])
     tensor_entry(builder, cm.Q_STORE, 1, LOW_COPY, shape[1], shape[2])
     loaded = builder.barrier(2, 256)
-    builder.add(cm.Load(**box(shape, 0, 0)).arrive(loaded))
+    load = builder.add(cm.Load(**box(shape, 0, 0)).arrive(loaded))
     builder.add(cm.Load(**box(shape, 1, SECOND)).arrive(loaded))
-    builder.add(cm.Store(**box(shape, 0, SECOND)).wait(loaded, 0))
+    store = builder.add(cm.Store(**box(shape, 0, SECOND)).wait(loaded, 0))
     builder.add(cm.Store(**box(shape, 1, 0)).wait(loaded, 0))
     begin(env)
 
@@ -204,3 +205,13 @@ async def row_past_2_40_wraps(dut):
         await drain(env, builder.stream)
         await finish(env, barriers=(loaded,))
     await watchdog(body(), 20000)
+
+    problems = []
+    for kind, channel, tensor, command in (("top LOAD", "AR", top_load, load),
+                                           ("top STORE", "AW", top_store, store)):
+        seen = [burst for burst in env.checker.bursts[channel]
+                if burst[0] >= TOP - ZONE or burst[0] < LOW_SOURCE]
+        env.log.info("%s: %s", kind, seen)
+        problems.extend(burst_problems(kind, seen, tensor, command))
+    if problems:
+        raise CheckFailure("\n".join(problems))

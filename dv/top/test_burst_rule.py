@@ -12,6 +12,9 @@ from bursts import check_bursts, expected_bursts, runs, shape_problem  # noqa: E
 from model import commands as cm  # noqa: E402
 
 
+TOP = 1 << 40
+
+
 def rows_of(esize, base, extent, row_stride, start=(0, 0), size=None):
     tensor = cm.Tensor(esize=esize, base=base, extent=[extent[0], extent[1], 1, 1],
                        stride=[row_stride, row_stride * extent[1], row_stride * extent[1]])
@@ -33,6 +36,10 @@ EXACT = {
                            [(0x1010 + 64 * row, 0, 6) for row in range(4)]),
     "rows_4k_split": (rows_of(cm.ESZ_1, 0xF40, (64, 8), 64),
                       [(0xF40, 2, 6), (0x1000, 4, 6)]),
+    "row_past_2_40": (rows_of(cm.ESZ_1, TOP - 0x40, (128, 1), 128),
+                      [(0x0, 0, 6), (TOP - 0x40, 0, 6)]),
+    "row_past_2_40_off_line": (rows_of(cm.ESZ_1, TOP - 0x30, (256, 1), 256),
+                               [(0x0, 2, 6), (0xC0, 0, 4), (TOP - 0x30, 0, 6)]),
 }
 
 
@@ -53,6 +60,10 @@ BROKEN = {
     "row_0x50_missing_tail": ("row_0x50", [(0x50, 14, 6)]),
     "rows_right_clipped_full": ("rows_right_clipped",
                                 [(0x1000 + 64 * row, 0, 6) for row in range(4)]),
+    "row_past_2_40_unreduced": ("row_past_2_40", [(TOP - 0x40, 0, 6), (TOP, 0, 6)]),
+    "row_past_2_40_one_half": ("row_past_2_40", [(TOP - 0x40, 0, 6)]),
+    "row_past_2_40_off_line_unreduced": ("row_past_2_40_off_line",
+                                         [(TOP - 0x30, 0, 6), (TOP, 2, 6), (TOP + 0xC0, 0, 4)]),
 }
 
 
@@ -128,3 +139,29 @@ def test_page_cut():
     assert check_bursts([(0x440, 15, 6)], tensor, load) == []
     assert check_bursts([(0x440, 14, 6), (0x800, 0, 6)], tensor, load)
     assert check_bursts([(0x440, 7, 6), (0x640, 7, 6)], tensor, load)
+
+
+def test_rows_across_2_40():
+    """Rows of 1 KiB from 2^40 - 2 KiB fill a run that ends at 2^40, and the next run starts
+    at address 0. Rows of 512 bytes from 2^40 - 768 give a run that passes 2^40, and
+    Interface does not say whether the row after it, at 0x100, joins it, so the bursts may
+    follow either reading but not a mix of the two."""
+    tensor, load = rows_of(cm.ESZ_1, TOP - 0x800, (1024, 4), 1024)
+    assert runs(tensor, load) == [(TOP - 0x800, TOP), (0x0, 0x800)]
+    assert runs(tensor, load, join_at_wrap=True) == runs(tensor, load)
+    bursts = [(0x0, 15, 6), (0x400, 15, 6), (TOP - 0x800, 15, 6), (TOP - 0x400, 15, 6)]
+    assert expected_bursts(tensor, load) == bursts
+    assert check_bursts(bursts, tensor, load) == []
+
+    tensor, load = rows_of(cm.ESZ_1, TOP - 0x300, (512, 4), 512)
+    assert runs(tensor, load) == [(TOP - 0x300, TOP + 0x100), (0x100, 0x500)]
+    assert runs(tensor, load, join_at_wrap=True) == [(TOP - 0x300, TOP + 0x500)]
+    apart = [(0x0, 3, 6), (0x100, 15, 6), (TOP - 0x300, 11, 6)]
+    joined = [(0x0, 15, 6), (0x400, 3, 6), (TOP - 0x300, 11, 6)]
+    assert expected_bursts(tensor, load) == apart
+    assert check_bursts(apart, tensor, load) == []
+    assert check_bursts(joined, tensor, load) == []
+    assert check_bursts([(0x0, 3, 6), (0x100, 11, 6), (0x400, 3, 6), (TOP - 0x300, 11, 6)],
+                        tensor, load)
+    assert check_bursts([(0x0, 15, 6), (0x400, 3, 6), (TOP - 0x300, 7, 6), (TOP - 0x100, 3, 6)],
+                        tensor, load)

@@ -30,11 +30,7 @@ ADDRESS_TESTS = [
 ]
 
 # Known failures, each with its reason; they stay in the suite and do not fail CI.
-KNOWN_ISSUES = {
-    "row_past_2_40_wraps": "the engine takes element addresses modulo 2^40 as Interface, Tensor "
-                           "descriptors states, while the model and the AXI checker place the "
-                           "bytes past 2^40 at 2^40 and above",
-}
+KNOWN_ISSUES = {}
 
 
 @pytest.mark.parametrize("testcase", [case(name, KNOWN_ISSUES) for name in STORE_ORDER_TESTS])

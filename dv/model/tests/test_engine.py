@@ -223,6 +223,42 @@ def test_store_writes_only_in_bounds_bytes():
     assert engine.footprints[(cm.Q_STORE, 1)] == [(0x4000 + 96, 0x4000 + 112)]
 
 
+def test_row_past_2_40_continues_at_address_0():
+    top = 1 << 40
+    row = np.arange(1, 129, dtype=np.uint8)
+    memory = GlobalMemory()
+    memory.write(top - 64, row[:64])
+    memory.write(0, row[64:])
+    assert np.array_equal(memory.read(top - 64, 128), row)
+
+    # LOAD from 2^40 - 64, STORE to 2^40 - 32
+    engine = Engine(memory)
+    engine.submit(cm.Tensor(index=0, esize=cm.ESZ_4, base=top - 64, extent=[32, 1, 1, 1],
+                            stride=[128, 128, 128]))
+    engine.submit(cm.Load(tensor=0, size=[32, 1, 1, 1], tmem=cm.TmemDesc(0, 8, cm.SWZ_NONE)))
+    engine.submit(cm.Tensor(index=0, esize=cm.ESZ_4, base=top - 32, extent=[32, 1, 1, 1],
+                            stride=[128, 128, 128], qsel=cm.Q_STORE))
+    engine.submit(cm.Store(tensor=0, size=[32, 1, 1, 1], tmem=cm.TmemDesc(0, 8, cm.SWZ_NONE)))
+    engine.run()
+    assert engine.error_log == []
+    assert np.array_equal(engine.tmem.read(0, 8, cm.SWZ_NONE), row)
+    assert engine.footprints[(cm.Q_LOAD, 1)] == [(0, 64), (top - 64, top)]
+    assert engine.footprints[(cm.Q_STORE, 1)] == [(0, 96), (top - 32, top)]
+    assert np.array_equal(memory.read(top - 32, 32), row[:32])
+    assert np.array_equal(memory.read(0, 96), row[32:])
+    assert max(memory.pages) < top // PAGE_BYTES
+
+    # an error on the bytes past 2^40 is found at their address
+    faults = AxiFaults(reads=[(0x20, 0x30, 2)])
+    assert faults.read_error(top - 64, top + 64) == (2, 0x20)
+    engine = Engine(memory, faults=faults)
+    engine.submit(cm.Tensor(index=0, esize=cm.ESZ_4, base=top - 64, extent=[32, 1, 1, 1],
+                            stride=[128, 128, 128]))
+    engine.submit(cm.Load(tensor=0, size=[32, 1, 1, 1], tmem=cm.TmemDesc(0, 8, cm.SWZ_NONE)))
+    engine.run()
+    assert [(e.err, e.detail) for e in engine.error_log] == [(cm.ERR_AXI_SLVERR, 0x20)]
+
+
 # BARRIERS AND QUEUES
 def test_barrier_phase_needs_arrivals_and_bytes():
     engine = Engine()
