@@ -1692,7 +1692,8 @@ not depend on where the rows are placed in tmem.
   walk order when it starts at the byte after that row's last in-bounds
   byte and the run stays within 2 KiB. Otherwise it starts a new run. A
   box row with no in-bounds byte ends the run, and a row whose in-bounds
-  part is longer than 2 KiB is a run of its own.
+  part is longer than 2 KiB is a run of its own. A run that reaches
+  2\ :sup:`40` ends there, so a row at address 0 never joins it.
 * A run is read from its first byte in 64-byte beats up to its last
   64-byte boundary, and in 16-byte beats past it. AxADDR is always 16-byte
   aligned but need not be 64-byte aligned, and a 64-byte beat is used only

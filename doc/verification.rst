@@ -899,13 +899,11 @@ alone:
   off that boundary ends with one burst of 16-byte beats.
 * Addresses are taken modulo 2\ :sup:`40`. Because 2\ :sup:`40` is a
   4 KiB boundary, a run that passes it is cut there, and its bursts above
-  it start again from address 0.
+  it start again from address 0. A row at address 0 never joins a run that
+  reaches 2\ :sup:`40`.
 
 The seen bursts of every command must equal the list that these rules
-give. Interface does not say whether a row that starts at the end of a run
-modulo 2\ :sup:`40` (at address 0 after a run that ends at
-2\ :sup:`40`) joins that run, so where the two readings give different
-lists, the bursts must equal one of them.
+give.
 
 The ``bursts_sweep_seed_*`` cases draw 16 boxes each from a fixed seed.
 Each box is loaded from a tensor of its own and stored again, from the
@@ -3361,10 +3359,10 @@ Not covered yet
   by a row at address 0. With every in-bounds element below
   2\ :sup:`40`, an in-bounds row can follow such a run in walk order only
   where box rows overlap in memory (a zero stride), and the AXI checker
-  fails a command that reads or writes a byte twice. The burst rule
-  accepts either reading of this join, and only its own pure-Python test
-  has a run of more than one row across 2\ :sup:`40`. No top-level test
-  runs that compare with an end of 2\ :sup:`40`.
+  fails a command that reads or writes a byte twice. Only the burst
+  rule's own pure-Python test has a run of more than one row across
+  2\ :sup:`40`. No top-level test runs that compare with an end of
+  2\ :sup:`40`.
 * Only the top level runs from more than one random initial state. Each
   unit test runs from the one seed of its test file, and the unit
   testbenches do not hold their module in reset from time zero (Test

@@ -31,14 +31,13 @@ def row_ranges(tensor, copy):
     return ranges
 
 
-def runs(tensor, copy, limit=RUN_LIMIT, join_at_wrap=False):
+def runs(tensor, copy, limit=RUN_LIMIT):
     """(low, high) of every run of a LOAD or STORE, in walk order.
 
     A row joins the run before it where it starts at the byte after the run ends. A row with
     no in-bounds byte ends the run, and a row that would take the run past limit bytes starts
     the next one, so a single longer row is a run of its own. A run that reaches 2^40 keeps
-    its unreduced end, and a row that starts at that end modulo 2^40 joins it only with
-    join_at_wrap.
+    its unreduced end, so a row at address 0 never joins it.
     """
     ranges = row_ranges(tensor, copy)
     inside = sorted(piece for rows in ranges if rows is not None
@@ -55,8 +54,7 @@ def runs(tensor, copy, limit=RUN_LIMIT, join_at_wrap=False):
         low, high = rows
         if joined:
             first, end = found[-1]
-            meets = end == low or (join_at_wrap and end % ADDRESS_SPACE == low)
-            if meets and end + high - low - first <= limit:
+            if end == low and end + high - low - first <= limit:
                 found[-1] = (first, end + high - low)
                 continue
         found.append((low, high))
@@ -134,8 +132,6 @@ def check_bursts(observed, tensor, copy):
 
     Each burst's shape and the bytes the bursts address are checked first, so that a
     failure names its cause, and then the whole list against the rule's own list.
-    Interface does not say whether a row that starts at the end of a run taken modulo 2^40
-    joins that run, so the list may follow either reading.
     """
     bursts = sorted(observed)
     misshapen = [(burst, shape_problem(burst)) for burst in bursts if shape_problem(burst)]
@@ -146,9 +142,7 @@ def check_bursts(observed, tensor, copy):
             problems.append(f"and {len(misshapen) - 4} more bursts of a wrong shape")
         return problems
 
-    readings = [_run_problems(bursts, runs(tensor, copy)),
-                _run_problems(bursts, runs(tensor, copy, join_at_wrap=True))]
-    return [] if [] in readings else readings[0]
+    return _run_problems(bursts, runs(tensor, copy))
 
 
 def _run_problems(bursts, run_list):

@@ -143,24 +143,21 @@ def test_page_cut():
 
 def test_rows_across_2_40():
     """Rows of 1 KiB from 2^40 - 2 KiB fill a run that ends at 2^40, and the next run starts
-    at address 0. Rows of 512 bytes from 2^40 - 768 give a run that passes 2^40, and
-    Interface does not say whether the row after it, at 0x100, joins it, so the bursts may
-    follow either reading but not a mix of the two."""
+    at address 0. Rows of 512 bytes from 2^40 - 768 give a run that passes 2^40, and the row
+    after it, at 0x100, starts a new run."""
     tensor, load = rows_of(cm.ESZ_1, TOP - 0x800, (1024, 4), 1024)
     assert runs(tensor, load) == [(TOP - 0x800, TOP), (0x0, 0x800)]
-    assert runs(tensor, load, join_at_wrap=True) == runs(tensor, load)
     bursts = [(0x0, 15, 6), (0x400, 15, 6), (TOP - 0x800, 15, 6), (TOP - 0x400, 15, 6)]
     assert expected_bursts(tensor, load) == bursts
     assert check_bursts(bursts, tensor, load) == []
 
     tensor, load = rows_of(cm.ESZ_1, TOP - 0x300, (512, 4), 512)
     assert runs(tensor, load) == [(TOP - 0x300, TOP + 0x100), (0x100, 0x500)]
-    assert runs(tensor, load, join_at_wrap=True) == [(TOP - 0x300, TOP + 0x500)]
     apart = [(0x0, 3, 6), (0x100, 15, 6), (TOP - 0x300, 11, 6)]
     joined = [(0x0, 15, 6), (0x400, 3, 6), (TOP - 0x300, 11, 6)]
     assert expected_bursts(tensor, load) == apart
     assert check_bursts(apart, tensor, load) == []
-    assert check_bursts(joined, tensor, load) == []
+    assert check_bursts(joined, tensor, load)
     assert check_bursts([(0x0, 3, 6), (0x100, 11, 6), (0x400, 3, 6), (TOP - 0x300, 11, 6)],
                         tensor, load)
     assert check_bursts([(0x0, 15, 6), (0x400, 3, 6), (TOP - 0x300, 7, 6), (TOP - 0x100, 3, 6)],

@@ -416,10 +416,6 @@ netlist-top` that builds it, around the same libraries.
   deny reads, and the chain leaves the port no idle cycle in which to make them up. The operand
   bound allows one denial in 5 cycles, so the case passes. With the LOAD kept off the banks of B
   the chain keeps 16 cycles per MMA (`mma_rate_fp4_load_other_banks`).
-- A tensor row that runs past 2^40 is read and written at its addresses modulo 2^40, as
-  Interface (Tensor descriptors) states, so its upper bytes go to address 0. The model and the AXI
-  checker keep such addresses unreduced, so `row_past_2_40_wraps` is a known failure. Software
-  must keep every in-bounds element below 2^40, and every legal descriptor is unaffected.
 - `make synth` times the block after synthesis only, so wires, placement and the buffering of resets
   and of the operand fan-out from seq and opc to the 64 dot units are not in its slack. It needs
   about 14.5 GB free. Its largest process is the timer at 13.4 GB, and the synthesis of opc (9.2 GB)
