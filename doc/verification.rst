@@ -55,6 +55,15 @@ uses the entry before a TENSOR writes it again. A byte of the faulting
 store itself holds its old value or the stored one, and a byte that two
 faulting stores wrote with different values is left undefined.
 
+A byte left open in memory, by a faulting or cancelled store, a cut MMA
+(below) or a reset, is compared exactly again once a later store that
+completes writes it. Interface defines the byte at that point. A store that
+completes after a fault in its queue entered after HALT_CLEAR, and the halt
+ends only when every started store has reported done. Its AWs also wait for
+the B response of every overlapping burst still outstanding (Store
+ordering), so its data stands over anything the earlier stores left. A
+reset drops every burst in flight at the memory.
+
 MMAs cancelled behind a barrier error follow the cut rule of Interface
 (Younger MMAs). The model lists their steps in issue order with the block
 each one writes. A STORE_ACC that reads a word one of them may have
@@ -128,7 +137,8 @@ the same file. The top-level test files get the shipped builds from
        waits and watchdog, every decode error and its rule order, the
        ``ERR_FEATURE`` rule for features left out of a build, AXI error handling,
        what commands cancelled behind early and late faults and after a
-       seen halt leave behind, the cut of younger MMAs after a barrier
+       seen halt leave behind, a later store making those bytes exact
+       again, the cut of younger MMAs after a barrier
        error (every cut found, a region no cut explains refused), MMA results against float64 matmul and
        against the scalar fused step
    * - ``dv/model/tests/test_numerics.py``

@@ -100,10 +100,19 @@ class GlobalMemory:
         return out
 
     def write(self, address, data):
+        """Bytes written exactly, which lose any other value a fault or cut left them.
+
+        A store that completes after a fault entered its queue after HALT_CLEAR, and its AWs
+        wait for the B response of every overlapping burst, so its data stands.
+        """
         data = np.frombuffer(bytes(data), dtype=np.uint8) if not isinstance(
             data, np.ndarray) else data.astype(np.uint8, copy=False)
         for number, start, offset, count in self._spans(address, len(data)):
             self._page(number)[start:start + count] = data[offset:offset + count]
+            if number in self.alternate:
+                self.alternate[number][1][start:start + count] = False
+            if number in self.unknown:
+                self.unknown[number][start:start + count] = False
 
     def write_maybe(self, address, data):
         """Bytes that may or may not have been written (a cancelled or faulted store).

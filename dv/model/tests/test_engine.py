@@ -206,6 +206,23 @@ def test_two_faulted_writes_leave_a_byte_undefined():
     assert memory.compare(seen) == [(0x5001, 1, 9)]
 
 
+def test_exact_write_defines_bytes_again():
+    memory = GlobalMemory()
+    memory.write(0x5000, np.full(8, 1, np.uint8))
+    memory.write_maybe(0x5000, np.full(8, 2, np.uint8))
+    memory.mark_unknown(0x5004, 4)
+    memory.write(0x5002, np.full(4, 7, np.uint8))
+    seen = GlobalMemory()
+    seen.write(0x5000, np.array([2, 1, 7, 7, 7, 7, 9, 2], np.uint8))
+    assert memory.compare(seen) == []
+    seen.write(0x5002, np.array([2, 1, 9], np.uint8))
+    assert memory.compare(seen) == [(0x5002, 7, 2), (0x5003, 7, 1), (0x5004, 7, 9)]
+
+    # a later fault opens the byte again
+    memory.write_maybe(0x5002, np.array([2], np.uint8))
+    assert memory.compare(seen) == [(0x5003, 7, 1), (0x5004, 7, 9)]
+
+
 def test_store_writes_only_in_bounds_bytes():
     memory = GlobalMemory()
     memory.write(0x4000, np.full(512, 0xEE, np.uint8))
@@ -718,6 +735,30 @@ def test_halt_clear_ends_the_uncertain_window():
     assert statuses(engine, cm.Q_LOAD, seqs) == {"done"}
     assert (0, 0) not in engine.entry_choices
 
+
+def test_store_after_halt_clear_defines_the_faulted_box():
+    engine, desc = halt_scene()
+    fault(engine, "axi", cm.Q_STORE, desc)
+    faulted = engine.tmem.read(desc.base, 64 * desc.stride, desc.swizzle).copy()
+    engine.clear_halt(cm.Q_STORE)
+    engine.faults.writes.clear()
+    fresh = np.arange(1024).astype(np.uint8) ^ 0xC3
+    engine.tmem.write(2048, fresh, cm.SWZ_NONE)
+    seqs = submit_run(engine, [cm.Store(tensor=1, size=[16, 32, 1, 1],
+                                        tmem=cm.TmemDesc(2048, 2, cm.SWZ_NONE))])
+    assert statuses(engine, cm.Q_STORE, seqs) == {"done"}
+
+    # faulted data rejected under the later box
+    seen = engine.memory.copy()
+    assert engine.memory.compare(seen) == []
+    seen.write(0xB000, faulted[:1024])
+    differing = int((faulted[:1024] != fresh).sum())
+    assert differing > 0 and len(engine.memory.compare(seen, limit=2048)) == differing
+
+    # beyond the later box either value still passes
+    seen = engine.memory.copy()
+    seen.write(0xB400, faulted[1024:2048])
+    assert engine.memory.compare(seen) == []
 
 
 # YOUNGER MMAS AFTER A BARRIER ERROR
