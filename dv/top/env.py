@@ -64,23 +64,38 @@ class SampledEngine(Engine):
 
     def _execute(self, queue, seq, command):
         result = super()._execute(queue, seq, command)
-        if command.opcode in (cm.OP_LOAD, cm.OP_STORE, cm.OP_STORE_ACC):
-            table = self.tables[0 if queue == cm.Q_LOAD else 1]
-            size = command.size if command.opcode != cm.OP_STORE_ACC else [command.n, 64, 1, 1]
-            entry = table[command.tensor]
-            rows = [(address, address + (hi - lo) * entry.esize_bytes)
-                    for _, (lo, hi), address in box_rows(entry, command.start, size)
-                    if address is not None]
+        rows = self._record_rows(queue, seq, command)
+        if rows is not None:
             self.row_starts[(queue, seq)] = sorted(low for low, _ in rows)
-            self.row_spans[(queue, seq)] = sorted(
-                piece for low, high in rows for piece in address_ranges(low, high))
+        cover_points.sample_execution(self, command, result)
+        return result
+
+    def _undefine_effects(self, queue, seq, command):
+        super()._undefine_effects(queue, seq, command)
+        # A cancelled STORE_ACC may have bursts in flight, whose written bytes the AW hold
+        # check needs, because its beats can carry the next row's bytes with strobes low.
+        if command.opcode == cm.OP_STORE_ACC and self._validate(queue, command)[0] == cm.ERR_NONE:
+            self._record_rows(queue, seq, command)
+
+    def _record_rows(self, queue, seq, command):
+        """Keep the row spans and the amax address of a LOAD, STORE or STORE_ACC, and return
+        its in-bounds rows."""
+        if command.opcode not in (cm.OP_LOAD, cm.OP_STORE, cm.OP_STORE_ACC):
+            return None
+        table = self.tables[0 if queue == cm.Q_LOAD else 1]
+        size = command.size if command.opcode != cm.OP_STORE_ACC else [command.n, 64, 1, 1]
+        entry = table[command.tensor]
+        rows = [(address, address + (hi - lo) * entry.esize_bytes)
+                for _, (lo, hi), address in box_rows(entry, command.start, size)
+                if address is not None]
+        self.row_spans[(queue, seq)] = sorted(
+            piece for low, high in rows for piece in address_ranges(low, high))
         if command.opcode == cm.OP_STORE_ACC and command.amax_en:
             for _, _, address in box_rows(self.tables[1][command.amax_tensor],
                                           command.amax_start, [1, 1, 1, 1]):
                 if address is not None:
                     self.amax_addresses[(queue, seq)] = address
-        cover_points.sample_execution(self, command, result)
-        return result
+        return rows
 
     def _fault(self, queue, seq, command, err, detail, choices=()):
         super()._fault(queue, seq, command, err, detail, choices)
