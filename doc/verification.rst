@@ -732,8 +732,11 @@ completion. Every test runs these checks:
   A write that meets an earlier write still awaiting its B response
   fails too, and so does an AW accepted while its in-bounds byte range
   overlaps that of a burst still awaiting its B response (Interface, Store
-  ordering). Both checks keep byte ranges in Python integers, so a range
-  that ends at 2\ :sup:`40` keeps its end. The model takes element
+  ordering). The in-bounds range of a STORE_ACC burst is cut at the end of
+  its box row, because a beat may reach into the next row with strobes
+  low, so the model keeps the row spans of a cancelled STORE_ACC as well
+  as of a completed one. Both checks keep byte ranges in Python integers,
+  so a range that ends at 2\ :sup:`40` keeps its end. The model takes element
   addresses modulo 2\ :sup:`40` (Interface, Tensor descriptors), so the
   part of a box row past 2\ :sup:`40` is placed from address 0 in the box
   and in memory;
