@@ -84,7 +84,7 @@ cores, beside a trial route of the array, passed in 1,131 s (699 passed, two kno
 | `make lint` | Verilator -Wall and slang on the default and the three reduced builds, and a check that every RTL source equals the output of `verible-verilog-format`, failing on each file that differs |
 | `make test` | model tests, unit tests and the top-level tests of all four builds, with assertions on. It also measures the GEMM, chained-MMA, step-rate and accuracy targets and fails below them, and leaves line and branch coverage data of its runs in the build folder |
 | `make elab` | Yosys elaboration of every build with opc and the 64 dot units as black boxes, and of each of their parameter sets alone with a proof that no output depends combinationally on an input, failing on latches, loops, undriven or multiply driven nets. cmd is also elaborated alone at full size, with a proof that its command ready, free counts and interrupt depend on no input and its APB response on no input but the barrier status. `ywm_rst_sync` is also read with `SYNTHESIS` defined, with a proof that its output is the last of its two flops, which `rst_ni` clears, and that no input reaches it through logic. One Yosys job per core, at most one per 4 GB of memory (`ELAB_JOBS` sets the count) |
-| `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting, of LOAD and STORE completion and byte counts, and of the stage bounds of LOAD progress, side by side, failing on any proof that is undecided or times out |
+| `make formal` | SymbiYosys proofs of barrier phase and counts, of the tile DMA's burst accounting, of LOAD and STORE completion and byte counts, of Store ordering in the write tags over the whole 40-bit address space, and of the stage bounds of LOAD progress, side by side, failing on any proof that is undecided or times out |
 | `make mutants` | every row of the mutation table in `dv/mutants/mutants.tsv` (30 deliberate test bugs: 29 killed, 1 proved equivalent by an unbounded SymbiYosys miter proof, see Verification, Mutation testing). The named test cases and the equivalence proofs run first on the unchanged tree, then each fault is applied to a copy of the tree and run against its named cases. It uses half as many copies as cores, at most one per 4 GB of memory less one (`MUTANT_JOBS` sets the count), and one copy takes in turn the four rows whose cases run on the dot array testbench. It prints the wall and CPU time of the baseline and of every row |
 | `make formal-long` | the SymbiYosys proofs too long for CI: the retire bound of LOAD progress (about 12 CPU-minutes) |
 | `make test-top-long`, `make test-gemm` | the long random top-level streams, the soak of mixed command streams and the random error soak (`YWM_SOAK_SEEDS` seeds each, 100 unless set, from `YWM_SOAK_FIRST_SEED` and `YWM_SOAK_FIRST`), one soak stream from every random initial state of simulator seeds 1 to `YWM_INITIAL_STATES` (64 unless set), and the GEMM utilization runs alone |
