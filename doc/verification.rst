@@ -1861,7 +1861,9 @@ NOPs in 100 episodes. Outside the reset episodes the engine logged 452
 decode errors of eight codes, each as the model predicted. HALT_CLEAR was
 written 1,104 times to queues that were not halted and 43 times to a
 faulting queue in mid-traffic. 14 of the resets hit AXI bursts in flight.
-Two AR were presented in the cycle after a read error response.
+Two AR were presented in the cycle after a read error response. On the
+present tree, with runs merged across tmem rows, seeds 1000 to 1099 passed
+again with two workers in 860 s, beside a layout on the 8-core machine.
 
 A second run took seeds 2000 to 2099 with six episodes each
 (``YWM_SOAK_FIRST=2000 YWM_SOAK_EPISODES=6``, 600 episodes, 1,393,673 cycles),
