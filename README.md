@@ -110,7 +110,8 @@ its abstract (LEF and a Liberty model per corner) with the flow's `generate_abst
 `make pnr-array` lays out `ywm_dot_array` at `Rows` = `Cols` = 2 with that abstract placed four
 times as a macro, so it adds the operand broadcast and the array's clock tree to what the unit run
 has timed. It fails at once when the abstract is missing or the unit RTL differs from the RTL the
-unit was laid out from, by a SHA-256 digest kept beside the abstract. `syn/macro_params.tcl`
+unit was laid out from, by a SHA-256 digest that `make pnr-dot` keeps beside the abstract only
+once the unit layout has passed its report. `syn/macro_params.tcl`
 removes the unit instances' parameters, because a macro has none.
 
 - **Dot unit.** Its grid (`syn/pdn_dot_unit.tcl`) is M1 and M2 rails with M5 and M6 straps every
@@ -122,7 +123,10 @@ removes the unit instances' parameters, because a macro has none.
   and VSS straps on M8, 0.96 um wide every 10.8 um, across the core, with M7 to M8 vias onto every
   unit's M7 pins. Its signals route on M2 to M7 in the channels, on M8 between the straps and on
   M9 over the units. The units sit on a grid in the
-  centre with 80 um channels (`syn/array_macros.tcl`), and the die is sized for 40%.
+  centre with 80 um channels (`syn/array_macros.tcl`), and the die is sized for 40%. The
+  platform sets no RC on M8 and M9, so before extraction the array takes them from
+  `syn/array_rc.tcl` (resistance from the platform's extraction rules, capacitance scaled from
+  M7's by those rules).
 - **Constraints.** Every run uses the 3,125 ps clock. Inputs have a maximum delay of 150 ps and a
   minimum of 20 ps, and outputs a maximum of 150 ps and a minimum of 0 ps, because each unit port
   meets a register of a neighbouring unit. That register sits behind a clock tree like the unit's
@@ -134,7 +138,9 @@ removes the unit instances' parameters, because a macro has none.
   route stages and the final timing see the earliest launch. The
   array's neighbour sits behind the array's tree and a unit's, so its inputs launch at a unit's
   clock pin plus the unit layout's earliest register clock arrival at BC (minimum) and its latest
-  at WC (maximum), read from the unit's report. Hold is repaired to a margin of
+  at WC (maximum), read from the unit's report. One input delay serves both corners, so the
+  array's WC hold is timed against the BC launch and its BC setup against the WC launch, both
+  on the safe side. Hold is repaired to a margin of
   20 ps at both corners.
 - **Report.** After the final report, `syn/pnr_corners.tcl` runs OpenROAD's `check_power_grid` on
   VDD and on VSS and counts the macros with a grid via on both supplies. At each corner it also
@@ -146,7 +152,7 @@ removes the unit instances' parameters, because a macro has none.
   corners, unrouted nets, router DRC violations, the power checks, wall time and peak memory. A
   run passes when every net is routed, the router reports no violation, no slack is negative,
   both power checks pass and every expected macro is on both supplies. A missing report, figure
-  or power line, or a line the script cannot read, fails the run. `make -C syn pnr-corners-UNIT`
+  or power line, a line the script cannot read, or a check with no timed path fails the run. `make -C syn pnr-corners-UNIT`
   runs both scripts again on the final layout in the work folder (`6_final.odb`, `.sdc` and
   `.spef`, and `3_place.sdc`) without a new layout.
 
