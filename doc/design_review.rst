@@ -966,7 +966,8 @@ Each row gives the fix, and the last column says what covers it or that it is st
        or its report names the unit RTL that the abstract came from.
      - Lesser (wrong measurement)
      - ``make pnr-dot`` keeps a SHA-256 digest of the unit sources, taken
-       as its run starts, beside the abstract, and ``make pnr-array`` stops
+       as its run starts, beside the abstract once the layout has passed
+       its report, and ``make pnr-array`` stops
        at once when it is missing or differs from the current sources.
      - The check was run by hand on a work folder with a stale and with a
        matching digest. The present dot unit layout keeps its digest beside

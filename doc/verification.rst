@@ -3441,11 +3441,9 @@ Not covered yet
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
   of one unit.
-* The dot unit layout was made before hold repair saw the input launch at
-  its earliest register (README, Layout). Timed with that launch, it misses
-  hold at WC by 2.2 ps on one input path. bar was laid out with the repair
-  and meets hold with that launch. The 2 x 2 dot array has no finished
-  layout.
+* The 2 x 2 dot array has no finished layout (README, Known issues), so
+  the operand broadcast into the dot units is timed with wires only in
+  the unit layout's own input budget.
 * The synthesized whole block has not been simulated (Netlist
   simulation). Every unit netlist of the present RTL passes from unknown
   state alone. Of the top-level case with one unit as its netlist, only

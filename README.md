@@ -158,15 +158,12 @@ removes the unit instances' parameters, because a macro has none.
 
 | Layout | Cells, area | WC setup / hold slack | BC setup / hold slack | Early-launch input hold, WC / BC | Routing, power | Wall time, peak memory | Measured by |
 |---|---|---|---|---|---|---|---|
-| Dot unit, inputs launched from its register `a_q[0]` (register clock arrival 261.6 to 314.4 ps at WC, 158.3 to 194.0 ps at BC) | 63,264 cells, 8,234.5 um2 | 95.5 ps / 19.1 ps | 1,740.5 ps / 17.9 ps | -2.2 ps (fails) / 3.1 ps, from `s2_shift_q[88]` at 261.6 and 158.3 ps against `a_q[0]` at 282.9 and 173.1 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 8,775 s on 6 threads and 2 router threads, 20.27 GiB peak resident (detailed route 6,431 s, peak 20,754 MB in its log) | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2`, early-launch hold by `make -C syn pnr-corners-dot` on that layout |
+| Dot unit, inputs launched from its register `a_q[0]` and hold repaired against its earliest register (register clock arrival 261.2 to 314.8 ps at WC, 157.2 to 194.3 ps at BC) | 65,156 cells, 8,372.4 um2 | 93.0 ps / 23.6 ps | 1,737.1 ps / 14.2 ps | 22.4 ps / 18.9 ps, from the earliest register at 261.2 and 157.2 ps against `a_q[0]` at 282.7 and 172.8 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 9,378 s on 6 threads and 2 router threads, 20.77 GiB peak resident, reached in the detailed route (6,332 s) | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2` |
 | 2 x 2 dot array from that unit's abstract | not finished (Known issues) | | | not timed (inputs launched from the unit's arrivals) | | | `make pnr-array` |
 | bar at 4 barriers, inputs launched from its own register and hold repaired against its earliest register (register clock arrival 108.8 to 123.7 ps at WC, 59.4 to 69.8 ps at BC) | 8,064 cells, 957.0 um2 | 10.2 ps / 41.4 ps | 1,582.6 ps / 27.0 ps | 41.9 ps / 28.0 ps, from the earliest register at 108.8 and 59.4 ps against 111.5 and 61.6 ps | every net routed, 0 DRC violations, VDD and VSS checks pass with 0 unconnected instances and shapes | 1,469 s on 2 threads, 3.27 GB | `make pnr-bar PNR_CORES=2` |
 
-The unit layout is of the current unit RTL (its digest matches), so `make pnr-array` takes its
-abstract. It was made before the flow repaired hold against the earliest launch, and the
-early-launch check was then run on it with `make -C syn pnr-corners-dot`. It fails that check at
-WC (Known issues), so `make pnr-dot` fails on this layout. bar was laid out again with the
-repair.
+Both unit layouts were made with hold repaired against the earliest launch. The dot unit layout
+is of the current unit RTL (its digest matches), so `make pnr-array` takes its abstract.
 
 | Unit | Cells | Measured by |
 |---|---|---|
@@ -367,9 +364,9 @@ netlist-top` that builds it, around the same libraries.
 | Cells of the whole block after synthesis, ASAP7 | 6,340,540 and 192 RAM macros: 64 dot units 3,785,792, seq 967,494, epi 463,695, opc 357,244, cmd 234,634, tmem 192,829, acc 154,460, tdma 142,620, bar 41,473, top-level glue 299 | | `make synth` |
 | `make synth` from an empty work folder, 3 jobs (the default `NUM_CORES=3`), beside the placement of the array layout and test jobs | 3,347 s wall time, 13.4 GB peak of its largest process (the timer, 647 s). Unit synthesis 42 minutes for opc (9.2 GB), 28 for seq (3.1 GB) and 26 for epi (3.0 GB) | | `make synth` |
 | seq in generic gates, an estimate before technology mapping | 446,509 gates, 97,606 of them flops, 78,418 of those in the operand buffer. The generic synthesis took 103 s inside `make synth` | | `make synth` |
-| Dot unit laid out alone, ASAP7, 3,125 ps, routed on M2 to M7 with M7 power pins, inputs launched from one of its own registers (Layout) | 63,264 cells, 8,234.5 um2, worst setup slack 95.5 ps (WC) and 1,740.5 ps (BC), worst hold slack 19.1 ps (WC) and 17.9 ps (BC), every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-dot` |
-| Dot unit layout above, hold of its input paths with the inputs launched from its earliest register (`make -C syn pnr-corners-dot` on that layout) | -2.2 ps at WC (`a_i[443]` into `a_q[443]`), 3.1 ps at BC | 0 ps or more | `make -C syn pnr-corners-dot` |
-| Dot unit layout run as above, 6 threads and 2 detailed-route threads, beside bar's layout and test jobs of other work | 8,775 s wall time, 20.27 GiB peak resident (detailed route 6,431 s, 20,754 MB peak in its log) | fits in 24 GB | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2` |
+| Dot unit laid out alone, ASAP7, 3,125 ps, routed on M2 to M7 with M7 power pins, inputs launched from one of its own registers and hold repaired against its earliest register (Layout) | 65,156 cells, 8,372.4 um2, worst setup slack 93.0 ps (WC) and 1,737.1 ps (BC), worst hold slack 23.6 ps (WC) and 14.2 ps (BC), every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-dot` |
+| Dot unit layout above, hold of its input paths with the inputs launched from its earliest register | 22.4 ps at WC, 18.9 ps at BC | 0 ps or more | `make pnr-dot` |
+| Dot unit layout run as above, 6 threads and 2 detailed-route threads, beside test jobs and a CI run in its last minutes | 9,378 s wall time, 20.77 GiB peak resident (detailed route 6,332 s, 21,784 MB peak in its log) | fits in 24 GB | `make pnr-dot PNR_CORES=6 PNR_ROUTE_CORES=2` |
 | 2 x 2 dot array from that unit's abstract, inputs launched at a unit's clock pin plus the unit's register clock arrivals | not finished (Known issues) | 0 ps or more, none unrouted, none, every instance connected | `make pnr-array` |
 | bar at 4 barriers laid out, ASAP7, 3,125 ps, inputs launched from one of its own registers and hold repaired against its earliest register | 8,064 cells, 957.0 um2, worst setup slack 10.2 ps (WC) and 1,582.6 ps (BC), worst hold slack 41.4 ps (WC) and 27.0 ps (BC), no negative slack, every net routed, no router DRC violation, VDD and VSS power checks pass | 0 ps or more, none unrouted, none, every instance connected | `make pnr-bar` |
 | bar layout above, hold of its input paths with the inputs launched from its earliest register | 41.9 ps at WC, 28.0 ps at BC | 0 ps or more | `make pnr-bar` |
@@ -458,16 +455,6 @@ netlist-top` that builds it, around the same libraries.
   again. Its M8 grid was checked in a trial on an abstract of the placed unit, where every one
   of the four units had M7 to M8 vias on all 15 of its VDD pins and all 15 of its VSS pins, and
   `check_power_grid` has not run to the end on the array.
-- The dot unit layout fails the early-launch hold check of its report at WC. With its inputs
-  launched from its earliest register (`s2_shift_q[88]`, 261.6 ps) instead of `a_q[0]`
-  (282.9 ps), the path from `a_i[443]` into `a_q[443]` has a hold slack of -2.2 ps. At BC the
-  figure is 3.1 ps (158.3 against 173.1 ps). This was measured with `make -C syn
-  pnr-corners-dot` on the finished layout, which was made before the flow repaired hold against
-  the earliest launch (Layout). The unit was run with that repair from the placement of this
-  layout up to global route only. On global route parasitics its early-launch input hold slack
-  is then 20.9 ps at WC and 26.1 ps at BC, against 2.2 and 6.9 ps at the same stage of this
-  layout, and hold repair added 2,599 buffers instead of 707. Its detailed route has not run
-  with the repair, so `make pnr-dot` has no passing layout of the present flow.
 - `make pnr` lays out only the dot unit, the 2 x 2 dot array and bar. cmd, tdma, tmem, acc, epi,
   opc and seq are not laid out at any size (Layout gives the reason), so their timing with wires,
   clock trees and hold repair is known only from `make synth`, before placement.
