@@ -3441,9 +3441,7 @@ Not covered yet
   and the buffering of resets and of the operand fan-out to the 64 dot
   units are not in its figures, and the dot units enter as a timing model
   of one unit.
-* The 2 x 2 dot array has no finished layout (README, Known issues), so
-  the operand broadcast into the dot units is timed with wires only in
-  the unit layout's own input budget.
+* The 2 x 2 dot array has no finished layout (README, Known issues).
 * The synthesized whole block has not been simulated (Netlist
   simulation). Every unit netlist of the present RTL passes from unknown
   state alone. Of the top-level case with one unit as its netlist, only
