@@ -68,16 +68,10 @@ SymbiYosys, and Python 3.11 or later with the packages pinned in `dv/requirement
 make lint test elab coverage formal mutants
 ```
 
-On two cores (`taskset -c 0,1 .ci/run`, on a clean clone with an empty HOME) this passed in
-2,932 s, 49 minutes, against the half-hour aim: lint 149 s, tests 1,547 s, elaboration 560 s,
-coverage 11 s, proofs 233 s and mutants 403 s. The tree then held every test case, the
-accumulator chain cases included, but not yet the Verible format check (Known issues). The cases
-of store ordering at 2^40, of a store taken in the cycle of a write error and of LOAD and STORE
-burst shapes came later. Run as cases of `make test` under `taskset -c 0,1`, with their builds
-ready, they add 2.9 minutes of wall time and 4.6 CPU-minutes (38 cases, 31 top-level and 7 of the tdma unit test). The five random sweeps
-of burst shapes, store ordering and write errors came after that. Run the same way, with the
-rule tests they changed, they add 21.3 s of wall time and 30.8 s of CPU time. The whole run on eight
-cores, beside a trial route of the array, passed in 1,131 s (699 passed, two known failures).
+The latest run of `.ci/run` on a clean clone with an empty HOME used all eight cores and passed in
+1,318 s (717 passed, two known failures). The last two-core run (`taskset -c 0,1 .ci/run`), on an
+older tree of 634 tests, passed in 2,932 s against the half-hour aim, and the cases added since
+then take about 4.5 minutes more on two cores (Measured results).
 
 | Target | What it runs |
 |---|---|
@@ -380,20 +374,9 @@ netlist-top` that builds it, around the same libraries.
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass, on the present netlist | every result equal to the model | `make netlist-top` |
 | Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model, on netlists of earlier RTL. Again on the present netlists, with tdma as netlist only: pass | every result equal to the model | `make netlist-top`, `make netlist-top NETLISTS=tdma` |
 | Top-level case as above with seq as netlist, in eight libraries | pass, checked against the model, in one `make netlist-top NETLISTS=seq` run with the wrapper copies, on the netlist before the accumulator write register: libraries 1.87 to 2.25 GiB each, built two at a time beside a CI run, top level 2.30 GiB in 679 s, case 4 s. The ten dot unit cases that the target runs after it were stopped unfinished | every result equal to the model | `make netlist-top NETLISTS=seq` |
-| CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores at nice 10 beside the dot unit layout and other test runs, every current test case but without the Verible format check | 2,932 s (49 minutes), passed: environment 32 s, lint 149 s, tests 1,547 s (634 passed, six known failures), elaboration 560 s, coverage 11 s, proofs 233 s (20 passed), mutants 403 s (27 killed, 3 proved equivalent, one copy); 4,929 s user CPU time, largest process 3.9 GB | half an hour (aim) | `taskset -c 0,1 .ci/run` |
-| CI run as above with the Verible format check, held ahead of elaboration while the dot unit's detailed route held 19 GB | lint 175 s, tests 1,611 s (634 passed, six known failures); ended unfinished after 25 minutes of waiting, so elaboration, coverage, proofs and mutants did not run | half an hour (aim) | `taskset -c 0,1 .ci/run` |
-| CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores of a shared machine | 3,409 s (57 minutes), passed: lint 234 s, tests 1,956 s, elaboration 597 s, coverage 10 s, proofs 150 s, mutants 437 s | half an hour (aim) | `taskset -c 0,1 .ci/run` |
-| CI run as above on four cores, with a layout on the other four | 1,908 s (32 minutes), passed: lint 708 s (slowed while the layout took nearly all memory), tests 723 s, elaboration 211 s, coverage 9 s, proofs 59 s, mutants 181 s | | `taskset -c 0-3 .ci/run` |
-| LOAD progress proof and its covers, added since the CI runs above, on two cores with two workers beside other jobs | 131 s wall time, passed, 82 s and 23 s of process time | | `make formal` cases run with `taskset -c 0,1` |
-| Top-level and unit cases added since the two-core run, on two cores with two workers | 284 s of test time, about 2.5 minutes of a two-core run | | `make test` cases run with `taskset -c 0,1` |
-| CI run as above on all eight cores, two of them still running synthesis | 1,466 s (24 minutes), passed: lint 93 s, tests 784 s, elaboration 275 s, coverage 9 s, proofs 82 s, mutants 200 s | half an hour (aim) | `.ci/run` |
-| CI run as above on six cores (`taskset -c 0-5`), with the dot array layout and the two-core measurement below on the other two | 1,714 s (29 minutes), passed: tests 1,055 s (590 passed, two known failures), proofs 78 s, mutants 184 s (three copies) | half an hour (aim) | `taskset -c 0-5 .ci/run` |
-| Top-level and unit cases added since the four-core run, on two cores with two workers, beside the dot array layout | 1,240 s wall time, 1,628 s of test time, about 14 minutes more for a two-core run, which makes it about 73 minutes. The decode matrices of the three reduced builds took 1,504 s of it, because a reduced top-level build was then compiled at `-O0` | half an hour (aim) | `make test` cases run with `taskset -c 6,7` |
-| The six cases of the three reduced builds (decode matrix and build test each), from cold builds and an empty compiler cache, on two cores with two workers | 654 s wall time with the reduced builds at `-O0`, 243 s at `-Og`, which takes about 7 minutes off the two-core estimate above (about 66 minutes, not run as a whole) | | `make test` cases `test_port.py::test_port_reduced_build` and `test_builds.py` alone, `pytest -n 2` with `taskset -c 6,7` |
-| CI run as above on four cores (`taskset -c 0-3`), with the port registers of the dot unit and the cases added for them, beside netlist simulation on the other four | 1,494 s (25 minutes), passed: tests 827 s (612 passed, two known failures), proofs 69 s, mutants 222 s (two copies) | half an hour (aim) | `taskset -c 0-3 .ci/run` |
-| CI run as above on all eight cores, with the seq netlist libraries building beside it on two jobs, after the soaks, the LOAD progress proofs and the netlist library changes | 1,151 s (19 minutes), passed: tests 524 s (621 passed, six known failures), proofs 106 s, mutants 156 s (four copies), coverage 98.5% of lines and 99.0% of branches | half an hour (aim) | `.ci/run` |
-| CI run as above on all eight cores, on the tree with the registered accumulator write, the reset hold from time zero and the Verible format check, beside the 2 x 2 array layout | 992 s (17 minutes), passed: tests 653 passed and two known failures in 459 s, proofs 20 passed, mutants 27 killed and 3 proved equivalent; largest process 3.8 GB | half an hour (aim) | `.ci/run` |
-| CI run as above on all eight cores, on the tree with the burst, store order and write error sweeps and the early-launch hold repair, beside a trial route of the 2 x 2 array | 1,131 s (19 minutes), passed: tests 699 passed and two known failures in 531 s, mutants 29 killed and 1 proved equivalent in 141 s; largest process 3.8 GB | half an hour (aim) | `.ci/run` |
+| CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, all eight cores, beside the last steps of the dot unit layout and the start of the array layout | 1,318 s (22 minutes), passed: tests 717 passed and two known failures in 691 s, proofs 22 passed in 107 s, mutants 29 killed and 1 proved equivalent in 163 s (four copies); largest process 3.8 GB | half an hour (aim) | `.ci/run` |
+| CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores at nice 10 beside the dot unit layout and other test runs, on an older tree of 634 tests without the Verible format check | 2,932 s (49 minutes), passed: environment 32 s, lint 149 s, tests 1,547 s (634 passed, six known failures), elaboration 560 s, coverage 11 s, proofs 233 s (20 passed), mutants 403 s (27 killed, 3 proved equivalent, one copy); 4,929 s user CPU time, largest process 3.9 GB | half an hour (aim) | `taskset -c 0,1 .ci/run` |
+| Cases added since that two-core run, each group timed on two cores with its build ready | about 4.5 minutes of wall time in all: 174 s for the store ordering, write error and burst shape cases, 21 s for the random sweeps, and 76 s for the bank-stride and address cases, the write tag harness and its proof, and the model tests | | `make test` and `make formal` cases run with `taskset -c 0,1` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | at most 592 cycles (Interface, Store from the accumulator) | `make test` (epilogue unit test) |
 | 128 KiB LOAD at 160-cycle latency | 58.3 bytes per cycle | | `make test` (tdma unit test) |
 | 64 x 256 raw STORE_ACC | 1,206 cycles | | `make test` (tdma unit test) |
@@ -514,12 +497,10 @@ netlist-top` that builds it, around the same libraries.
   the cycle watchdog of `load_fill_both_sides`, which is set to 1,000 cycles, about eight
   times the length of the case, because the load never finishes.
 - CI misses its half-hour aim on two cores. `taskset -c 0,1 .ci/run` passed in 2,932 s
-  (49 minutes) on every current test case, before the Verible format check was added, and the
-  tests took 1,547 s of it. A run with the format check passed lint (175 s) and tests (1,611 s)
-  but was then held ahead of elaboration for lack of memory on the shared machine, and ended
-  unfinished. The suite
-  keeps both cores busy, so only less CPU time can shorten it (Verification, Run time). The last
-  runs on four to eight cores, on earlier trees, stayed within the aim.
+  (49 minutes) on an older tree of 634 tests, and the cases added since then take about 4.5
+  minutes more on two cores, measured group by group. The suite keeps both cores busy, so only
+  less CPU time can shorten it (Verification, Run time). The latest run on eight cores passed in
+  22 minutes.
 - Survivors of `make mutants` are proved equivalent by SymbiYosys miter proofs instead of eqy or
   mcy, which the requirements name. Verification (Mutation testing) gives the reason.
 - A barrier wait reads the level of the phase bit, so two completions of a barrier ahead of a
