@@ -622,9 +622,9 @@ that no test reaches yet is listed, with its reason, in
 same way as a known test failure. It is reported but does not fail the
 run, and once a run hits it the script fails until the entry is removed.
 
-The table gives the figures of the ``make test`` run (699 passed, two
+The table gives the figures of the ``make test`` run (717 passed, two
 known failures) of an eight-core CI run on the present tree, read by
-``make coverage``: 386 runs of the unit and top-level testbenches, the full
+``make coverage``: 395 runs of the unit and top-level testbenches, the full
 dot array and the default top-level build included. The reduced top-level
 builds are built without coverage and add nothing. Every unit is above 90%
 of lines and of branches, and every bin of the 50 cover points was hit.
