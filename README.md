@@ -423,20 +423,22 @@ netlist-top` that builds it, around the same libraries.
   and their data and bursts are right. A 2 KiB LOAD of 16-byte rows at stride 64 takes 304
   cycles from acceptance to retirement, against 213 at a conflict-free stride, and the other
   three shapes lose at most 29 cycles. The cases log the rate and do not check it.
-- The 2 x 2 dot array (`make pnr-array`) has no finished layout from the routed unit. A run
-  with its signals on M2 to M7 alone, from the present unit abstract and input launch, met setup
-  after clock tree synthesis (3,292 hold buffers added) but kept 4,632 overflows in the channels
-  after 15 of the global router's 30 iterations, and it was stopped in the 18th, after 81
-  minutes of global route. From that run's clock tree stage we ran the global route again with
-  M8 and M9 added (the flow's `do-grt` step, the layers set again before it because the flow
-  keeps those of the floorplan). It routed without overflow in 7 minutes. On the global route's
-  parasitics 815 endpoints then fell below the 20 ps hold margin, the worst a unit input at
-  -99.5 ps (`a_i[206]` of unit (1,1)), and the trial was stopped during that hold repair, before
-  its detailed route. The layer change is in `syn/config.mk`, but no `make pnr-array` has run
-  with it from the floorplan. The dot unit abstract will
-  change with the unit's next layout (early-launch hold repair), so the array must then run
-  again. Its M8 grid was checked in a trial on an abstract of the placed unit, where every one
-  of the four units had M7 to M8 vias on all 15 of its VDD pins and all 15 of its VSS pins, and
+- The 2 x 2 dot array (`make pnr-array`) has no finished layout. Two runs with its signals on M2
+  to M7 alone stalled in global route, the later one with 4,632 overflows in the channels after
+  15 of the router's 30 extra iterations, stopped after 81 minutes of global route. A trial
+  global route with M8 and M9 added, from that run's clock tree stage, routed without overflow
+  in 7 minutes, but M8 and M9 then had no RC in the estimate, and 815 endpoints fell below the
+  20 ps hold margin, the worst a unit input at -99.5 ps (`a_i[206]` of unit (1,1)). The present
+  run, from the present unit abstract with M8 and M9 and their RC (`syn/array_rc.tcl`), met
+  setup after clock tree synthesis (worst setup slack 1,658.9 ps, 1,282 hold endpoints repaired
+  with 2,400 buffers) and was stopped unfinished in its global route, in the sixth of the 30
+  extra iterations against overflow (9 minutes of global route, 41 minutes of run time in all,
+  `make pnr-array PNR_CORES=4`). The best figure of the array is
+  therefore that trial's overflow-free global route. Most of the array's hold repair comes from
+  its one input delay for both corners (Layout, Constraints), which times WC hold against the
+  BC launch, 104.0 ps early with the present unit's arrivals (261.2 against 157.2 ps). Its M8
+  grid was checked in a trial on an abstract of the placed unit, where every one of the four
+  units had M7 to M8 vias on all 15 of its VDD pins and all 15 of its VSS pins, and
   `check_power_grid` has not run to the end on the array.
 - `make pnr` lays out only the dot unit, the 2 x 2 dot array and bar. cmd, tdma, tmem, acc, epi,
   opc and seq are not laid out at any size (Layout gives the reason), so their timing with wires,
