@@ -3060,8 +3060,7 @@ CI runs ``make lint test elab coverage formal mutants``.
 Run time
 ~~~~~~~~
 
-The latest full run of ``.ci/run`` used all eight cores of the shared
-machine and passed within the half-hour aim (README, Measured results).
+The README gives the eight-core runs of ``.ci/run`` (Build and test).
 
 The last two-core run is older. We ran ``.ci/run`` on a clean clone of the
 repository with a new, empty HOME, restricted to two cores at nice 10
