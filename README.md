@@ -115,8 +115,8 @@ the ones after it. `make synth` synthesizes and times the whole block at full si
 | seq | full size | `pnr-seq` |
 
 Only the dot unit, bar and the lane, maximum and packer blocks of epi have been laid out to a
-passing report. The other layouts stopped at the stages that the table of best stages below
-gives, so `make pnr` fails (Known issues).
+passing report. The table below gives the best stage of each of the others, and `make pnr`
+fails (Known issues).
 
 The dot array is laid out hierarchically. `make pnr-dot` lays out `ywm_dot_unit` alone and writes
 its abstract (LEF and a Liberty model per corner) with the flow's `generate_abstract` step.
@@ -241,7 +241,7 @@ The other layouts stopped short of a routed layout. The best stage of each:
 |---|---|---|---|---|
 | 2 x 2 dot array | 4 unit macros and the array's own cells | clock tree synthesis, from an abstract written at the global route stage of a unit layout of the present unit RTL and configuration, whose run did not finish | 4,787 endpoints below the hold margin at WC, 5,660 hold buffers inserted, worst hold slack still -220.2 ps (`err_q[0]`), total -15.8 ns | the resizer's buffer limit, so the run failed in clock tree synthesis |
 | cmd | 95,990 | global route, no overflow | worst setup slack 936.4 ps at WC, worst hold 20.05 ps at BC, 1,261 hold buffers, 2.55 GB | detailed route not run |
-| tdma | 120,382 | global route, no overflow | worst setup / hold slack 409.5 / 30.1 ps at WC and 1,821.1 / 20.0 ps at BC, 3,041 hold buffers, 3.15 GB | detailed route ended by the kernel at 16.36 GB in its first pass, with the rest of the machine's 24 GB held by other work that was not recorded |
+| tdma | 120,382 | global route, no overflow | worst setup / hold slack 409.5 / 30.1 ps at WC and 1,821.1 / 20.0 ps at BC, 3,041 hold buffers, 3.15 GB | detailed route ended by the kernel at 16.36 GB in its first pass. What else ran on the 24 GB machine then was not recorded |
 | tmem | 192,829 and 64 banks | floorplan, every bank on both supplies | die 529.2 um square | placement not run |
 | acc | 154,460 and 128 banks | placement | worst setup slack 1,181.8 ps with ideal clock, 237,821 instances at 47%, 2.42 GB | clock tree and route not run |
 | epi block `ywm_epi_vec` | 91,278 | synthesis | | not laid out |
@@ -506,24 +506,17 @@ netlist-top` that builds it, around the same libraries.
   and their data and bursts are right. A 2 KiB LOAD of 16-byte rows at stride 64 takes 304
   cycles from acceptance to retirement, against 213 at a conflict-free stride, and the other
   three shapes lose at most 29 cycles. The cases log the rate and do not check it.
-- `make pnr` fails: of its layouts only the dot unit, bar and the lane, maximum and packer blocks
-  of epi have passed. The others have no routed layout and stopped where the table of best
-  stages in Layout gives:
-  - the 2 x 2 dot array failed in clock tree synthesis at the resizer's buffer limit (the item
-    on the array below)
-  - cmd reached a global route without overflow at 2.55 GB, and its detailed route was not run
-  - tdma reached a global route without overflow, and its detailed route was ended by the kernel
-    at 16.36 GB, about 10% into its first pass
-  - acc reached placement, and its clock tree and route were not run
-  - tmem reached its floorplan, and its placement was not run
-  - the epi block `ywm_epi_vec` was synthesized and not laid out, and epi, opc and seq were not
-    laid out
-
-  tdma's is the only detailed route of these that ran. The kernel ends a process when the
-  machine's memory runs out, and 16.36 GB is well short of its 24 GB, so other work held the
-  rest. What that work was and how much it held were not recorded, and the run does not show
-  how much memory tdma's route needs alone. cmd and tdma stay past 90,000 cells at their
-  layout sizes, and tmem, acc, epi, opc and seq have no size parameter.
+- `make pnr` fails. Of its layouts only bar and the lane, maximum and packer blocks of epi have
+  passed on the present configuration, and the dot unit on an earlier one. The route of the dot
+  unit layout of the present configuration was ended twice by the kernel while another layout
+  ran beside it. The others stopped at the stages of the table of best stages in Layout. The
+  2 x 2 dot array failed in clock tree synthesis at the resizer's buffer limit (its own item
+  below). cmd and tdma reached a global route without overflow, acc placement and tmem its
+  floorplan, and the epi block `ywm_epi_vec` was synthesized. The stages after those were not
+  run, apart from tdma's detailed route, which the kernel ended at 16.36 GB about 10% into its
+  first pass. What else ran on the 24 GB machine then was not recorded, and the run does not
+  show how much memory that route needs alone. epi, which needs the four block abstracts, opc
+  and seq have not been laid out.
 - The layout report does not look for opens beyond the router's own unrouted and DRC counts. The
   disconnected mark that OpenROAD's antenna check leaves on a net read 7,134 nets on the epi lane
   layout inside the flow and 0 on the same layout loaded again, so it depends on what ran before
@@ -591,8 +584,9 @@ netlist-top` that builds it, around the same libraries.
 - CI misses its half-hour aim on two cores. `taskset -c 0,1 .ci/run` passed in 2,932 s
   (49 minutes) on an older tree of 634 tests, and the cases added since then take about 4.5
   minutes more on two cores, measured group by group. The suite keeps both cores busy, so only
-  less CPU time can shorten it (Verification, Run time). Build and test gives the eight-core
-  runs.
+  less CPU time can shorten it (Verification, Run time). On eight cores the latest run, beside
+  four layouts, passed in 3,616 s, and an earlier one of the same tests in 1,318 s (Build and
+  test).
 - Survivors of `make mutants` are proved equivalent by SymbiYosys miter proofs instead of eqy or
   mcy, which the requirements name. Verification (Mutation testing) gives the reason.
 - A barrier wait reads the level of the phase bit, so two completions of a barrier ahead of a
