@@ -3061,7 +3061,7 @@ Run time
 ~~~~~~~~
 
 The eight-core runs of ``.ci/run`` are in the README (Build and test).
-The last two-core run is older than both. We ran ``.ci/run`` on a clean
+The last complete two-core run is older than both. We ran ``.ci/run`` on a clean
 clone of the repository with a new, empty HOME, restricted to two cores at nice 10
 (``taskset -c 0,1 .ci/run``, under GNU time), on the 8-core, 24 GB machine.
 The tree held 634 passing tests, but not the Verible format check of

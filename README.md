@@ -114,9 +114,9 @@ the ones after it. `make synth` synthesizes and times the whole block at full si
 | opc | full size | `pnr-opc` |
 | seq | full size | `pnr-seq` |
 
-Only the dot unit, bar and the lane, maximum and packer blocks of epi have been laid out to a
-passing report. The table below gives the best stage of each of the others, and `make pnr`
-fails (Known issues).
+Only bar and the lane, maximum and packer blocks of epi have been laid out to a passing report
+on the present configuration, and the dot unit on an earlier one. The table below gives the best
+stage of each of the others, and `make pnr` fails (Known issues).
 
 The dot array is laid out hierarchically. `make pnr-dot` lays out `ywm_dot_unit` alone and writes
 its abstract (LEF and a Liberty model per corner) with the flow's `generate_abstract` step.
@@ -239,6 +239,7 @@ The other layouts stopped short of a routed layout. The best stage of each:
 
 | Layout | Cells after the flow's synthesis | Best stage reached | Figures there | Why it stopped |
 |---|---|---|---|---|
+| Dot unit, present configuration | not recorded | global route, where the abstract that the array runs from was written | | route ended twice by the kernel while another layout ran beside it |
 | 2 x 2 dot array | 4 unit macros and the array's own cells | clock tree synthesis, from an abstract written at the global route stage of a unit layout of the present unit RTL and configuration, whose run did not finish | 4,787 endpoints below the hold margin at WC, 5,660 hold buffers inserted, worst hold slack still -220.2 ps (`err_q[0]`), total -15.8 ns | the resizer's buffer limit, so the run failed in clock tree synthesis |
 | cmd | 95,990 | global route, no overflow | worst setup slack 936.4 ps at WC, worst hold 20.05 ps at BC, 1,261 hold buffers, 2.55 GB | detailed route not run |
 | tdma | 120,382 | global route, no overflow | worst setup / hold slack 409.5 / 30.1 ps at WC and 1,821.1 / 20.0 ps at BC, 3,041 hold buffers, 3.15 GB | detailed route ended by the kernel at 16.36 GB in its first pass. What else ran on the 24 GB machine then was not recorded |
@@ -507,16 +508,14 @@ netlist-top` that builds it, around the same libraries.
   cycles from acceptance to retirement, against 213 at a conflict-free stride, and the other
   three shapes lose at most 29 cycles. The cases log the rate and do not check it.
 - `make pnr` fails. Of its layouts only bar and the lane, maximum and packer blocks of epi have
-  passed on the present configuration, and the dot unit on an earlier one. The route of the dot
-  unit layout of the present configuration was ended twice by the kernel while another layout
-  ran beside it. The others stopped at the stages of the table of best stages in Layout. The
-  2 x 2 dot array failed in clock tree synthesis at the resizer's buffer limit (its own item
-  below). cmd and tdma reached a global route without overflow, acc placement and tmem its
-  floorplan, and the epi block `ywm_epi_vec` was synthesized. The stages after those were not
-  run, apart from tdma's detailed route, which the kernel ended at 16.36 GB about 10% into its
-  first pass. What else ran on the 24 GB machine then was not recorded, and the run does not
-  show how much memory that route needs alone. epi, which needs the four block abstracts, opc
-  and seq have not been laid out.
+  passed on the present configuration, and the dot unit on an earlier one. The others stopped at
+  the best stages that Layout gives, and the 2 x 2 dot array failed in clock tree synthesis (its
+  own item below). Only two of them ran a stage past their best. The kernel ended the route of
+  the dot unit on the present configuration twice while another layout ran beside it, and tdma's
+  detailed route at 16.36 GB, about 10% into its first pass. What else ran beside tdma's route
+  was not recorded. Neither run shows how much memory the route needs alone. epi, opc and seq
+  have not been laid out. epi needs the abstracts of its four blocks, and `ywm_epi_vec` has only
+  been synthesized.
 - The layout report does not look for opens beyond the router's own unrouted and DRC counts. The
   disconnected mark that OpenROAD's antenna check leaves on a net read 7,134 nets on the epi lane
   layout inside the flow and 0 on the same layout loaded again, so it depends on what ran before
@@ -581,12 +580,12 @@ netlist-top` that builds it, around the same libraries.
   which fails on `outstanding_matches`, not on a check of the testbench. Row 9 is caught by
   the cycle watchdog of `load_fill_both_sides`, which is set to 1,000 cycles, about eight
   times the length of the case, because the load never finishes.
-- CI misses its half-hour aim on two cores. `taskset -c 0,1 .ci/run` passed in 2,932 s
+- CI misses its half-hour aim on two cores, and on eight cores beside four layouts. On eight
+  cores the latest run, beside four layouts, passed in 3,616 s, and an earlier one of the same
+  tests, beside less load, in 1,318 s (Build and test). `taskset -c 0,1 .ci/run` passed in 2,932 s
   (49 minutes) on an older tree of 634 tests, and the cases added since then take about 4.5
   minutes more on two cores, measured group by group. The suite keeps both cores busy, so only
-  less CPU time can shorten it (Verification, Run time). On eight cores the latest run, beside
-  four layouts, passed in 3,616 s, and an earlier one of the same tests in 1,318 s (Build and
-  test).
+  less CPU time can shorten it (Verification, Run time).
 - Survivors of `make mutants` are proved equivalent by SymbiYosys miter proofs instead of eqy or
   mcy, which the requirements name. Verification (Mutation testing) gives the reason.
 - A barrier wait reads the level of the phase bit, so two completions of a barrier ahead of a
