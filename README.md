@@ -513,7 +513,7 @@ netlist-top` that builds it, around the same libraries.
   own item below). Only two of them ran a stage past their best. The kernel ended the route of
   the dot unit on the present configuration twice while another layout ran beside it, and tdma's
   detailed route at 16.36 GB, about 10% into its first pass. What else ran beside tdma's route
-  was not recorded. Neither run shows how much memory the route needs alone. epi, opc and seq
+  was not recorded. Neither run shows how much memory its route needs alone. epi, opc and seq
   have not been laid out. epi needs the abstracts of its four blocks, and `ywm_epi_vec` has only
   been synthesized.
 - The layout report does not look for opens beyond the router's own unrouted and DRC counts. The
@@ -580,9 +580,9 @@ netlist-top` that builds it, around the same libraries.
   which fails on `outstanding_matches`, not on a check of the testbench. Row 9 is caught by
   the cycle watchdog of `load_fill_both_sides`, which is set to 1,000 cycles, about eight
   times the length of the case, because the load never finishes.
-- CI misses its half-hour aim on two cores, and on eight cores beside four layouts. On eight
-  cores the latest run, beside four layouts, passed in 3,616 s, and an earlier one of the same
-  tests, beside less load, in 1,318 s (Build and test). `taskset -c 0,1 .ci/run` passed in 2,932 s
+- CI misses its half-hour aim on two cores, and the latest eight-core run missed it too, passing
+  in 3,616 s beside four layouts. An earlier eight-core run of the same tests, beside less load,
+  passed in 1,318 s (Build and test). `taskset -c 0,1 .ci/run` passed in 2,932 s
   (49 minutes) on an older tree of 634 tests, and the cases added since then take about 4.5
   minutes more on two cores, measured group by group. The suite keeps both cores busy, so only
   less CPU time can shorten it (Verification, Run time).
