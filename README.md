@@ -68,12 +68,12 @@ SymbiYosys, and Python 3.11 or later with the packages pinned in `dv/requirement
 make lint test elab coverage formal mutants
 ```
 
-The latest run of `.ci/run` on a clean clone with an empty HOME used all eight cores beside four
-layouts and passed in 3,616 s (717 passed, two known failures). An earlier run of the same RTL
-and tests, beside the last steps of the dot unit layout and the start of the array layout, passed
-in 1,318 s. The last two-core run (`taskset -c 0,1 .ci/run`), on an
-older tree of 634 tests, passed in 2,932 s against the half-hour aim, and the cases added since
-then take about 4.5 minutes more on two cores (Measured results).
+The latest run of `.ci/run` on a clean clone with an empty HOME used all eight cores with no other
+jobs beside it and passed in 817 s (717 passed, two known failures). An earlier run of the same
+RTL and tests, beside four layouts, passed in 3,616 s. The last two-core run
+(`taskset -c 0,1 .ci/run`), on an older tree of 634 tests, passed in 2,932 s against the
+half-hour aim, and the cases added since then take about 4.5 minutes more on two cores
+(Measured results).
 
 | Target | What it runs |
 |---|---|
@@ -457,8 +457,8 @@ netlist-top` that builds it, around the same libraries.
 | Synthesized dot unit behind the RTL opc, ten cases of the dot unit test, Verilator | all ten pass, on the present netlist | every result equal to the model | `make netlist-top` |
 | Top-level case `store_acc_n8_unaligned_start` with cmd, bar, tdma, tmem, opc, acc, epi and the 64 dot units each in turn as netlist, Verilator | all eight pass, each checked against the model, on netlists of earlier RTL. Again on the present netlists, with tdma as netlist only: pass | every result equal to the model | `make netlist-top`, `make netlist-top NETLISTS=tdma` |
 | Top-level case as above with seq as netlist, in eight libraries | pass, checked against the model, in one `make netlist-top NETLISTS=seq` run with the wrapper copies, on the netlist before the accumulator write register: libraries 1.87 to 2.25 GiB each, built two at a time beside a CI run, top level 2.30 GiB in 679 s, case 4 s. The ten dot unit cases that the target runs after it were stopped unfinished | every result equal to the model | `make netlist-top NETLISTS=seq` |
+| CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, all eight cores, no other jobs | 817 s (14 minutes), passed: tests 717 passed and two known failures in 388 s, proofs 22 passed in 63 s, mutants 29 killed and 1 proved equivalent in 112 s (four copies); 4,129 s user CPU time, largest process 3.66 GiB | half an hour (aim) | `.ci/run` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, all eight cores, beside four layouts on two threads each | 3,616 s (60 minutes), passed: tests 717 passed and two known failures in 2,687 s, proofs 22 passed in 136 s, mutants 29 killed and 1 proved equivalent in 237 s (four copies) | half an hour (aim) | `.ci/run` |
-| CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, all eight cores, beside the last steps of the dot unit layout and the start of the array layout | 1,318 s (22 minutes), passed: tests 717 passed and two known failures in 691 s, proofs 22 passed in 107 s, mutants 29 killed and 1 proved equivalent in 163 s (four copies); largest process 3.8 GB | half an hour (aim) | `.ci/run` |
 | CI run (`make lint test elab coverage formal mutants`) on a clean clone with an empty HOME, two cores at nice 10 beside the dot unit layout and other test runs, on an older tree of 634 tests without the Verible format check | 2,932 s (49 minutes), passed: environment 32 s, lint 149 s, tests 1,547 s (634 passed, six known failures), elaboration 560 s, coverage 11 s, proofs 233 s (20 passed), mutants 403 s (27 killed, 3 proved equivalent, one copy); 4,929 s user CPU time, largest process 3.9 GB | half an hour (aim) | `taskset -c 0,1 .ci/run` |
 | Cases added since that two-core run, each group timed on two cores with its build ready | about 4.5 minutes of wall time in all: 174 s for the store ordering, write error and burst shape cases, 21 s for the random sweeps, and 76 s for the bank-stride and address cases, the write tag harness and its proof, and the model tests | | `make test` and `make formal` cases run with `taskset -c 0,1` |
 | 64 x 256 STORE_ACC, FP16 output with scale and bias, no stalls | 512 beats in 559 cycles | at most 592 cycles (Interface, Store from the accumulator) | `make test` (epilogue unit test) |
@@ -580,11 +580,10 @@ netlist-top` that builds it, around the same libraries.
   which fails on `outstanding_matches`, not on a check of the testbench. Row 9 is caught by
   the cycle watchdog of `load_fill_both_sides`, which is set to 1,000 cycles, about eight
   times the length of the case, because the load never finishes.
-- CI misses its half-hour aim on two cores, and the latest eight-core run missed it too, passing
-  in 3,616 s beside four layouts. An earlier eight-core run of the same tests, beside less load,
-  passed in 1,318 s (Build and test). `taskset -c 0,1 .ci/run` passed in 2,932 s
-  (49 minutes) on an older tree of 634 tests, and the cases added since then take about 4.5
-  minutes more on two cores, measured group by group. The suite keeps both cores busy, so only
+- CI misses its half-hour aim on two cores. On eight cores the latest run passed in 817 s with no
+  other jobs beside it, and an earlier one in 3,616 s beside four layouts (Build and test).
+  `taskset -c 0,1 .ci/run` passed in 2,932 s (49 minutes) on an older tree of 634 tests, and the
+  cases added since then take about 4.5 minutes more on two cores, measured group by group. The suite keeps both cores busy, so only
   less CPU time can shorten it (Verification, Run time).
 - Survivors of `make mutants` are proved equivalent by SymbiYosys miter proofs instead of eqy or
   mcy, which the requirements name. Verification (Mutation testing) gives the reason.
